@@ -1,0 +1,402 @@
+Decoder
+=======
+
+The decoder keeps a window of twelve syndrome rounds and runs one iteration of layered,
+normalized min-sum over the window each time a round enters. Four window processors share
+the work. When a round has spent twelve slots in the window, its hard decisions are
+committed as faults. This page defines the result bit for bit. The hardware may stall
+anywhere, but it must produce exactly what the sequential schedule below produces, and
+the reference model executes that schedule directly.
+
+Sizes
+-----
+
+All sizes come from ``cq_pkg``. The shipped build is the only product build. The reduced
+build exists for formal proofs and is selected by the macro ``CQ_REDUCED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped
+     - Reduced
+     - Meaning
+   * - ``NUM_PROC``
+     - 4
+     - 2
+     - window processors
+   * - ``SPAN``
+     - 3
+     - 2
+     - check rounds owned by one processor
+   * - ``WINDOW``
+     - 12
+     - 4
+     - positions in the window (``NUM_PROC * SPAN``)
+   * - ``CIRC``
+     - 16
+     - 4
+     - circulant size
+   * - ``BLOCK_ROWS``
+     - 5
+     - 2
+     - block rows per side (80 checks in the shipped build)
+   * - ``DATA_BLOCKS``
+     - 10
+     - 2
+     - data column blocks, numbered from 0
+   * - ``MEAS_BLOCKS``
+     - 5
+     - 1
+     - measurement column blocks, numbered after the data blocks
+   * - ``LAYER_MAX``
+     - 10
+     - 4
+     - circulants in one block row
+   * - ``SIDE_CIRC_MAX``
+     - 48
+     - 8
+     - circulants on one side
+   * - ``NUM_OBS``
+     - 16
+     - 4
+     - logical observables per side
+   * - ``COUPLING``
+     - 2
+     - 2
+     - coupling memory (matrices H0, H1 and H2)
+
+Side X is side 0 and side Z is side 1. Variable ``v`` of column block ``c`` is bit
+``c * CIRC + t`` of a side's 240 fault bits, where ``t`` is the variable's index inside
+the block. Check ``k`` of block row ``b`` is bit ``b * CIRC + k`` of a side's 80 syndrome
+bits.
+
+Values and saturation
+---------------------
+
+A positive value means no fault. All arithmetic is on two's complement integers, and every
+sum saturates symmetrically:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bits
+     - Range
+   * - check-to-variable and variable-to-check magnitude
+     - 4
+     - 0 to 15
+   * - check-to-variable message ``c2v``
+     - 5
+     - -15 to 15
+   * - prior and channel term ``L``
+     - 6
+     - -31 to 31
+   * - posterior ``P`` and variable-to-check message ``v2c``
+     - 7
+     - -63 to 63
+
+``sat6(x)`` clamps ``x`` to -31..31 and ``sat7(x)`` clamps it to -63..63. The hard decision
+of a variable is a fault where ``P < 0``. ``P = 0`` is no fault.
+
+The code tables
+---------------
+
+Each side has one table of circulants, organized by block row. Row ``b`` holds up to
+``LAYER_MAX`` entries in issue order ``j = 0, 1, ...``. An entry has a coupling index
+``k`` (0, 1 or 2, selecting H0, H1 or H2), a column block ``c`` and a shift ``s``. Check
+``t`` of the row is connected to variable ``(t + s) mod CIRC`` of column block ``c`` in
+the round that is ``k`` rounds older than the check's round. Each row also has a
+write-back order, which is a permutation of its entries.
+
+The observable matrix holds, per side, ``NUM_OBS`` rows of 160 bits over the data
+variables. Priors are given per class. Each column block has a 2-bit class, shared by both
+sides, and each side has four 6-bit class values. The strength table has 16 signed 4-bit
+entries indexed by window position, and the normalization factor ``norm`` is a 4-bit
+unsigned number of eighths (8 means 1.0, 6 means 0.75). The register map in
+:doc:`interface` shows how software loads these tables.
+
+The ordering rule
+~~~~~~~~~~~~~~~~~
+
+Correctness never depends on the order of a row. Throughput does, because the next layer
+stalls when it reads a column that the previous layer has not yet written back. The
+reference codes order every row by ascending ``(k, c)``, for issue and for write-back
+alike. With that order the columns that a layer shares with the next layer of the same
+processor (usually its entries with a lower coupling index) are written back first, and
+the columns that it shares with the previous layer (its entries with a higher coupling
+index) are read last.
+
+Window, slots and phases
+------------------------
+
+A window position counts rounds back from the newest. Position 0 holds the newest round
+and position 11 the oldest. A slot is the time between two shifts. At a shift every round
+moves one position older, the round at position 11 leaves, and a new round, an abort
+marker or an empty round enters position 0.
+
+Every round keeps one physical slot for its whole life. The n-th entry since reset
+(counting rounds, markers and empty rounds from 0) takes physical slot ``n mod 12``. The
+physical slot selects the round's banks in the store, and no data moves at a shift.
+
+Each position carries the flags of its round: valid, first, final and abort marker. Empty
+rounds and abort markers are never valid. A round stays valid until it leaves, unless an
+abort clears it.
+
+One slot runs in this order:
+
+#. the shift,
+#. phase A of processors 0, 1, 2 and 3,
+#. phase B of processors 0, 1, 2 and 3,
+#. the commit of the round at position 11, if it is valid.
+
+In phase A the even processors work on side X and the odd processors on side Z. In phase B
+they swap. Processor ``i`` owns the check rounds at positions ``3i``, ``3i+1`` and
+``3i+2``. Within a phase the processors touch disjoint state, so their order inside the
+phase does not change the result.
+
+Layers
+~~~~~~
+
+A layer is one block row of one check round on one side. In a phase, processor ``i``
+walks the block rows in ascending order. Within each block row it takes its three check
+rounds in the phase's offset order, where the offset is the position minus ``3i``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Phase A offsets
+     - Phase B offsets
+   * - shipped
+     - 1, 0, 2
+     - 2, 1, 0
+   * - reduced
+     - 1, 0
+     - 1, 0
+
+So a phase of processor ``i`` is the sequence of layers
+``(b = 0, offsets...), (b = 1, offsets...)`` up to the last block row, 15 layers in the
+shipped build.
+
+Live edges
+~~~~~~~~~~
+
+An entry ``(k, c, s)`` of a layer whose check round is at position ``q`` is live when all
+of these hold:
+
+* ``q + k <= 11``, so the variable round is still in the window;
+* the rounds at positions ``q`` and ``q + k`` are both valid;
+* no round at positions ``q`` to ``q + k - 1`` has the first flag;
+* the round at ``q + k`` is not a final round while ``c`` is a measurement block.
+
+Edges that are not live are skipped. A layer with no live entry is skipped whole and
+leaves its stored messages unchanged. The first-flag rule truncates the coupling at the
+start of every experiment, and because experiments never share a round it also keeps
+back-to-back experiments apart.
+
+Column block states
+~~~~~~~~~~~~~~~~~~~
+
+Each column block of each side and physical slot has a state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FRESH
+     - the round has entered and no layer has read the block yet
+   * - STALE
+     - the block was read in an earlier slot, so the memory term is due
+   * - CURRENT
+     - the block has been read in this slot
+
+At a shift every block of the new round's slot becomes FRESH, every CURRENT block of the
+other slots becomes STALE, and FRESH and STALE blocks keep their state. The first read of a
+block in a slot makes it CURRENT. A block that no layer reads stays FRESH, even over
+several shifts, and is committed as no fault.
+
+Each block row of each side and slot also has a FRESH check-row flag. The flag is set at
+the shift for the new slot and cleared when the row's message is first written.
+
+The first read
+~~~~~~~~~~~~~~
+
+When a layer reads a block, each of its 16 variables is prepared as follows before the
+layer uses ``P``.
+
+* FRESH: ``P = L = prior``, where ``prior`` is the class value of the block for the side.
+* STALE: the memory term is refreshed with ``g = strength[q + k]``, the entry for the
+  variable round's position::
+
+      Ls    = sat6(P)
+      L_new = sat6(prior + ((g * (Ls - prior)) >>> 3))
+      P     = sat7(P - L + L_new)
+      L     = L_new
+
+  The product is exact and ``>>> 3`` is an arithmetic shift, which rounds towards minus
+  infinity.
+* CURRENT: ``P`` and ``L`` as stored.
+
+The block is CURRENT from then on, and its ``L`` is stored at once.
+
+The layer update
+~~~~~~~~~~~~~~~~
+
+For each live entry ``j`` of the layer, in issue order, and each check ``t`` of the row,
+the variable ``(t + s) mod CIRC`` of the entry's column block is read. The old message is
+zero when the row is FRESH. Otherwise it is rebuilt from the row's stored message for
+check ``t``:
+
+::
+
+    mag     = (j == index) ? min2 : min1
+    sign    = parity ^ signs[j]
+    c2v_old = sign ? -mag : mag
+    v2c     = sat7(P - c2v_old)
+
+The check node sees ``m = min(|v2c|, 15)`` and ``n = (v2c < 0)``. It starts each check at
+``min1 = min2 = 15``, ``index = 0``, all signs 0 and sign parity 0, and for each live
+entry in issue order it does::
+
+    if m < min1:   min2 = min1; min1 = m; index = j
+    elif m < min2: min2 = m
+    signs[j] = n;  par = par ^ n
+
+Entries that are not live leave ``signs[j] = 0``. After the last live entry the minima are
+normalized and the parity takes the check's syndrome bit ``syn`` as it stands at that time
+(after every fold into the round, see below)::
+
+    min1   = min(15, (min1 * norm) >> 3)
+    min2   = min(15, (min2 * norm) >> 3)
+    parity = par ^ syn
+
+The message ``{min1, min2, index, signs, parity}`` is stored for the check, and the row is
+no longer FRESH. A check with one live edge keeps ``min2 = 15`` before scaling.
+
+Write-back then visits the live entries in the row's write-back order. For each entry it
+rebuilds ``c2v_new`` from the new message exactly as ``c2v_old`` above and writes
+``P = sat7(v2c + c2v_new)`` back to the variable. ``L`` does not change at write-back.
+
+Because ``c2v_old`` comes from the stored parity, it is reproduced exactly even after a
+later fold changes the syndrome.
+
+Commit
+------
+
+After phase B, the round ``r`` at position 11 commits if it is valid. Its faults are, per
+side, ``e[v] = (P[v] < 0)`` for every variable of a block that is not FRESH, and 0 for the
+variables of FRESH blocks. The measurement faults of a final round are therefore 0, because
+its measurement blocks are never read.
+
+The residual syndrome of a side is the round's current syndrome with ``H0 e(r)`` added::
+
+    for every entry (b, j) with k = 0 and every check t:
+        residual[b*CIRC + t] ^= e[c*CIRC + (t + s) mod CIRC]
+
+The round's faults are then folded into the two younger rounds that still see them. Each
+entry with ``k = 1`` is folded into the round at position 10, and each entry with ``k = 2``
+into the round at position 9, with the same indexing as the residual. A fold into the
+round at position ``p`` is made only if that round is valid and no round at positions
+``p`` to 10 has the first flag, which is the live-edge rule without the window limit.
+After the fold those edges are never live again, so the syndrome alone carries their
+effect.
+
+The observable flips of a side are ``flips[o] = XOR over v < 160 of obs[o][v] & e[v]``.
+The frame of a side is the XOR of the flips of every committed round of the experiment so
+far. It restarts at each round with the first flag.
+
+Ingest
+------
+
+The stream carries raw syndromes. The ingest turns them into detection events by XOR with
+the previous round of the same experiment, and with zero for the first round. It numbers
+the experiments with a 16-bit counter. The first experiment after reset is number 0.
+
+A round is checked as it arrives:
+
+* A round with the first flag opens a new experiment. If an experiment is still open (no
+  final round and no abort yet), that experiment is first aborted with cause EARLY_FIRST.
+* A round without the first flag in an open experiment must carry the previous sequence
+  number plus 1, modulo 2^16. Otherwise the experiment is aborted with cause GAP and the
+  round is dropped.
+* A round without the first flag while no experiment is open is dropped and counted as a
+  dropped round.
+* ``tlast`` on the first or second beat makes a short round (cause SHORT). A third beat
+  without ``tlast`` makes a long round (cause LONG), and beats are then dropped up to and
+  including the next beat with ``tlast``. Either aborts the experiment that the round
+  belongs to. A short or long round with the first flag aborts its own new experiment,
+  which has no round in the window.
+* After an abort, rounds are dropped until a round with the first flag arrives.
+* A final round is passed on and closes its experiment.
+
+An abort is carried by a marker that enters the round queue behind the last good round of
+the aborted experiment. It holds the experiment number, the sequence number of the last
+good round (0 if there is none) and the cause.
+
+Shifts, flush and abort
+-----------------------
+
+A round or marker enters as soon as it reaches the head of the round queue and the chain
+can shift. Without a flush the chain waits for input and never invents an empty round. A
+flush starts when a final round or a marker enters, and ends when any round enters. While
+flushing, and while no entry may enter, the chain shifts in an empty round once 320 cycles
+have passed since the last shift. Empty rounds therefore only appear behind the end of an
+experiment, never between two rounds of one experiment, and the decoded result does not
+depend on arrival timing.
+
+When a marker enters, every round at positions 1 to 11 after the shift that belongs to the
+marker's experiment loses its valid flag. The round that leaves at that shift has already
+committed. When the marker itself leaves position 11, the frame unit emits the abort
+transfer and the error record, so outputs stay in commit order.
+
+Table swaps
+-----------
+
+A swap request validates the shadow bank. A valid bank waits as a pending swap, which binds
+to the next round with the first flag at the head of the round queue. That round waits
+until the window holds no valid round and no marker and the commit and frame units are
+idle. The banks then swap and the round enters. Directly after reset the window is empty,
+so a swap takes effect at once. Every round of one experiment is therefore decoded with one
+table.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Width
+     - Count
+     - Bits
+   * - Posterior ``P`` and channel term ``L``
+     - 7 + 6
+     - 24 x 240
+     - 74,880
+   * - Compressed check message (min1, min2, index, 10 signs, parity)
+     - 4 + 4 + 4 + 10 + 1
+     - 24 x 80
+     - 44,160
+   * - Processor edge buffers (``v2c``)
+     - 7
+     - 4 x 16 x 16
+     - 7,168
+   * - Check-node accumulators (two layers in flight)
+     - 23
+     - 4 x 2 x 16
+     - 2,944
+   * - Prior, strength and normalization tables (two banks)
+     -
+     -
+     - 292
+   * - Total listed above
+     -
+     -
+     - 129,444
+
+The limit is 131,072 bits. Every register that holds a message, posterior, channel term or
+prior counts, pipeline registers included. The figures of the shipped build, with the
+pipeline registers of each processor, are given by ``make synth`` and in the README.
+Syndrome bits (24 x 80, 1,920 bits) are listed separately and do not count.

@@ -1,0 +1,67 @@
+// First-word fall-through FIFO
+
+module cq_fifo #(
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    input  logic               pop,
+    output logic [  WIDTH-1:0] head,
+    output logic               not_empty,
+    output logic               full,
+    output logic [LEVEL_W-1:0] free,
+    output logic [LEVEL_W-1:0] level
+);
+
+  logic [ ADDR_W-1:0] write_ptr_q;
+  logic [ ADDR_W-1:0] read_ptr_q;
+  logic [LEVEL_W-1:0] level_q;
+  logic               push_ok;
+  logic               pop_ok;
+
+  assign push_ok = push && (level_q != LEVEL_W'(DEPTH));
+  assign pop_ok  = pop && (level_q != '0);
+
+  // Storage
+  cq_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk  (clk),
+      .we   (push_ok),
+      .waddr(write_ptr_q),
+      .wdata(push_data),
+      .raddr(read_ptr_q),
+      .rdata(head)
+  );
+
+  // Pointers and level
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      level_q <= '0;
+    end else begin
+      if (push_ok) begin
+        write_ptr_q <= (write_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop_ok) begin
+        read_ptr_q <= (read_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+      end
+      if (push_ok != pop_ok) begin
+        level_q <= push_ok ? level_q + 1'b1 : level_q - 1'b1;
+      end
+    end
+  end
+
+  assign not_empty = (level_q != '0);
+  assign full = (level_q == LEVEL_W'(DEPTH));
+  assign free = LEVEL_W'(DEPTH) - level_q;
+  assign level = level_q;
+
+endmodule

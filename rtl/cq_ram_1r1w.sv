@@ -1,0 +1,33 @@
+// One-read one-write flop array
+
+module cq_ram_1r1w #(
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] waddr,
+    input  logic [ WIDTH-1:0] wdata,
+    input  logic [ADDR_W-1:0] raddr,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  // Arrays past 4,096 bits would need a macro with a registered read, and this build has none
+  if (WIDTH * DEPTH > 4096) begin : g_too_large
+    $error("cq_ram_1r1w: %0d x %0d exceeds the flop array limit", DEPTH, WIDTH);
+  end
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  // Write port
+  always_ff @(posedge clk) begin
+    if (we) begin
+      mem_q[waddr] <= wdata;
+    end
+  end
+
+  // Read port
+  assign rdata = mem_q[raddr];
+
+endmodule
