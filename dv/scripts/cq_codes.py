@@ -1,0 +1,362 @@
+#!/usr/bin/env python3
+# Reference code generator
+"""Quasi-cyclic CSS reference codes for the decoder tests.
+
+Every code is a two-block construction H_X = [A | B], H_Z = [B^T | A^T] over
+16 x 16 circulants, with A and B commuting, so H_X H_Z^T = AB + BA = 0. The
+static code (data part of H0 + H1 + H2) is checked over GF(2) with galois and
+the script stops on any failure. Its monomials are spread over H0, H1 and H2.
+Measurement faults are phenomenological: the identity circulant on measurement
+column block 10 + b sits in H0 and H1 of block row b.
+
+Codes written to dv/tests/cases/:
+
+    largest        A = (1 + y^15) I, B block circulant over Z5 plus three
+                   extra monomials: 48 circulants per side, rows of 9 and 10
+                   entries, H2 present, k = 2
+    largest_nomem  the same code with the memory term off (strength 0)
+    pheno          group algebra of Z5 x Z16 with 2 + 4 monomials, data in H0
+                   only, k = 4
+    small          group algebra of Z2 x Z16, 2 block rows, 4 data blocks, k = 8
+
+Priors are the log-likelihood ratio ln((1 - p) / p) of the design error rate
+times PRIOR_SCALE (1.5 units per natural-log unit), rounded and limited to
+31, so p = 0.003 gives 9. The same value is used for data and measurement
+faults (classes 0 and 1). Keep the prior below the largest check message
+(15 * 6 / 8 = 11): a variable with a single live check, such as an A column
+of a final round, can otherwise never flip without the memory term (at 2
+units, prior 12, the memory-off fixed-point failure rate is six times the
+float rate, and at 1.5 units still 1.4 times, so only the memory-on code
+meets the 1.25 limit).
+Normalization is 6 (0.75). The strength table holds g = 2 at every position,
+a light memory term (the channel term moves a quarter of the way to the
+posterior at each refresh), except in largest_nomem, where it is 0.
+
+The columns of A have weight 2, so every A column forms a degenerate loop of
+four faults with two measurement faults in consecutive rounds. Min-sum cannot
+break the tie between the two halves of such a loop, and the logical failure
+rate grows as p^2. Weight 3 in every column does not fit the 38 data
+circulants of the largest configuration in this construction.
+
+Each code gives <code>.json (the entries, observables and settings that the
+other scripts read) and <code>.apb (the APB writes that load the shadow bank,
+one "AAAA DDDDDDDD" pair in hexadecimal a line). The .apb file does not
+request the swap.
+
+Usage: cq_codes.py [--output DIR]
+"""
+
+import argparse
+import json
+import sys
+
+import galois
+import numpy as np
+
+import cq_common as common
+from cq_common import CIRC, DATA_VARS
+
+DESIGN_RATE = 0.003
+NORM = 6
+STRENGTH_ON = [2] * common.STRENGTH_ENTRIES
+STRENGTH_OFF = [0] * common.STRENGTH_ENTRIES
+
+REG_CODE_DIM = 0x00C
+REG_NORM = 0x010
+REG_PRIOR_CLASS = 0x014
+REG_PRIOR_X = 0x018
+REG_PRIOR_Z = 0x01C
+REG_STRENGTH_LO = 0x020
+REG_STRENGTH_HI = 0x024
+REG_CIRC_BASE = 0x400
+REG_OBS_BASE = 0x800
+
+GF2 = galois.GF(2)
+
+
+def block_matrix_x(block_rows, a_blocks, b_blocks):
+    """X side rows from block maps {(row, col): [(shift, coupling), ...]}."""
+    rows = [[] for _ in range(block_rows)]
+    for (row, col), terms in a_blocks.items():
+        for shift, coupling in terms:
+            rows[row].append((coupling, col, shift % CIRC))
+    for (row, col), terms in b_blocks.items():
+        for shift, coupling in terms:
+            rows[row].append((coupling, block_rows + col, shift % CIRC))
+    return rows
+
+
+def block_matrix_z(block_rows, a_blocks, b_blocks):
+    """Z side rows [B^T | A^T], each circulant transposed (shift negated)."""
+    rows = [[] for _ in range(block_rows)]
+    for (row, col), terms in b_blocks.items():
+        for shift, coupling in terms:
+            rows[col].append((coupling, row, (-shift) % CIRC))
+    for (row, col), terms in a_blocks.items():
+        for shift, coupling in terms:
+            rows[col].append((coupling, block_rows + row, (-shift) % CIRC))
+    return rows
+
+
+def group_algebra(block_rows, terms):
+    """Block map of sum x^i y^s (coupling k) over Z_rows x Z16."""
+    blocks = {}
+    for offset, shift, coupling in terms:
+        for row in range(block_rows):
+            blocks.setdefault((row, (row + offset) % block_rows), []).append((shift, coupling))
+    return blocks
+
+
+def add_measurement(rows):
+    for row, entries in enumerate(rows):
+        entries.append((0, common.DATA_BLOCKS + row, 0))
+        entries.append((1, common.DATA_BLOCKS + row, 0))
+        entries.sort()
+    return rows
+
+
+def largest_blocks():
+    a_blocks = {(row, row): [(0, 0), (15, 1)] for row in range(5)}
+    b_terms = [(0, 3, 0), (1, 13, 0), (2, 12, 0), (3, 14, 2), (4, 11, 2)]
+    b_blocks = group_algebra(5, b_terms)
+
+    # Extra monomials break the row symmetry to reach 38 data circulants; A is scalar, so B stays free
+    b_blocks[(4, 2)].append((2, 1))
+    b_blocks[(2, 0)].append((12, 1))
+    b_blocks[(3, 3)].append((11, 2))
+    return 5, a_blocks, b_blocks
+
+
+def pheno_blocks():
+    a_blocks = group_algebra(5, [(1, 14, 0), (4, 2, 0)])
+    b_blocks = group_algebra(5, [(2, 0, 0), (3, 11, 0), (4, 4, 0), (1, 9, 0)])
+    return 5, a_blocks, b_blocks
+
+
+def small_blocks():
+    a_blocks = group_algebra(2, [(1, 9, 0), (0, 7, 1)])
+    b_blocks = group_algebra(2, [(1, 2, 0), (0, 12, 2)])
+    return 2, a_blocks, b_blocks
+
+
+def static_matrix(rows, data_blocks):
+    matrix = np.zeros((len(rows) * CIRC, data_blocks * CIRC), dtype=np.uint8)
+    for row, entries in enumerate(rows):
+        for _, block, shift in entries:
+            if block >= data_blocks:
+                continue
+            for lane in range(CIRC):
+                matrix[row * CIRC + lane, block * CIRC + (lane + shift) % CIRC] ^= 1
+    return GF2(matrix)
+
+
+def logical_basis(kernel_of, rowspace_of):
+    """Basis of ker(kernel_of) modulo rowspace(rowspace_of)."""
+    kernel = kernel_of.null_space()
+    basis = rowspace_of.row_space()
+    rank = basis.shape[0]
+    logicals = []
+    for vector in kernel:
+        trial = np.vstack([basis, vector[np.newaxis, :]])
+        if np.linalg.matrix_rank(trial) > rank:
+            basis = trial
+            rank += 1
+            logicals.append(vector)
+    return GF2(np.array(logicals)) if logicals else GF2(np.zeros((0, kernel_of.shape[1]), dtype=np.uint8))
+
+
+def check_limits(name, rows, data_blocks, meas_blocks):
+    """Fail on any entry list that the hardware table check would refuse."""
+    total = sum(len(entries) for entries in rows)
+    if total > common.SIDE_CIRC_MAX:
+        sys.exit("{}: {} circulants on one side".format(name, total))
+    for row, entries in enumerate(rows):
+        keys = [(coupling, block) for coupling, block, _ in entries]
+        if len(entries) > common.LAYER_MAX or len(set(keys)) != len(keys) or keys != sorted(keys):
+            sys.exit("{}: block row {} breaks the row rules: {}".format(name, row, entries))
+        for coupling, block, shift in entries:
+            in_data = block < data_blocks
+            in_meas = common.DATA_BLOCKS <= block < common.DATA_BLOCKS + meas_blocks
+            if coupling > 2 or not 0 <= shift < CIRC or not (in_data or in_meas):
+                sys.exit("{}: bad entry {} in block row {}".format(name, (coupling, block, shift), row))
+    return total
+
+
+def build_code(name, builder, strength, title):
+    block_rows, a_blocks, b_blocks = builder()
+    data_blocks = 2 * block_rows
+    meas_blocks = block_rows
+    rows_x = add_measurement(block_matrix_x(block_rows, a_blocks, b_blocks))
+    rows_z = add_measurement(block_matrix_z(block_rows, a_blocks, b_blocks))
+    print("code {}: {} block rows, {} data and {} measurement column blocks".format(
+        name, block_rows, data_blocks, meas_blocks))
+
+    # Check the table limits
+    totals = [check_limits(name, rows, data_blocks, meas_blocks) for rows in (rows_x, rows_z)]
+
+    # Check H_X H_Z^T = 0 over GF(2)
+    static_x = static_matrix(rows_x, data_blocks)
+    static_z = static_matrix(rows_z, data_blocks)
+    product = static_x @ static_z.T
+    if np.count_nonzero(product):
+        sys.exit("{}: H_X H_Z^T has {} nonzero entries, not a CSS code".format(name, np.count_nonzero(product)))
+    rank_x = np.linalg.matrix_rank(static_x)
+    rank_z = np.linalg.matrix_rank(static_z)
+    used_vars = data_blocks * CIRC
+    dimension = used_vars - rank_x - rank_z
+    print("  galois: H_X H_Z^T = 0 over GF(2), rank H_X {}, rank H_Z {}, k = {}".format(rank_x, rank_z, dimension))
+
+    # Find logical operators for both sides
+    obs_x = logical_basis(static_z, static_x)
+    obs_z = logical_basis(static_x, static_z)
+    if obs_x.shape[0] != dimension or obs_z.shape[0] != dimension:
+        sys.exit("{}: logical basis sizes {} and {} differ from k = {}".format(
+            name, obs_x.shape[0], obs_z.shape[0], dimension))
+    if dimension == 0 or dimension > common.NUM_OBS:
+        sys.exit("{}: k = {} does not fit the observable table".format(name, dimension))
+    if np.count_nonzero(static_x @ obs_z.T) or np.count_nonzero(static_z @ obs_x.T):
+        sys.exit("{}: a logical operator fails its own checks".format(name))
+    pairing = obs_x @ obs_z.T
+    print("  logical pairing matrix rank {} of {}".format(np.linalg.matrix_rank(pairing), dimension))
+
+    per_row = []
+    for rows in (rows_x, rows_z):
+        per_row.append([(sum(1 for _, b, _ in entries if b < data_blocks),
+                         sum(1 for _, b, _ in entries if b >= common.DATA_BLOCKS)) for entries in rows])
+    h2_count = sum(1 for rows in (rows_x, rows_z) for entries in rows for entry in entries if entry[0] == 2)
+    print("  circulants per side {}, data and measurement per row X {} Z {}, H2 entries {}".format(
+        totals, per_row[0], per_row[1], h2_count))
+
+    prior = common.quantized_prior(DESIGN_RATE)
+    prior_class = [0] * data_blocks + [0] * (common.DATA_BLOCKS - data_blocks) + [1] * common.MEAS_BLOCKS
+    pad = np.zeros(DATA_VARS - used_vars, dtype=np.uint8)
+    return {
+        "name": name,
+        "title": title,
+        "error_rate": DESIGN_RATE,
+        "prior_scale": common.PRIOR_SCALE,
+        "block_rows": block_rows,
+        "data_blocks": data_blocks,
+        "meas_blocks": meas_blocks,
+        "norm": NORM,
+        "strength": strength,
+        "prior_class": prior_class,
+        "prior_x": [prior, prior, 0, 0],
+        "prior_z": [prior, prior, 0, 0],
+        "observables": dimension,
+        "circulants_per_side": totals,
+        "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
+        "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
+        "obs_x": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_x],
+        "obs_z": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_z],
+    }
+
+
+def signed_field(value, width):
+    return value & ((1 << width) - 1)
+
+
+def register_writes(code):
+    writes = []
+    code_dim = (code["block_rows"] | (code["data_blocks"] << 8) | (code["meas_blocks"] << 16)
+                | (code["observables"] << 24))
+    writes.append((REG_CODE_DIM, code_dim, "code dimensions"))
+    writes.append((REG_NORM, code["norm"], "normalization {}/8".format(code["norm"])))
+    prior_class = 0
+    for block, value in enumerate(code["prior_class"]):
+        prior_class |= value << (2 * block)
+    writes.append((REG_PRIOR_CLASS, prior_class, "prior class per column block"))
+    for address, key in ((REG_PRIOR_X, "prior_x"), (REG_PRIOR_Z, "prior_z")):
+        word = 0
+        for index, value in enumerate(code[key]):
+            word |= signed_field(value, 6) << (8 * index)
+        writes.append((address, word, "{} class values {}".format(key, code[key])))
+    for address, first in ((REG_STRENGTH_LO, 0), (REG_STRENGTH_HI, 8)):
+        word = 0
+        for index in range(8):
+            word |= signed_field(code["strength"][first + index], 4) << (4 * index)
+        writes.append((address, word, "strength {}..{}".format(first, first + 7)))
+
+    # Write every used table slot so that entries of an earlier code are cleared
+    for side, key in enumerate(("rows_x", "rows_z")):
+        for row in range(common.BLOCK_ROWS):
+            entries = code[key][row] if row < code["block_rows"] else []
+            for index in range(common.LAYER_MAX):
+                word_index = (side * 8 + row) * 16 + index
+                if index < len(entries):
+                    coupling, block, shift = entries[index]
+                    data = shift | (block << 4) | (coupling << 8) | (index << 16) | (1 << 31)
+                else:
+                    data = 0
+                note = "{} block row {}".format(common.SIDE_NAMES[side], row)
+                writes.append((REG_CIRC_BASE + 4 * word_index, data, note))
+    for side, key in enumerate(("obs_x", "obs_z")):
+        for obs in range(common.NUM_OBS):
+            value = int(code[key][obs], 16) if obs < len(code[key]) else 0
+            for word in range(5):
+                word_index = (side * 16 + obs) * 8 + word
+                data = (value >> (32 * word)) & 0xFFFFFFFF
+                writes.append((REG_OBS_BASE + 4 * word_index, data,
+                               "{} observable {}".format(common.SIDE_NAMES[side], obs)))
+    return writes
+
+
+def write_files(code, output):
+    json_path = output / "{}.json".format(code["name"])
+    with open(json_path, "w") as handle:
+        json.dump(code, handle, indent=1)
+        handle.write("\n")
+    apb_path = output / "{}.apb".format(code["name"])
+    with open(apb_path, "w") as handle:
+        common.write_comment_header(
+            handle, "Shadow bank load for code {}".format(code["name"]),
+            "python3 dv/scripts/cq_codes.py",
+            ["{}".format(code["title"]),
+             "error rate {}, priors {} and {}, norm {}".format(
+                 code["error_rate"], code["prior_x"][0], code["prior_x"][1], code["norm"]),
+             "format: address data, both hexadecimal, one APB write a line"])
+        previous_group = None
+        for address, data, group in register_writes(code):
+            if group != previous_group:
+                handle.write("# {}\n".format(group))
+                previous_group = group
+            handle.write("{:04X} {:08X}\n".format(address, data))
+    print("  wrote {} and {}".format(json_path, apb_path))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--output", default=str(common.CASES))
+    args = parser.parse_args()
+    output = common.Path(args.output)
+    output.mkdir(parents=True, exist_ok=True)
+
+    # Build, check and write every code
+    codes = [
+        build_code("largest", largest_blocks, STRENGTH_ON,
+                   "largest configuration, memory term g = 2"),
+        build_code("largest_nomem", largest_blocks, STRENGTH_OFF,
+                   "largest configuration, memory term off"),
+        build_code("pheno", pheno_blocks, STRENGTH_ON,
+                   "phenomenological code, data in H0 only"),
+        build_code("small", small_blocks, STRENGTH_ON,
+                   "two block rows, four data blocks"),
+    ]
+    for code in codes:
+        write_files(code, output)
+
+    # Confirm the largest code sits at the specification limits
+    largest = codes[0]
+    for key in ("rows_x", "rows_z"):
+        rows = largest[key]
+        full = [row for row in rows
+                if sum(1 for e in row if e[1] < 10) == 8 and sum(1 for e in row if e[1] >= 10) == 2]
+        if sum(len(row) for row in rows) != common.SIDE_CIRC_MAX or not full:
+            sys.exit("largest: not at the limits on side {}".format(key))
+        if not any(e[0] == 2 for row in rows for e in row):
+            sys.exit("largest: H2 is empty on side {}".format(key))
+    print("all codes pass")
+
+
+if __name__ == "__main__":
+    main()
