@@ -232,6 +232,7 @@ def build_code(name, builder, strength, title):
     pad = np.zeros(DATA_VARS - used_vars, dtype=np.uint8)
     return {
         "name": name,
+        "generated_by": "dv/scripts/cq_codes.py, do not edit",
         "title": title,
         "error_rate": DESIGN_RATE,
         "prior_scale": common.PRIOR_SCALE,
