@@ -326,8 +326,11 @@ A round is checked as it arrives:
 * ``tlast`` on the first or second beat makes a short round (cause SHORT). A third beat
   without ``tlast`` makes a long round (cause LONG), and beats are then dropped up to and
   including the next beat with ``tlast``. Either aborts the experiment that the round
-  belongs to. A short or long round with the first flag aborts its own new experiment,
-  which has no round in the window.
+  belongs to. The flags are read from the first beat. A short or long round with the
+  first flag still takes a new experiment number, aborts any open experiment with cause
+  EARLY_FIRST as above, and then aborts its own new experiment, which has no round in the
+  window. A short or long round without the first flag outside an experiment is dropped
+  and counted as a dropped round.
 * After an abort, rounds are dropped until a round with the first flag arrives.
 * A final round is passed on and closes its experiment.
 

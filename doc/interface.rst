@@ -157,7 +157,7 @@ round queue fills, ``tready`` falls.
      - this is the final round of the experiment
    * - 97
      - ``abort``
-     - the experiment was aborted, the flips are 0
+     - the experiment was aborted, the flips are 0 and ``final_round`` is 0
 
 Records
 -------
@@ -199,10 +199,13 @@ Word 0 is the header and words 1 to 3 form a 192-bit body ``B``.
    * - end, error
      - ``B[15:0]`` frame X, ``B[31:16]`` frame Z, ``B[47:32]`` rounds committed in the experiment
 
-Each committed round gives a round record and, while ``CTRL.fault_record_enable`` is set,
-its three fault records. The end record follows the final round's records. An aborted
-experiment gets one error record when its marker leaves the window. All other body bits
-are 0.
+Each committed round gives a round record and, while ``CTRL.fault_record_enable`` is set
+at the round's commit, its three fault records. The fault records repeat the round
+record's header fields apart from type and part. The end record follows the final round's
+records and carries that round's experiment and sequence numbers with only the final flag
+set. An aborted experiment gets one error record when its marker leaves the window. It
+carries the experiment number, the sequence number of the last good round (0 if there is
+none), the abort flag and the cause. All other header and body bits are 0.
 
 Registers
 ---------
