@@ -1,0 +1,16 @@
+#!/usr/bin/env bash
+# Run one test in the simulator
+set -euo pipefail
+
+if [[ $# -lt 3 ]]; then
+  echo "usage: sim_test.sh FILE_LIST TOP SEED [PLUSARGS...]" >&2
+  exit 2
+fi
+
+file_list=$1
+top=$2
+seed=$3
+shift 3
+
+# Keep assertions on and let $error end the run with a non-zero status
+exec ${SIM:-poppy sim} ${SIM_FLAGS:-} -F "$file_list" --top "$top" --seed "$seed" "$@"

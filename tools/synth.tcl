@@ -1,0 +1,188 @@
+# Synthesis of the decoder
+
+if {[llength $argv] != 4} {
+  puts "usage: synth.tcl TOP FILE_LIST SDC OUTPUT_FOLDER"
+  exit 2
+}
+lassign $argv top file_list sdc_file out_dir
+file mkdir $out_dir
+
+# Read a file list as -F does
+proc read_file_list {path} {
+  set base [file dirname [file normalize $path]]
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  set files {}
+  set defines {}
+  set includes {}
+  foreach line [split $text "\n"] {
+    regsub {(//|#).*$} $line {} line
+    set words [regexp -all -inline {\S+} $line]
+    for {set i 0} {$i < [llength $words]} {incr i} {
+      set word [lindex $words $i]
+      if {$word eq "-F" || $word eq "-f"} {
+        incr i
+        set nested [lindex $words $i]
+        if {$word eq "-F" && [file pathtype $nested] eq "relative"} {
+          set nested [file join $base $nested]
+        }
+        lassign [read_file_list $nested] more_files more_defines more_includes
+        lappend files {*}$more_files
+        lappend defines {*}$more_defines
+        lappend includes {*}$more_includes
+      } elseif {[string match +define+* $word]} {
+        lappend defines {*}[lrange [split $word +] 2 end]
+      } elseif {[string match +incdir+* $word]} {
+        foreach dir [lrange [split $word +] 2 end] {
+          if {$dir ne ""} { lappend includes [file join $base $dir] }
+        }
+      } elseif {[string match -* $word] || [string match +* $word]} {
+        puts "ERROR: unsupported word '$word' in $path"
+        exit 1
+      } else {
+        lappend files [file join $base $word]
+      }
+    }
+  }
+  return [list $files $defines $includes]
+}
+
+# Check that a report holds a line
+proc require_line {path pattern what} {
+  if {![file exists $path]} {
+    puts "ERROR: report $path is missing ($what)"
+    exit 1
+  }
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  if {![regexp -line -- $pattern $text]} {
+    puts "ERROR: report $path lacks $what"
+    exit 1
+  }
+}
+
+# Libraries
+set libs [concat $::env(SYNTH_LIBS) [expr {[info exists ::env(SYNTH_MACRO_LIBS)] ? $::env(SYNTH_MACRO_LIBS) : ""}]]
+if {[llength $libs] == 0} {
+  puts "ERROR: SYNTH_LIBS is empty"
+  exit 1
+}
+foreach lib $libs {
+  read_liberty $lib
+}
+if {[info exists ::env(SYNTH_DONT_USE)] && $::env(SYNTH_DONT_USE) ne ""} {
+  set_dont_use $::env(SYNTH_DONT_USE)
+}
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
+
+# Sources
+lassign [read_file_list $file_list] files defines includes
+set options [list -top $top -ignore_assertions]
+foreach define $defines { lappend options -define $define }
+foreach dir $includes { lappend options -include $dir }
+read_rtl {*}$options {*}$files
+
+# Settings and constraints
+set_reset_inputs rst_n
+set_design_rules -same_polarity
+read_sdc $sdc_file
+
+synthesize
+
+# Netlist and reports
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_design_area > $out_dir/area.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_checks -path_count 5 > $out_dir/timing.rpt
+report_estimate > $out_dir/estimate.rpt
+
+require_line $out_dir/results.rpt {^area\s+[0-9.]+} "the cell area"
+require_line $out_dir/results.rpt {^worst slack\s+\S+} "the worst slack"
+require_line $out_dir/area.rpt {^area\s+[0-9.]+} "the design area"
+require_line $out_dir/memories.rpt {^# generated-by} "its head line"
+
+# Add up macro area
+set cell_area 0.0
+set macro_area 0.0
+set macros {}
+foreach cell [get_cells *] {
+  set area [get_property $cell area]
+  if {$area eq ""} { set area 0.0 }
+  if {[get_property $cell is_macro]} {
+    set macro_area [expr {$macro_area + $area}]
+    lappend macros [list [get_full_name $cell] [get_property $cell ref_name] $area]
+  } else {
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+
+# Classify storage by instance name
+proc storage_kind {name} {
+  if {[regexp -nocase {post} $name]} { return posterior }
+  if {[regexp -nocase {prior|chan} $name]} { return prior }
+  if {[regexp -nocase {cmsg|msg|message} $name]} { return message }
+  return other
+}
+
+# Count the flops of every RAM wrapper, whose array is named mem_q
+set wrapper_bits [dict create]
+foreach cell [get_cells *.mem_q*] {
+  if {[regexp {^(.*)\.mem_q} [get_full_name $cell] -> instance]} {
+    dict incr wrapper_bits $instance
+  }
+}
+set storage {}
+array set kind_bits {message 0 posterior 0 prior 0 other 0}
+dict for {instance bits} $wrapper_bits {
+  set kind [storage_kind $instance]
+  lappend storage [list $instance $kind flops $bits]
+  incr kind_bits($kind) $bits
+}
+foreach macro $macros {
+  lassign $macro name ref area
+  if {[regexp {(\d+)x(\d+)$} $ref -> depth width]} {
+    set bits [expr {$depth * $width}]
+    set kind [storage_kind $name]
+    lappend storage [list $name $kind $ref $bits]
+    incr kind_bits($kind) $bits
+  }
+}
+
+if {[llength $storage] == 0} {
+  puts "ERROR: no RAM wrapper storage was found in the netlist"
+  exit 1
+}
+
+# Write the summary
+set handle [open $out_dir/summary.rpt w]
+puts $handle "Synthesis summary for $top"
+puts $handle ""
+puts $handle [format "%-28s %12.3f um2" "Cell area" $cell_area]
+puts $handle [format "%-28s %12.3f um2" "Macro area" $macro_area]
+puts $handle [format "%-28s %12s ps" "Setup slack, ideal clock" [format %.1f [sta::worst_slack -max]]]
+puts $handle [format "%-28s %12d" "Macros" [llength $macros]]
+puts $handle ""
+puts $handle "Storage"
+puts $handle [format "%-60s %-10s %-16s %9s" Instance Kind Form Bits]
+foreach row [lsort -dictionary -index 0 $storage] {
+  lassign $row name kind form bits
+  puts $handle [format "%-60s %-10s %-16s %9d" $name $kind $form $bits]
+}
+puts $handle ""
+set store_bits [expr {$kind_bits(message) + $kind_bits(posterior) + $kind_bits(prior)}]
+foreach kind {message posterior prior other} {
+  puts $handle [format "%-28s %12d bits" "Total $kind" $kind_bits($kind)]
+}
+puts $handle [format "%-28s %12d bits" "Message, posterior, prior" $store_bits]
+close $handle
+
+require_line $out_dir/summary.rpt {^Cell area\s+[0-9.]+} "the cell area"
+require_line $out_dir/summary.rpt {^Macro area\s+[0-9.]+} "the macro area"
+require_line $out_dir/summary.rpt {^Message, posterior, prior\s+[0-9]+} "the storage total"
+puts "Summary written to $out_dir/summary.rpt"

@@ -1,0 +1,42 @@
+# Tool commands for the Makefile
+
+TOOLS_DIR := $(ROOT)/tools
+
+# Simulator
+SIM := poppy sim
+SIM_FLAGS := --threads 1 --build-threads 1
+SIM_TEST := $(TOOLS_DIR)/sim_test.sh
+export SIM SIM_FLAGS
+
+# Synthesis lint: $(call ELAB_LINT,top,file list,output folder)
+# The run record is read as well as the exit code, so a run that stops early never passes.
+ELAB_LINT = gatesyn --run-record $(3)/elab.run.json lint \
+	--top $(1) --rules chip --portable --no-latches --no-three-state --rising-only \
+	--clock clk --reset rst_n --lists $(3)/ \
+	$(foreach module,$(ELAB_BLACKBOXES),--blackbox $(module)) \
+	-F $(2) > $(3)/elab.log 2>&1; \
+	status=$$?; cat $(3)/elab.log; \
+	$(TOOLS_DIR)/check_record.sh $(3)/elab.run.json $$status
+
+# Synthesis: $(call SYNTH,top,file list,sdc,output folder)
+# A constraint that could not be applied is only a warning, so it is refused here.
+# The slack of FLOW-040 counts the estimated layout, so it goes into the summary too.
+SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1; \
+	status=$$?; tail -n 40 $(4)/synth.log; \
+	if grep -n 'SDC-002' $(4)/synth.log; then echo "constraints not applied"; status=1; fi; \
+	estimate=$$(grep -m 1 'FLOW-04[02]' $(4)/synth.log | sed -e 's/^.*] //'); \
+	if [ -z "$$estimate" ]; then echo "no timing estimate in the log"; status=1; fi; \
+	printf '\nLayout estimate: %s\n' "$$estimate" >> $(4)/summary.rpt; \
+	test $$status -eq 0
+
+# Layout report check: $(call PNR_CHECK,reports folder,logs folder)
+PNR_CHECK = $(TOOLS_DIR)/check_pnr.sh $(1) $(2)
+
+# Router, taken by the stock flow in place of its own executable
+PNR_EXE := $(shell command -v laypnr)
+
+# Equivalence checker
+EQCHECK := eqcheck
+
+# Version lines of the four tools
+TOOL_VERSIONS = for tool in gatesyn laypnr poppy eqcheck; do $$tool --version 2>&1 | head -n 1; done
