@@ -1,0 +1,175 @@
+# Collioure-QLDPC build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD := $(ROOT)/build
+
+TOP := cq_top
+RTL_LIST := rtl/cq_rtl.f
+RTL_REDUCED_LIST := rtl/cq_rtl_reduced.f
+BUILDS := shipped reduced
+RTL_LIST_shipped := $(RTL_LIST)
+RTL_LIST_reduced := $(RTL_REDUCED_LIST)
+CHECKER_LIST := rtl/cq_checkers.f
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_OPTIONS := rtl/lint/slang.f
+VERIBLE_RULES := rtl/lint/verible.rules
+RTL_SOURCES = $(sort $(wildcard rtl/*.sv rtl/checkers/*.sv))
+
+JOBS ?= $(shell nproc)
+BUILD_JOBS ?= 3
+TESTS ?=
+TEST ?=
+TEST_TIMEOUT ?= 900
+
+# Modules that synthesis lint keeps as black boxes
+ELAB_BLACKBOXES ?=
+
+# PDK for synthesis and layout
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYNTH_LIBS := \
+	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS ?=
+SYNTH_BUILD ?= shipped
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SDC := syn/cq_top.sdc
+PNR_CONFIG := syn/config.mk
+
+include tools/tools.mk
+
+# Run a step with its own log: $(call step,label,log,command)
+define step
+	@mkdir -p $(dir $(2))
+	@echo "$(1): start"
+	@start=$$SECONDS; \
+	if ( $(3) ) > $(2) 2>&1; then \
+	  echo "$(1): ok ($$((SECONDS - start)) s)"; \
+	else \
+	  tail -n 60 $(2); echo "$(1): FAILED ($$((SECONDS - start)) s), log in $(2:$(ROOT)/%=%)"; exit 1; \
+	fi
+endef
+
+.PHONY: all help lint lint-verilator lint-slang lint-verible test elab \
+	sim-verilator synth pnr tool-versions check-lists clean \
+	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
+
+all: lint test elab
+
+help:
+	@echo "make lint          Verilator and slang on the shipped and reduced builds"
+	@echo "make test          every test of dv/tests.list in the simulator (TESTS=a,b for a subset)"
+	@echo "make elab          synthesis lint of the shipped and reduced builds"
+	@echo "make sim-verilator TEST=name   one test under Verilator"
+	@echo "make synth         synthesis at the slow corner, reports in build/synth/"
+	@echo "make pnr           layout with the stock OpenROAD flow, in build/pnr/"
+	@echo "                   (SYNTH_BUILD=reduced takes the reduced build through both)"
+	@echo "make lint-verible  style lint of rtl/"
+	@echo "make tool-versions versions of the tools in use"
+
+# File lists must name only files that exist
+check-lists:
+	@status=0; \
+	for list in $(RTL_LIST) $(RTL_REDUCED_LIST) $(CHECKER_LIST); do \
+	  if [[ ! -f $$list ]]; then echo "lists: $$list is missing"; status=1; continue; fi; \
+	  dir=$$(dirname $$list); \
+	  for file in $$(sed -e 's://.*$$::' -e 's:#.*$$::' $$list | tr -s ' \t' '\n' | grep -v -e '^[-+]' -e '^$$' || true); do \
+	    [[ -f $$dir/$$file ]] || { echo "lists: $$list names $$file, which does not exist"; status=1; }; \
+	  done; \
+	done; \
+	exit $$status
+
+# Lint
+lint: lint-verilator lint-slang lint-verible
+
+lint-verilator: $(BUILDS:%=lint-verilator-%)
+lint-slang: $(BUILDS:%=lint-slang-%)
+
+$(BUILDS:%=lint-verilator-%): lint-verilator-%: check-lists
+	$(call step,lint verilator $*,$(BUILD)/lint/$*/verilator.log,\
+	  verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) -F $(RTL_LIST_$*))
+
+$(BUILDS:%=lint-slang-%): lint-slang-%: check-lists
+	$(call step,lint slang $*,$(BUILD)/lint/$*/slang.log,\
+	  slang --top $(TOP) -F $(SLANG_OPTIONS) -F $(RTL_LIST_$*))
+
+lint-verible:
+	$(call step,lint verible,$(BUILD)/lint/verible.log,\
+	  verible-verilog-lint --rules_config $(VERIBLE_RULES) $(RTL_SOURCES))
+
+# Simulation
+test:
+	@mkdir -p $(BUILD)/test
+	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  TEST_BUILD=$(BUILD)/test dv/run_tests.sh $(TESTS)
+
+sim-verilator:
+	@test -n "$(TEST)" || { echo "sim-verilator: give TEST=name"; exit 1; }
+	@line=$$(sed -e 's/#.*$$//' dv/tests.list | awk -v name="$(TEST)" '$$1 == name'); \
+	test -n "$$line" || { echo "sim-verilator: $(TEST) is not in dv/tests.list"; exit 1; }; \
+	set -- $$line; list=$$2; top=$$3; seed=$$4; shift 4; \
+	dir=$(BUILD)/verilator/$(TEST); rm -rf $$dir; mkdir -p $$dir; ln -s $(ROOT)/dv $$dir/dv; \
+	echo "sim-verilator: build $(TEST)"; \
+	verilator --binary --timing --assert -Wno-fatal --build-jobs $(BUILD_JOBS) \
+	  --top-module $$top --Mdir $$dir/obj -o sim -F $(ROOT)/$$list > $$dir/build.log 2>&1 \
+	  || { tail -n 40 $$dir/build.log; echo "sim-verilator: build FAILED, log in $$dir/build.log"; exit 1; }; \
+	echo "sim-verilator: run $(TEST) with seed $$seed"; \
+	(cd $$dir && ./obj/sim +verilator+seed+$$seed "$$@") > $$dir/sim.log 2>&1; status=$$?; \
+	tail -n 20 $$dir/sim.log; \
+	if [[ $$status -eq 0 ]] && grep -q 'TEST PASSED' $$dir/sim.log && ! grep -q 'TEST FAILED' $$dir/sim.log; then \
+	  echo "sim-verilator: $(TEST) passed"; \
+	else \
+	  echo "sim-verilator: $(TEST) FAILED (exit status $$status), log in $$dir/sim.log"; exit 1; \
+	fi
+
+# Synthesis lint
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%: check-lists
+	@rm -rf $(BUILD)/elab/$*
+	@mkdir -p $(BUILD)/elab/$*
+	$(call step,elab $*,$(BUILD)/elab/$*/step.log,\
+	  $(call ELAB_LINT,$(TOP),$(RTL_LIST_$*),$(BUILD)/elab/$*))
+
+# Synthesis
+synth: check-lists
+	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do \
+	  [[ -f $$lib ]] || { echo "synth: library $$lib not found"; exit 1; }; \
+	done
+	@rm -rf $(BUILD)/synth
+	@mkdir -p $(BUILD)/synth
+	$(call step,synth $(SYNTH_BUILD),$(BUILD)/synth/step.log,\
+	  export CQ_PRE_PLACEMENT=1 SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	    SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(BUILD_JOBS); \
+	  $(call SYNTH,$(TOP),$(RTL_LIST_$(SYNTH_BUILD)),$(SDC),$(BUILD)/synth))
+	@cat $(BUILD)/synth/summary.rpt
+
+# Layout
+pnr: synth
+	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
+	@rm -rf $(BUILD)/pnr
+	@mkdir -p $(BUILD)/pnr
+	$(call step,pnr,$(BUILD)/pnr/step.log,\
+	  $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(ROOT)/$(PNR_CONFIG) FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(BUILD)/pnr \
+	    OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(BUILD)/synth/$(TOP).v \
+	    DESIGN_HOME=$(ROOT) NUM_CORES=$(BUILD_JOBS))
+	$(call step,pnr reports,$(BUILD)/pnr/check.log,\
+	  $(call PNR_CHECK,$(BUILD)/pnr/reports/asap7/$(TOP)/base,$(BUILD)/pnr/logs/asap7/$(TOP)/base))
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+	@verilator --version
+	@slang --version
+	@verible-verilog-lint --version | head -n 1
+	@yosys -V
+	@sby --version
+
+clean:
+	rm -rf $(BUILD)

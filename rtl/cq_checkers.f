@@ -1,0 +1,16 @@
+// Bound checkers, simulation only
+
+checkers/cq_ingest_checker.sv
+checkers/cq_cfg_tables_checker.sv
+checkers/cq_regs_checker.sv
+checkers/cq_store_checker.sv
+checkers/cq_window_proc_checker.sv
+checkers/cq_chain_seq_checker.sv
+checkers/cq_commit_checker.sv
+checkers/cq_obs_frame_checker.sv
+
+// Binds
+checkers/cq_binds_frontend.sv
+checkers/cq_binds_store.sv
+checkers/cq_binds_proc.sv
+checkers/cq_binds_chain.sv

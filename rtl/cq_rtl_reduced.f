@@ -1,0 +1,4 @@
+// Decoder RTL, reduced build for proofs and fast tests
+
++define+CQ_REDUCED
+-F cq_rtl.f
