@@ -320,7 +320,9 @@ A round is checked as it arrives:
   final round and no abort yet), that experiment is first aborted with cause EARLY_FIRST.
 * A round without the first flag in an open experiment must carry the previous sequence
   number plus 1, modulo 2^16. Otherwise the experiment is aborted with cause GAP and the
-  round is dropped.
+  round is dropped. The sequence number is checked on the first beat, so a gap in a round
+  that is also short or long is reported as a gap only (a long round still has its extra
+  beats dropped).
 * A round without the first flag while no experiment is open is dropped and counted as a
   dropped round.
 * ``tlast`` on the first or second beat makes a short round (cause SHORT). A third beat

@@ -116,8 +116,10 @@ The syndromes are raw measurement outcomes. The block forms the detection events
 that breaks the rules of :doc:`decoder` (Ingest) aborts its experiment, and the block
 never stalls the stream for it.
 
-``s_axis_tready`` is low while the block is in reset, while a soft clear runs, and while
-fewer than two entries of the 16-entry round queue are free. At the nominal rate of one
+``s_axis_tready`` is low while the block is in reset, while a soft clear runs, and while the
+16-entry round queue cannot take two more entries beyond those already accepted. Accepted
+beats pass through two register stages before the queue, and an entry reaches the head of
+the queue two cycles after its last beat. At the nominal rate of one
 round per 480 cycles the queue stays nearly empty, and ``tready`` stays high.
 
 Feed-forward port
@@ -210,8 +212,11 @@ none), the abort flag and the cause. All other header and body bits are 0.
 Registers
 ---------
 
-Registers are 32 bits wide. Every access completes without wait states unless noted.
-Reserved bits read 0. An access to an unmapped address completes with ``pslverr`` and
+Registers are 32 bits wide. The register block decodes a registered copy of the address, so
+every access has wait states: one for the control, status, ring and counter registers and
+for unmapped addresses, two for the table space (CODE_DIM to STRENGTH_HI and the two
+windows), and four for a table-space write whose strobes are not all set. Software and
+testbenches should rely only on ``pready``. Reserved bits read 0. An access to an unmapped address completes with ``pslverr`` and
 reads 0.
 
 .. list-table::
@@ -362,7 +367,8 @@ Errors
    * - AXI write response other than OKAY
      - ``ERR_STATUS.DMA response error`` is set (the DMA is not built yet)
 
-Every error bit that becomes set also sets ``IRQ_STATUS.error``.
+Every error event sets ``IRQ_STATUS.error``, even when its ERR_STATUS bit is already set,
+so clearing ``IRQ_STATUS.error`` alone is enough to be told of the next error.
 
 Reset and clear
 ---------------
