@@ -22,6 +22,7 @@ BUILD_JOBS ?= 3
 TESTS ?=
 TEST ?=
 TEST_TIMEOUT ?= 900
+LONG_TIMEOUT ?= 36000
 
 # Modules that synthesis lint keeps as black boxes
 ELAB_BLACKBOXES ?=
@@ -56,7 +57,7 @@ define step
 	fi
 endef
 
-.PHONY: all help lint lint-verilator lint-slang lint-verible test elab \
+.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy elab \
 	sim-verilator synth pnr tool-versions check-lists clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
 
@@ -71,6 +72,8 @@ help:
 	@echo "make pnr           layout with the stock OpenROAD flow, in build/pnr/"
 	@echo "                   (SYNTH_BUILD=reduced takes the reduced build through both)"
 	@echo "make lint-verible  style lint of rtl/"
+	@echo "make test-long     the long regression of dv/tests_long.list (hours)"
+	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
 	@echo "make tool-versions versions of the tools in use"
 
 # File lists must name only files that exist
@@ -86,7 +89,7 @@ check-lists:
 	exit $$status
 
 # Lint
-lint: lint-verilator lint-slang lint-verible
+lint: lint-verilator lint-slang lint-verible lint-header
 
 lint-verilator: $(BUILDS:%=lint-verilator-%)
 lint-slang: $(BUILDS:%=lint-slang-%)
@@ -103,11 +106,26 @@ lint-verible:
 	$(call step,lint verible,$(BUILD)/lint/verible.log,\
 	  verible-verilog-lint --rules_config $(VERIBLE_RULES) $(RTL_SOURCES))
 
+lint-header:
+	$(call step,lint register header,$(BUILD)/lint/header.log,\
+	  cc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/cq_regs.h)
+
 # Simulation
 test:
 	@mkdir -p $(BUILD)/test
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  TEST_BUILD=$(BUILD)/test dv/run_tests.sh $(TESTS)
+
+test-long:
+	@mkdir -p $(BUILD)/test-long
+	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(LONG_TIMEOUT) TEST_LIST=$(ROOT)/dv/tests_long.list \
+	  TEST_BUILD=$(BUILD)/test-long dv/run_tests.sh $(TESTS)
+
+# Decoding accuracy of use case 3
+accuracy:
+	$(call step,accuracy,$(BUILD)/accuracy/accuracy.log,\
+	  $(PYTHON) dv/scripts/cq_accuracy.py)
+	@tail -n 8 $(BUILD)/accuracy/accuracy.log
 
 sim-verilator:
 	@test -n "$(TEST)" || { echo "sim-verilator: give TEST=name"; exit 1; }

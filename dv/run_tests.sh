@@ -3,7 +3,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
-test_list=$root/dv/tests.list
+test_list=${TEST_LIST:-$root/dv/tests.list}
 known_list=$root/dv/known_issues.list
 build=${TEST_BUILD:-$root/build/test}
 jobs=${JOBS:-$(nproc)}
@@ -22,7 +22,7 @@ if [[ -f $test_list ]]; then
   while read -r name rest; do
     [[ -z $name || $name == \#* ]] && continue
     if [[ -n ${lines[$name]+set} ]]; then
-      echo "test: $name is listed twice in dv/tests.list"
+      echo "test: $name is listed twice in $test_list"
       exit 1
     fi
     names+=("$name")
@@ -30,7 +30,7 @@ if [[ -f $test_list ]]; then
   done < <(sed -e 's/#.*$//' "$test_list")
 fi
 if [[ ${#names[@]} -eq 0 ]]; then
-  echo "test: dv/tests.list is missing or lists no test"
+  echo "test: $test_list is missing or lists no test"
   exit 1
 fi
 
@@ -50,7 +50,7 @@ if [[ -n $selection ]]; then
   for name in "${wanted[@]}"; do
     [[ -z $name ]] && continue
     if [[ -z ${lines[$name]+set} ]]; then
-      echo "test: $name is not in dv/tests.list"
+      echo "test: $name is not in $test_list"
       exit 1
     fi
     chosen+=("$name")
