@@ -1,0 +1,13 @@
+// Common checker binds
+
+bind cq_fifo cq_fifo_checker #(
+    .DEPTH(DEPTH)
+) u_fifo_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .pop      (pop),
+    .not_empty(not_empty),
+    .full     (full),
+    .level    (level)
+);
