@@ -126,7 +126,7 @@ foreach cell [get_cells *] {
 proc storage_kind {name} {
   if {[regexp -nocase {post} $name]} { return posterior }
   if {[regexp -nocase {prior|chan} $name]} { return prior }
-  if {[regexp -nocase {cmsg|msg|message} $name]} { return message }
+  if {[regexp -nocase {cmsg|msg|message|v2c} $name]} { return message }
   return other
 }
 
