@@ -1,0 +1,77 @@
+// Register block assertions
+
+module cq_regs_checker
+  import cq_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  apb_psel,
+    input logic                  apb_penable,
+    input logic                  apb_pwrite,
+    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic                  apb_pready,
+    input logic                  apb_pslverr,
+    input logic                  table_req_valid,
+    input logic                  table_rsp_ready,
+    input logic                  soft_clear,
+    input logic                  regs_cfg_swap_req,
+    input logic [           1:0] irq_status_q,
+    input logic [           1:0] irq_enable_q,
+    input logic                  irq
+);
+
+  // Check the completer side
+  assert_pready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  else $error("pready high in reset");
+
+  assert_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
+  else $error("pready outside the access phase");
+
+  assert_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
+  else $error("pslverr without pready");
+
+  // Check the requester side
+  assert_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable)
+  else $error("setup phase not followed by an access phase");
+
+  assert_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && !apb_pready |=>
+      apb_psel && apb_penable && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_pwdata
+  ))
+  else $error("access changed during wait states");
+
+  // Check table forwarding
+  assert_table_req_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) table_req_valid |-> apb_psel && apb_penable)
+  else $error("table request outside an access phase");
+
+  assert_table_rsp_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) table_rsp_ready |-> table_req_valid)
+  else $error("table response without a request");
+
+  // Check pulses and the interrupt
+  assert_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_clear |=> !soft_clear)
+  else $error("soft clear longer than one cycle");
+
+  assert_swap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_cfg_swap_req |=> !regs_cfg_swap_req)
+  else $error("swap request longer than one cycle");
+
+  assert_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  else $error("irq does not match status and enable");
+
+endmodule

@@ -1,0 +1,583 @@
+// Configuration tables
+
+module cq_cfg_tables
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Table space
+    input  cq_table_req_t  regs_cfg_req,
+    output cq_table_rsp_t  cfg_regs_rsp,
+    input  logic           regs_cfg_swap_req,
+    output cq_cfg_status_t cfg_regs_status,
+
+    // Swap control
+    output logic cfg_seq_swap_pending,
+    input  logic seq_cfg_swap,
+
+    output cq_cfg_active_t cfg_core_active,
+
+    // Observable rows
+    input  cq_obs_row_req_t                 obs_cfg_row_req,
+    output logic            [DATA_VARS-1:0] cfg_obs_row
+);
+
+  localparam int unsigned RAW_FIELD_W = 4;
+  localparam int unsigned OBS_INDEX_W = $clog2(NUM_OBS);
+  localparam int unsigned OBS_ADDR_W = 1 + OBS_INDEX_W;
+  localparam int unsigned OBS_DEPTH = NUM_SIDES * NUM_OBS;
+  localparam int unsigned OBS_WORDS = (DATA_VARS + APB_DATA_W - 1) / APB_DATA_W;
+  localparam int unsigned SIDE_COUNT_W = $clog2(BLOCK_ROWS * LAYER_MAX + 1);
+  localparam int unsigned WALK_ENTRY_W = $clog2(LAYER_MAX);
+  localparam int unsigned NORM_RESET = 8;
+
+  // One circulant entry as the window holds it, before range checks
+  typedef struct packed {
+    logic valid;
+    logic [RAW_FIELD_W-1:0] writeback;
+    logic [COUPLING_W-1:0] coupling;
+    logic [RAW_FIELD_W-1:0] col_block;
+    logic [RAW_FIELD_W-1:0] shift;
+  } cq_raw_entry_t;
+
+  typedef cq_raw_entry_t [NUM_SIDES-1:0][BLOCK_ROWS-1:0][LAYER_MAX-1:0] cq_raw_table_t;
+
+  // Settings outside the circulant table
+  typedef struct packed {
+    cq_code_dim_t code_dim;
+    logic [NORM_W-1:0] norm;
+    logic [COL_BLOCKS-1:0][CLASS_W-1:0] prior_class;
+    logic [NUM_SIDES-1:0][PRIOR_CLASSES-1:0][PRIOR_W-1:0] prior_value;
+    logic [STRENGTH_ENTRIES-1:0][STRENGTH_W-1:0] strength;
+  } cq_scalar_bank_t;
+
+  // Row figures computed by the check
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    logic [LAYER_MAX-1:0][ENTRY_W-1:0] writeback_entry;
+  } cq_row_order_t;
+
+  typedef cq_row_order_t [NUM_SIDES-1:0][BLOCK_ROWS-1:0] cq_order_table_t;
+
+  typedef enum logic [1:0] {
+    CHECK_IDLE,
+    CHECK_WALK,
+    CHECK_PENDING
+  } cq_check_state_e;
+
+  // Banks
+  cq_scalar_bank_t shadow_scalar_q;
+  cq_scalar_bank_t active_scalar_q;
+  cq_raw_table_t shadow_table_q;
+  cq_raw_table_t active_table_q;
+  cq_order_table_t active_order_q;
+  cq_order_table_t check_order_q;
+  logic active_obs_bank_q;
+
+
+  // Table access
+  logic access_start;
+  logic access_write;
+  logic access_refused;
+  logic rsp_ready_q;
+  logic rsp_error_q;
+  logic [APB_DATA_W-1:0] rsp_rdata_q;
+  logic [APB_DATA_W-1:0] access_rdata;
+  logic circ_hit;
+  logic circ_used;
+  logic circ_side;
+  logic [2:0] circ_row;
+  logic [3:0] circ_entry;
+  cq_raw_entry_t circ_read_entry;
+  logic obs_hit;
+  logic obs_used;
+  logic [2:0] obs_word;
+  logic [OBS_ADDR_W-1:0] obs_apb_addr;
+  logic [APB_DATA_W-1:0] obs_shadow_word;
+  cq_raw_entry_t write_entry;
+  logic table_write_q;
+  logic [APB_ADDR_W-1:2] table_addr_q;
+  logic [APB_DATA_W-1:0] table_wdata_q;
+  logic write_circ_hit;
+  logic [OBS_ADDR_W-1:0] write_obs_addr;
+  logic write_obs_used;
+
+  // Validation walk
+  cq_check_state_e check_state_q;
+  logic check_request_q;
+  logic check_start;
+  logic check_error_q;
+  logic check_refused_q;
+  logic check_last;
+  logic walk_side_q;
+  logic [ROW_W-1:0] walk_row_q;
+  logic [WALK_ENTRY_W-1:0] walk_entry_q;
+  logic walk_row_end;
+  logic walk_side_end;
+  cq_raw_entry_t walk_entry;
+  logic [SIDE_COUNT_W-1:0] side_count_q;
+  logic row_invalid_seen_q;
+  logic [COUNT_W-1:0] row_count_q;
+  logic [COUNT_W-1:0] row_count_next;
+  logic [NUM_MATRICES-1:0][COL_BLOCKS-1:0] row_pair_seen_q;
+  logic [LAYER_MAX-1:0] row_writeback_seen_q;
+  logic [LAYER_MAX-1:0] row_writeback_seen_next;
+  logic [LAYER_MAX-1:0][ENTRY_W-1:0] row_writeback_q;
+  logic [LAYER_MAX-1:0][ENTRY_W-1:0] row_writeback_next;
+  logic [LAYER_MAX-1:0] row_count_mask;
+  logic col_block_bad;
+  logic pair_repeat;
+  logic writeback_repeat;
+  logic entry_bad;
+  logic row_order_bad;
+  logic swap_now;
+
+  // Observable arrays
+  logic [1:0][OBS_WORDS-1:0][APB_DATA_W-1:0] obs_rdata;
+  logic [DATA_VARS-1:0] obs_row_q;
+  logic [DATA_VARS-1:0] obs_active_row;
+
+  // Decode the table address
+  assign circ_hit = (regs_cfg_req.addr[APB_ADDR_W-1:10] == REG_CIRC_BASE[APB_ADDR_W-1:10]);
+  assign circ_side = regs_cfg_req.addr[9];
+  assign circ_row = regs_cfg_req.addr[8:6];
+  assign circ_entry = regs_cfg_req.addr[5:2];
+  assign circ_used = circ_hit && (circ_row < 3'(BLOCK_ROWS)) && (circ_entry < 4'(LAYER_MAX));
+
+  assign obs_hit = (regs_cfg_req.addr[APB_ADDR_W-1:11] == REG_OBS_BASE[APB_ADDR_W-1:11]);
+  assign obs_word = regs_cfg_req.addr[4:2];
+  assign obs_apb_addr = {regs_cfg_req.addr[9], regs_cfg_req.addr[5+:OBS_INDEX_W]};
+  assign obs_used = obs_hit && !regs_cfg_req.addr[10] && (obs_word < 3'(OBS_WORDS)) &&
+      ({1'b0, regs_cfg_req.addr[8:5]} < 5'(NUM_OBS));
+
+  // Start one access per request; table writes fail during a check
+  assign access_start = regs_cfg_req.valid && !rsp_ready_q;
+  assign access_refused = regs_cfg_req.write && (check_state_q != CHECK_IDLE || check_request_q);
+  assign access_write = access_start && regs_cfg_req.write && !access_refused;
+
+  always_comb begin
+    circ_read_entry = '0;
+    for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
+      for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
+        if (circ_hit && circ_row == 3'(row) && circ_entry == 4'(entry)) begin
+          circ_read_entry = shadow_table_q[circ_side][row][entry];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    obs_shadow_word = '0;
+    for (int unsigned word = 0; word < OBS_WORDS; word++) begin
+      if (obs_word == 3'(word)) begin
+        obs_shadow_word = obs_rdata[!active_obs_bank_q][word];
+      end
+    end
+  end
+
+  // Read the shadow bank
+  always_comb begin
+    access_rdata = '0;
+    unique casez (regs_cfg_req.addr[APB_ADDR_W-1:2])
+      REG_CODE_DIM[APB_ADDR_W-1:2]: begin
+        access_rdata[2:0]   = shadow_scalar_q.code_dim.block_rows;
+        access_rdata[11:8]  = shadow_scalar_q.code_dim.data_blocks;
+        access_rdata[18:16] = shadow_scalar_q.code_dim.meas_blocks;
+        access_rdata[28:24] = shadow_scalar_q.code_dim.observables;
+      end
+      REG_NORM[APB_ADDR_W-1:2]: access_rdata[NORM_W-1:0] = shadow_scalar_q.norm;
+      REG_PRIOR_CLASS[APB_ADDR_W-1:2]:
+      access_rdata[COL_BLOCKS*CLASS_W-1:0] = shadow_scalar_q.prior_class;
+      REG_PRIOR_X[APB_ADDR_W-1:2], REG_PRIOR_Z[APB_ADDR_W-1:2]: begin
+        for (int unsigned class_index = 0; class_index < PRIOR_CLASSES; class_index++) begin
+          access_rdata[8*class_index+:PRIOR_W] =
+              shadow_scalar_q.prior_value[regs_cfg_req.addr[2]][class_index];
+        end
+      end
+      REG_STRENGTH_LO[APB_ADDR_W-1:2], REG_STRENGTH_HI[APB_ADDR_W-1:2]: begin
+        for (int unsigned index = 0; index < STRENGTH_ENTRIES / 2; index++) begin
+          access_rdata[STRENGTH_W*index+:STRENGTH_W] = shadow_scalar_q.strength[{
+            regs_cfg_req.addr[2], 3'(index)
+          }];
+        end
+      end
+      default: begin
+        if (circ_used) begin
+          access_rdata[3:0] = circ_read_entry.shift;
+          access_rdata[7:4] = circ_read_entry.col_block;
+          access_rdata[9:8] = circ_read_entry.coupling;
+          access_rdata[19:16] = circ_read_entry.writeback;
+          access_rdata[31] = circ_read_entry.valid;
+        end else if (obs_used) begin
+          access_rdata = obs_shadow_word;
+        end
+      end
+    endcase
+  end
+
+  // Answer the register block one cycle after the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_ready_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      rsp_ready_q <= access_start;
+      if (access_start) begin
+        rsp_error_q <= access_refused;
+        rsp_rdata_q <= regs_cfg_req.write ? '0 : access_rdata;
+      end
+    end
+  end
+
+  assign cfg_regs_rsp.ready = rsp_ready_q;
+  assign cfg_regs_rsp.error = rsp_error_q;
+  assign cfg_regs_rsp.rdata = rsp_rdata_q;
+
+  // Land accepted writes one cycle later, because the decode fans out to every table flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_write_q <= 1'b0;
+      table_addr_q  <= '0;
+      table_wdata_q <= '0;
+    end else begin
+      table_write_q <= access_write;
+      if (access_write) begin
+        table_addr_q  <= regs_cfg_req.addr[APB_ADDR_W-1:2];
+        table_wdata_q <= regs_cfg_req.wdata;
+      end
+    end
+  end
+
+  assign write_circ_hit = (table_addr_q[APB_ADDR_W-1:10] == REG_CIRC_BASE[APB_ADDR_W-1:10]);
+  assign write_obs_addr = {table_addr_q[9], table_addr_q[5+:OBS_INDEX_W]};
+  assign write_obs_used = (table_addr_q[APB_ADDR_W-1:11] == REG_OBS_BASE[APB_ADDR_W-1:11]) &&
+      !table_addr_q[10] && ({1'b0, table_addr_q[8:5]} < 5'(NUM_OBS));
+
+  // Unpack a written circulant word
+  always_comb begin
+    write_entry.shift = table_wdata_q[3:0];
+    write_entry.col_block = table_wdata_q[7:4];
+    write_entry.coupling = table_wdata_q[9:8];
+    write_entry.writeback = table_wdata_q[19:16];
+    write_entry.valid = table_wdata_q[31];
+  end
+
+  assign swap_now = seq_cfg_swap && (check_state_q == CHECK_PENDING);
+
+  // Write the shadow bank, or exchange the banks at a swap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_scalar_q <= '0;
+      shadow_scalar_q.norm <= NORM_W'(NORM_RESET);
+      active_scalar_q <= '0;
+      active_scalar_q.norm <= NORM_W'(NORM_RESET);
+      shadow_table_q <= '0;
+      active_table_q <= '0;
+      active_order_q <= '0;
+      active_obs_bank_q <= 1'b0;
+    end else if (swap_now) begin
+      shadow_scalar_q <= active_scalar_q;
+      active_scalar_q <= shadow_scalar_q;
+      shadow_table_q <= active_table_q;
+      active_table_q <= shadow_table_q;
+      active_order_q <= check_order_q;
+      active_obs_bank_q <= !active_obs_bank_q;
+    end else if (table_write_q) begin
+      unique casez (table_addr_q[APB_ADDR_W-1:2])
+        REG_CODE_DIM[APB_ADDR_W-1:2]: begin
+          shadow_scalar_q.code_dim.block_rows  <= table_wdata_q[2:0];
+          shadow_scalar_q.code_dim.data_blocks <= table_wdata_q[11:8];
+          shadow_scalar_q.code_dim.meas_blocks <= table_wdata_q[18:16];
+          shadow_scalar_q.code_dim.observables <= table_wdata_q[28:24];
+        end
+        REG_NORM[APB_ADDR_W-1:2]: shadow_scalar_q.norm <= table_wdata_q[NORM_W-1:0];
+        REG_PRIOR_CLASS[APB_ADDR_W-1:2]:
+        shadow_scalar_q.prior_class <= table_wdata_q[COL_BLOCKS*CLASS_W-1:0];
+        REG_PRIOR_X[APB_ADDR_W-1:2], REG_PRIOR_Z[APB_ADDR_W-1:2]: begin
+          for (int unsigned class_index = 0; class_index < PRIOR_CLASSES; class_index++) begin
+            shadow_scalar_q.prior_value[table_addr_q[2]][class_index] <=
+                table_wdata_q[8*class_index+:PRIOR_W];
+          end
+        end
+        REG_STRENGTH_LO[APB_ADDR_W-1:2], REG_STRENGTH_HI[APB_ADDR_W-1:2]: begin
+          for (int unsigned index = 0; index < STRENGTH_ENTRIES / 2; index++) begin
+            shadow_scalar_q.strength[{
+              table_addr_q[2], 3'(index)
+            }] <= table_wdata_q[STRENGTH_W*index+:STRENGTH_W];
+          end
+        end
+        default: begin
+          for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
+            for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
+              if (write_circ_hit && (table_addr_q[8:6] == 3'(row)) &&
+                  (table_addr_q[5:2] == 4'(entry))) begin
+                shadow_table_q[table_addr_q[9]][row][entry] <= write_entry;
+              end
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Observable arrays, one per bank and 32-bit word
+  for (genvar bank = 0; bank < 2; bank++) begin : g_obs_bank
+    logic bank_active;
+
+    assign bank_active = (active_obs_bank_q == 1'(bank));
+
+    for (genvar word = 0; word < OBS_WORDS; word++) begin : g_word
+      localparam int unsigned WORD_W = ((DATA_VARS - APB_DATA_W * word) < APB_DATA_W) ?
+          (DATA_VARS - APB_DATA_W * word) : APB_DATA_W;
+
+      logic we;
+      logic [OBS_ADDR_W-1:0] raddr;
+      logic [WORD_W-1:0] rdata;
+      logic [OBS_DEPTH-1:0] written_q;
+
+      assign we = table_write_q && write_obs_used && !bank_active &&
+          (table_addr_q[4:2] == 3'(word));
+      assign raddr = bank_active ? {obs_cfg_row_req.side, obs_cfg_row_req.index} : obs_apb_addr;
+
+      // Read unwritten words as zero, because the arrays have no reset
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          written_q <= '0;
+        end else if (we) begin
+          written_q[write_obs_addr] <= 1'b1;
+        end
+      end
+
+      cq_ram_1r1w #(
+          .WIDTH(WORD_W),
+          .DEPTH(OBS_DEPTH)
+      ) u_obs_ram (
+          .clk  (clk),
+          .we   (we),
+          .waddr(write_obs_addr),
+          .wdata(table_wdata_q[WORD_W-1:0]),
+          .raddr(raddr),
+          .rdata(rdata)
+      );
+
+      assign obs_rdata[bank][word] = written_q[raddr] ? APB_DATA_W'(rdata) : '0;
+    end
+  end
+
+  // Return the active row the cycle after the request
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < DATA_VARS; bit_index++) begin
+      obs_active_row[bit_index] =
+          obs_rdata[active_obs_bank_q][bit_index/APB_DATA_W][bit_index%APB_DATA_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      obs_row_q <= '0;
+    end else if (obs_cfg_row_req.valid) begin
+      obs_row_q <= obs_active_row;
+    end
+  end
+
+  assign cfg_obs_row = obs_row_q;
+
+  // Check one circulant entry per cycle
+  always_comb begin
+    walk_entry = '0;
+    for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
+      for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
+        if (walk_row_q == ROW_W'(row) && walk_entry_q == WALK_ENTRY_W'(entry)) begin
+          walk_entry = shadow_table_q[walk_side_q][row][entry];
+        end
+      end
+    end
+  end
+  assign walk_row_end = (walk_entry_q == WALK_ENTRY_W'(LAYER_MAX - 1));
+  assign walk_side_end = walk_row_end && (walk_row_q == ROW_W'(BLOCK_ROWS - 1));
+  assign check_last = walk_side_end && walk_side_q;
+
+  always_comb begin
+    col_block_bad = 1'b0;
+    if ({1'b0, walk_entry.col_block} >= 5'(COL_BLOCKS)) begin
+      col_block_bad = 1'b1;
+    end else if ({1'b0, walk_entry.col_block} < 5'(DATA_BLOCKS)) begin
+      col_block_bad = (walk_entry.col_block >= shadow_scalar_q.code_dim.data_blocks);
+    end else begin
+      col_block_bad = ({1'b0, walk_entry.col_block} - 5'(DATA_BLOCKS)) >=
+          {2'b0, shadow_scalar_q.code_dim.meas_blocks};
+    end
+  end
+
+  always_comb begin
+    pair_repeat = 1'b0;
+    for (int unsigned coupling = 0; coupling < NUM_MATRICES; coupling++) begin
+      for (int unsigned block = 0; block < COL_BLOCKS; block++) begin
+        if (walk_entry.coupling == COUPLING_W'(coupling) &&
+            walk_entry.col_block == RAW_FIELD_W'(block) && row_pair_seen_q[coupling][block]) begin
+          pair_repeat = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    writeback_repeat = 1'b0;
+    row_writeback_seen_next = row_writeback_seen_q;
+    row_writeback_next = row_writeback_q;
+    for (int unsigned position = 0; position < LAYER_MAX; position++) begin
+      if (walk_entry.valid && walk_entry.writeback == RAW_FIELD_W'(position)) begin
+        writeback_repeat = row_writeback_seen_q[position];
+        row_writeback_seen_next[position] = 1'b1;
+        row_writeback_next[position] = walk_entry_q;
+      end
+    end
+  end
+
+  assign row_count_next = row_count_q + COUNT_W'(walk_entry.valid);
+  always_comb begin
+    for (int unsigned position = 0; position < LAYER_MAX; position++) begin
+      row_count_mask[position] = (row_count_next > COUNT_W'(position));
+    end
+  end
+
+  assign entry_bad = walk_entry.valid && (row_invalid_seen_q ||
+      (walk_entry.coupling > COUPLING_W'(COUPLING)) || col_block_bad ||
+      ({1'b0, walk_entry.shift} >= 5'(CIRC)) || pair_repeat ||
+      ({1'b0, walk_entry.writeback} >= 5'(LAYER_MAX)) || writeback_repeat ||
+      (side_count_q >= SIDE_COUNT_W'(SIDE_CIRC_MAX)));
+
+  // Write-back positions must cover 0 to count-1 exactly once
+  assign row_order_bad = walk_row_end && (row_writeback_seen_next != row_count_mask);
+
+  // Register the request first, because the walk start fans out to every accumulator
+  assign check_start = check_request_q && (check_state_q == CHECK_IDLE);
+
+  // Walk the shadow bank after a swap request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_state_q <= CHECK_IDLE;
+      check_request_q <= 1'b0;
+      check_error_q <= 1'b0;
+      walk_side_q <= 1'b0;
+      walk_row_q <= '0;
+      walk_entry_q <= '0;
+      side_count_q <= '0;
+      row_invalid_seen_q <= 1'b0;
+      row_count_q <= '0;
+      row_pair_seen_q <= '0;
+      row_writeback_seen_q <= '0;
+      row_writeback_q <= '0;
+      check_order_q <= '0;
+    end else begin
+      check_request_q <= (regs_cfg_swap_req && (check_state_q == CHECK_IDLE)) ||
+          (check_request_q && !check_start);
+      unique case (check_state_q)
+        CHECK_IDLE: begin
+          if (check_start) begin
+            check_state_q <= CHECK_WALK;
+            check_error_q <= 1'b0;
+            walk_side_q <= 1'b0;
+            walk_row_q <= '0;
+            walk_entry_q <= '0;
+            side_count_q <= '0;
+            row_invalid_seen_q <= 1'b0;
+            row_count_q <= '0;
+            row_pair_seen_q <= '0;
+            row_writeback_seen_q <= '0;
+            row_writeback_q <= '0;
+          end
+        end
+        CHECK_WALK: begin
+          check_error_q <= check_error_q || entry_bad || row_order_bad;
+          if (walk_entry.valid) begin
+            side_count_q <= side_count_q + SIDE_COUNT_W'(1);
+            for (int unsigned coupling = 0; coupling < NUM_MATRICES; coupling++) begin
+              for (int unsigned block = 0; block < COL_BLOCKS; block++) begin
+                if (walk_entry.coupling == COUPLING_W'(coupling) &&
+                    walk_entry.col_block == RAW_FIELD_W'(block)) begin
+                  row_pair_seen_q[coupling][block] <= 1'b1;
+                end
+              end
+            end
+          end else begin
+            row_invalid_seen_q <= 1'b1;
+          end
+          row_count_q <= row_count_next;
+          row_writeback_seen_q <= row_writeback_seen_next;
+          row_writeback_q <= row_writeback_next;
+          walk_entry_q <= walk_entry_q + WALK_ENTRY_W'(1);
+          if (walk_row_end) begin
+            check_order_q[walk_side_q][walk_row_q].count <= row_count_next;
+            check_order_q[walk_side_q][walk_row_q].writeback_entry <= row_writeback_next;
+            walk_entry_q <= '0;
+            walk_row_q <= walk_row_q + ROW_W'(1);
+            row_invalid_seen_q <= 1'b0;
+            row_count_q <= '0;
+            row_pair_seen_q <= '0;
+            row_writeback_seen_q <= '0;
+            row_writeback_q <= '0;
+          end
+          if (walk_side_end) begin
+            walk_row_q   <= '0;
+            walk_side_q  <= 1'b1;
+            side_count_q <= '0;
+          end
+          if (check_last) begin
+            check_state_q <= (check_error_q || entry_bad || row_order_bad) ? CHECK_IDLE :
+                CHECK_PENDING;
+          end
+        end
+        CHECK_PENDING: begin
+          if (swap_now) begin
+            check_state_q <= CHECK_IDLE;
+          end
+        end
+        default: check_state_q <= CHECK_IDLE;
+      endcase
+    end
+  end
+
+  // Report the check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_refused_q <= 1'b0;
+    end else begin
+      check_refused_q <= (check_state_q == CHECK_WALK) && check_last &&
+          (check_error_q || entry_bad || row_order_bad);
+    end
+  end
+
+  assign cfg_regs_status.refused = check_refused_q;
+  assign cfg_regs_status.swap_pending = (check_state_q == CHECK_PENDING);
+  assign cfg_regs_status.check_busy = (check_state_q == CHECK_WALK) || check_request_q;
+  assign cfg_seq_swap_pending = (check_state_q == CHECK_PENDING);
+
+  // Present the active bank
+  always_comb begin
+    cfg_core_active.code_dim = active_scalar_q.code_dim;
+    cfg_core_active.norm = active_scalar_q.norm;
+    cfg_core_active.strength = active_scalar_q.strength;
+    cfg_core_active.prior_class = active_scalar_q.prior_class;
+    cfg_core_active.prior_value = active_scalar_q.prior_value;
+    for (int unsigned side = 0; side < NUM_SIDES; side++) begin
+      for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
+        cfg_core_active.row[side][row].count = active_order_q[side][row].count;
+        cfg_core_active.row[side][row].writeback_entry = active_order_q[side][row].writeback_entry;
+        for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
+          cfg_core_active.row[side][row].entry[entry].valid =
+              active_table_q[side][row][entry].valid;
+          cfg_core_active.row[side][row].entry[entry].coupling =
+              active_table_q[side][row][entry].coupling;
+          cfg_core_active.row[side][row].entry[entry].col_block =
+              active_table_q[side][row][entry].col_block[CB_W-1:0];
+          cfg_core_active.row[side][row].entry[entry].shift =
+              active_table_q[side][row][entry].shift[SHIFT_W-1:0];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,341 @@
+// Syndrome stream ingest
+
+module cq_ingest
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Syndrome stream
+    input  logic [AXIS_W-1:0] s_axis_tdata,
+    input  logic              s_axis_tvalid,
+    output logic              s_axis_tready,
+    input  logic              s_axis_tlast,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the soft clear reaches the ingest
+    input cq_ctrl_t regs_ingest_ctrl,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Round FIFO head
+    output logic            ingest_seq_head_valid,
+    output cq_round_entry_t ingest_seq_head,
+    input  logic            seq_ingest_pop,
+
+    output cq_event_t ingest_regs_event
+);
+
+  localparam int unsigned LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1);
+  localparam int unsigned BEAT_W = $clog2(BEATS_PER_ROUND);
+  localparam int unsigned ENTRY_BITS = $bits(cq_round_entry_t);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_ROUND - 1);
+
+  // Stream framing state
+  logic [BEAT_W-1:0] beat_index_q;
+  logic skip_to_last_q;
+  logic round_live_q;
+  logic [SEQ_W-1:0] round_seq_q;
+  logic round_first_q;
+  logic round_final_q;
+  logic [AXIS_W-HEADER_W-1:0] beat0_syn_q;
+  logic [AXIS_W-1:0] beat1_q;
+
+  // Experiment state
+  logic experiment_open_q;
+  logic [EXP_W-1:0] experiment_q;
+  logic [EXP_W-1:0] experiment_next_q;
+  logic [SEQ_W-1:0] last_seq_q;
+  logic [SEQ_W-1:0] expected_seq_q;
+  logic [NUM_SIDES-1:0][CHECKS-1:0] prev_syn_q;
+
+  // Clear, staging and events
+  logic clearing_q;
+  logic clear_active;
+  logic [1:0] stage_count_q;
+  cq_round_entry_t [1:0] stage_entry_q;
+  logic [1:0] stage_kept;
+  logic [1:0] stage_produced;
+  cq_round_entry_t stage_first;
+  cq_event_t event_q;
+
+  // Round FIFO
+  logic round_fifo_push;
+  cq_round_entry_t round_fifo_push_entry;
+  logic round_fifo_pop;
+  logic [ENTRY_BITS-1:0] round_fifo_head;
+  logic round_fifo_not_empty;
+  logic round_fifo_full;
+  logic [LEVEL_W-1:0] round_fifo_free;
+  logic [LEVEL_W-1:0] round_fifo_level;
+
+  // Beat decode
+  logic beat_valid_q;
+  logic [AXIS_W-1:0] beat_data_q;
+  logic beat_last_q;
+  logic beat_accept;
+  logic header_beat;
+  logic round_end;
+  logic round_short;
+  logic round_long;
+  logic skip_end;
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved header bits are not checked
+  cq_round_header_t beat_header;
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // The reduced build carries fewer syndrome bits than three beats hold
+  logic [ROUND_PAYLOAD_W-HEADER_W-1:0] round_payload;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_SIDES-1:0][CHECKS-1:0] round_syn;
+
+  // Round decisions
+  logic header_gap;
+  logic header_dropped;
+  logic header_early_first;
+  logic round_live;
+  logic [EXP_W-1:0] round_experiment;
+  logic [SEQ_W-1:0] round_last_good_seq;
+  logic round_good;
+  logic round_length_abort;
+
+  // Produced entries
+  logic entry_a_valid;
+  cq_round_entry_t entry_a;
+  logic entry_b_valid;
+  cq_round_entry_t entry_b;
+
+  // Accept beats only out of reset and outside a clear, with room for a marker and a round
+  // beyond the entries staged in front of the FIFO and the two a registered beat may add
+  assign clear_active = regs_ingest_ctrl.soft_clear || clearing_q;
+  assign s_axis_tready = rst_n && !clear_active &&
+      ({1'b0, round_fifo_free} >= (LEVEL_W + 1)'(stage_count_q) +
+       (LEVEL_W + 1)'({beat_valid_q, 1'b0}) + (LEVEL_W + 1)'(2));
+
+  // Register the beat at the port, so that no port path reaches the round logic
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= s_axis_tvalid && s_axis_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axis_tvalid && s_axis_tready) begin
+      beat_data_q <= s_axis_tdata;
+      beat_last_q <= s_axis_tlast;
+    end
+  end
+
+  assign beat_accept = beat_valid_q && !clear_active;
+  assign header_beat = beat_accept && !skip_to_last_q && (beat_index_q == '0);
+  assign round_end = beat_accept && !skip_to_last_q && (beat_last_q || (beat_index_q == LAST_BEAT));
+  assign round_short = round_end && beat_last_q && (beat_index_q != LAST_BEAT);
+  assign round_long = round_end && !beat_last_q;
+  assign skip_end = beat_accept && skip_to_last_q && beat_last_q;
+
+  // Assemble header and payload; a good round always ends on its third beat, so its header
+  // fields come from the registers
+  assign beat_header = cq_round_header_t'(beat_data_q[HEADER_W-1:0]);
+  assign round_payload = {beat_data_q, beat1_q, beat0_syn_q};
+  assign round_syn = round_payload[NUM_SIDES*CHECKS-1:0];
+
+  // Check the header against the open experiment
+  assign header_early_first = header_beat && beat_header.first_round && experiment_open_q;
+  assign header_gap = header_beat && !beat_header.first_round && experiment_open_q &&
+      (beat_header.seq != expected_seq_q);
+  assign header_dropped = header_beat && !beat_header.first_round && !experiment_open_q;
+
+  // Track the round being assembled
+  always_comb begin
+    round_live = round_live_q;
+    round_experiment = experiment_q;
+    round_last_good_seq = last_seq_q;
+    if (header_beat) begin
+      round_live = beat_header.first_round || (experiment_open_q && !header_gap);
+      if (beat_header.first_round) begin
+        round_experiment = experiment_next_q;
+        round_last_good_seq = '0;
+      end
+    end
+  end
+
+  assign round_length_abort = round_end && round_live && (round_short || round_long);
+  assign round_good = round_end && round_live && !round_short && !round_long;
+
+  // Form the header-time marker
+  always_comb begin
+    entry_a = '0;
+    entry_a.abort_marker = 1'b1;
+    entry_a.experiment = experiment_q;
+    entry_a.seq = last_seq_q;
+    entry_a.cause = header_gap ? CAUSE_GAP : CAUSE_EARLY_FIRST;
+  end
+  assign entry_a_valid = header_early_first || header_gap;
+
+  // Form the end-of-round entry
+  always_comb begin
+    entry_b = '0;
+    entry_b.experiment = round_experiment;
+    if (round_good) begin
+      entry_b.cause = CAUSE_NONE;
+      entry_b.first_round = round_first_q;
+      entry_b.final_round = round_final_q;
+      entry_b.seq = round_seq_q;
+      entry_b.events = round_first_q ? round_syn : (round_syn ^ prev_syn_q);
+    end else begin
+      entry_b.abort_marker = 1'b1;
+      entry_b.cause = round_short ? CAUSE_SHORT : CAUSE_LONG;
+      entry_b.seq = round_last_good_seq;
+    end
+  end
+  assign entry_b_valid = round_good || round_length_abort;
+
+  // Stage produced entries in registers, because the FIFO write enable fans out widely
+  assign round_fifo_push = (stage_count_q != '0) && !round_fifo_full && !clear_active;
+  assign round_fifo_push_entry = stage_entry_q[0];
+  assign stage_kept = stage_count_q - 2'(round_fifo_push);
+  assign stage_produced = 2'(entry_a_valid) + 2'(entry_b_valid);
+  assign stage_first = entry_a_valid ? entry_a : entry_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_count_q <= '0;
+    end else if (clear_active) begin
+      stage_count_q <= '0;
+    end else begin
+      stage_count_q <= stage_kept + stage_produced;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_kept == '0) begin
+      stage_entry_q[0] <= stage_first;
+      stage_entry_q[1] <= entry_b;
+    end else begin
+      stage_entry_q[0] <= round_fifo_push ? stage_entry_q[1] : stage_entry_q[0];
+      stage_entry_q[1] <= stage_first;
+    end
+  end
+
+  // Advance beat framing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index_q   <= '0;
+      skip_to_last_q <= 1'b0;
+      round_live_q   <= 1'b0;
+    end else if (clear_active) begin
+      beat_index_q   <= '0;
+      skip_to_last_q <= 1'b0;
+      round_live_q   <= 1'b0;
+    end else if (beat_accept) begin
+      if (skip_to_last_q) begin
+        skip_to_last_q <= !skip_end;
+      end else if (round_end) begin
+        beat_index_q   <= '0;
+        skip_to_last_q <= round_long;
+        round_live_q   <= 1'b0;
+      end else begin
+        beat_index_q <= beat_index_q + BEAT_W'(1);
+        round_live_q <= round_live;
+      end
+    end
+  end
+
+  // Capture the first two beats
+  always_ff @(posedge clk) begin
+    if (header_beat) begin
+      round_seq_q   <= beat_header.seq;
+      round_first_q <= beat_header.first_round;
+      round_final_q <= beat_header.final_round;
+      beat0_syn_q   <= beat_data_q[AXIS_W-1:HEADER_W];
+    end
+    if (beat_accept && !skip_to_last_q && (beat_index_q == BEAT_W'(1))) begin
+      beat1_q <= beat_data_q;
+    end
+  end
+
+  // Open and close experiments
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      experiment_open_q <= 1'b0;
+      experiment_q <= '1;
+      experiment_next_q <= '0;
+      last_seq_q <= '0;
+      expected_seq_q <= '0;
+    end else if (clear_active) begin
+      experiment_open_q <= 1'b0;
+    end else begin
+      if (header_beat) begin
+        experiment_open_q <= beat_header.first_round || (experiment_open_q && !header_gap);
+      end
+      if (round_length_abort || (round_good && round_final_q)) begin
+        experiment_open_q <= 1'b0;
+      end
+      if (header_beat && beat_header.first_round) begin
+        experiment_q <= experiment_next_q;
+        experiment_next_q <= experiment_next_q + EXP_W'(1);
+        last_seq_q <= '0;
+      end
+      if (round_good) begin
+        last_seq_q <= round_seq_q;
+        expected_seq_q <= round_seq_q + SEQ_W'(1);
+      end
+    end
+  end
+
+  // Keep the last good syndromes
+  always_ff @(posedge clk) begin
+    if (round_good) begin
+      prev_syn_q <= round_syn;
+    end
+  end
+
+  // Drain the FIFO during a clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_q <= 1'b0;
+    end else begin
+      clearing_q <= clear_active && (round_fifo_level > LEVEL_W'(1));
+    end
+  end
+
+  assign round_fifo_pop = clear_active ? round_fifo_not_empty : seq_ingest_pop;
+
+  cq_fifo #(
+      .WIDTH(ENTRY_BITS),
+      .DEPTH(ROUND_FIFO_DEPTH)
+  ) u_round_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (round_fifo_push),
+      .push_data(round_fifo_push_entry),
+      .pop      (round_fifo_pop),
+      .head     (round_fifo_head),
+      .not_empty(round_fifo_not_empty),
+      .full     (round_fifo_full),
+      .free     (round_fifo_free),
+      .level    (round_fifo_level)
+  );
+
+  assign ingest_seq_head_valid = round_fifo_not_empty && !clear_active;
+  assign ingest_seq_head = cq_round_entry_t'(round_fifo_head);
+
+  // Register the counted events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q <= '0;
+      event_q.round_accepted <= round_good;
+      event_q.error[ERR_GAP] <= header_gap;
+      event_q.error[ERR_SHORT] <= round_length_abort && round_short;
+      event_q.error[ERR_LONG] <= round_length_abort && round_long;
+      event_q.error[ERR_EARLY_FIRST] <= header_early_first;
+      event_q.error[ERR_DROPPED_ROUND] <= header_dropped;
+    end
+  end
+
+  assign ingest_regs_event = event_q;
+
+endmodule
