@@ -1,0 +1,256 @@
+// Store protocol checker
+
+module cq_store_checker
+  import cq_pkg::*;
+(
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input cq_var_read_req_t [ NUM_PROC-1:0]                 proc_store_var_req,
+    input logic             [ NUM_PROC-1:0]                 store_proc_var_ready,
+    input cq_chan_write_t   [ NUM_PROC-1:0]                 proc_store_chan_write,
+    input cq_post_write_t   [ NUM_PROC-1:0]                 proc_store_post_write,
+    input cq_row_req_t      [ NUM_PROC-1:0]                 proc_store_cmsg_req,
+    input cq_cmsg_write_t   [ NUM_PROC-1:0]                 proc_store_cmsg_write,
+    input cq_row_req_t      [ NUM_PROC-1:0]                 proc_store_syn_req,
+    input logic                                             shift_valid,
+    input logic             [   SLOT_W-1:0]                 shift_slot,
+    input logic                                             fold_valid,
+    input logic             [   SLOT_W-1:0]                 fold_slot,
+    input logic             [    ROW_W-1:0]                 fold_row,
+    input logic             [NUM_SIDES-1:0]                 commit_store_block_valid,
+    input logic             [NUM_SIDES-1:0][    SLOT_W-1:0] commit_store_block_slot,
+    input logic             [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending
+);
+
+  logic [ NUM_PROC-1:0]                 read_accept;
+  logic [ NUM_PROC-1:0]                 read_forwarded;
+  logic [ NUM_PROC-1:0]                 write_pending;
+  logic [ NUM_PROC-1:0]                 write_blocked;
+  logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift_q;
+  logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift;
+  logic                                 newest_valid_q;
+  logic [   SLOT_W-1:0]                 newest_slot_q;
+
+  function automatic int unsigned bank_index(input cq_bank_t bank);
+    return int'(bank.side) * WINDOW + int'(bank.slot);
+  endfunction
+
+  // Track the slot that the last shift filled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_valid_q <= 1'b0;
+      newest_slot_q  <= '0;
+    end else if (shift_valid) begin
+      newest_valid_q <= 1'b1;
+      newest_slot_q  <= shift_slot;
+    end
+  end
+
+  // Note blocks read since their slot was last refilled
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
+    for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot
+      localparam int unsigned BANK = side * WINDOW + slot;
+
+      logic shift_here;
+
+      assign shift_here = shift_valid && (shift_slot == SLOT_W'(slot));
+
+      for (genvar block = 0; block < COL_BLOCKS; block++) begin : g_block
+        logic read_here;
+
+        always_comb begin
+          read_here = 1'b0;
+          for (int proc = 0; proc < NUM_PROC; proc++) begin
+            read_here |= read_accept[proc] &&
+                (proc_store_var_req[proc].bank.side == 1'(side)) &&
+                (proc_store_var_req[proc].bank.slot == SLOT_W'(slot)) &&
+                (proc_store_var_req[proc].col_block == CB_W'(block));
+          end
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            read_since_shift_q[BANK][block] <= 1'b0;
+          end else if (read_here || shift_here) begin
+            read_since_shift_q[BANK][block] <= !shift_here;
+          end
+        end
+
+        // Reads before a shift in this cycle belong to the old round
+        assign read_since_shift[BANK][block] = read_since_shift_q[BANK][block] && !shift_here;
+      end
+    end
+
+    // The capture block covers the bank from the cycle after the shift, before any new read
+    a_block_before_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_store_block_valid[side] |->
+        (read_since_shift[side*WINDOW+int'(commit_store_block_slot[side])] == '0))
+    else
+      $error(
+          "store: bank %0d.%0d was read after its shift before its capture block rose",
+          side,
+          commit_store_block_slot[side]
+      );
+  end
+
+  // Per-processor terms
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc
+    assign read_accept[proc] = proc_store_var_req[proc].valid && store_proc_var_ready[proc];
+
+    always_comb begin
+      read_forwarded[proc] = 1'b0;
+      for (int writer = 0; writer < NUM_PROC; writer++) begin
+        read_forwarded[proc] |= proc_store_post_write[writer].valid &&
+            (proc_store_post_write[writer].bank == proc_store_var_req[proc].bank) &&
+            (proc_store_post_write[writer].col_block == proc_store_var_req[proc].col_block);
+      end
+    end
+
+    int unsigned write_bank;
+
+    assign write_bank = bank_index(proc_store_post_write[proc].bank);
+    assign write_pending[proc] = pending[write_bank][proc_store_post_write[proc].col_block];
+    assign write_blocked[proc] = commit_store_block_valid[proc_store_post_write[proc].bank.side] &&
+        (commit_store_block_slot[proc_store_post_write[proc].bank.side] ==
+         proc_store_post_write[proc].bank.slot) &&
+        read_since_shift[write_bank][proc_store_post_write[proc].col_block];
+
+    // Requests stay inside the window
+    a_read_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_var_req[proc].valid |->
+        (int'(proc_store_var_req[proc].bank.slot) < WINDOW) &&
+        (int'(proc_store_var_req[proc].col_block) < COL_BLOCKS))
+    else $error("store: processor %0d reads outside the window", proc);
+
+    a_syn_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_syn_req[proc].valid |->
+        (int'(proc_store_syn_req[proc].bank.slot) < WINDOW) &&
+        (int'(proc_store_syn_req[proc].row) < BLOCK_ROWS))
+    else $error("store: processor %0d reads a syndrome row outside the window", proc);
+
+    a_post_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_post_write[proc].valid |->
+        (int'(proc_store_post_write[proc].bank.slot) < WINDOW) &&
+        (int'(proc_store_post_write[proc].col_block) < COL_BLOCKS))
+    else $error("store: processor %0d writes outside the window", proc);
+
+    a_cmsg_read_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_cmsg_req[proc].valid |->
+        (int'(proc_store_cmsg_req[proc].bank.slot) < WINDOW) &&
+        (int'(proc_store_cmsg_req[proc].row) < BLOCK_ROWS))
+    else $error("store: processor %0d reads a check row outside the window", proc);
+
+    a_cmsg_write_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_cmsg_write[proc].valid |->
+        (int'(proc_store_cmsg_write[proc].bank.slot) < WINDOW) &&
+        (int'(proc_store_cmsg_write[proc].row) < BLOCK_ROWS))
+    else $error("store: processor %0d writes a check row outside the window", proc);
+
+    // A write-back needs the read that set its pending bit
+    a_write_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_post_write[proc].valid |-> write_pending[proc])
+    else $error("store: processor %0d writes a block without a pending read", proc);
+
+    // A read of a pending block is accepted only with its write in the same cycle
+    a_read_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) read_accept[proc] && pending[bank_index(
+        proc_store_var_req[proc].bank
+    )][proc_store_var_req[proc].col_block] |-> read_forwarded[proc])
+    else $error("store: processor %0d read a pending block without forwarding", proc);
+
+    // The commit capture precedes the first write into a reused bank. Drains of the old round
+    // still land while the bank waits, so only a write whose read followed the shift counts.
+    a_write_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_post_write[proc].valid |-> !write_blocked[proc])
+    else
+      $error(
+          "store: processor %0d writes block %0d of bank %0d.%0d before its capture",
+          proc,
+          proc_store_post_write[proc].col_block,
+          proc_store_post_write[proc].bank.side,
+          proc_store_post_write[proc].bank.slot
+      );
+
+    // Only processor 0 owns check rows of the newest round
+    if (proc != 0) begin : g_newest
+      a_cmsg_newest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          proc_store_cmsg_write[proc].valid && newest_valid_q |->
+          (proc_store_cmsg_write[proc].bank.slot != newest_slot_q))
+      else $error("store: processor %0d writes a check row of the newest round", proc);
+    end
+
+    // Pairs of processors
+    for (genvar other = proc + 1; other < NUM_PROC; other++) begin : g_other
+      a_post_word_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          proc_store_post_write[proc].valid && proc_store_post_write[other].valid |->
+          (proc_store_post_write[proc].bank != proc_store_post_write[other].bank) ||
+          (proc_store_post_write[proc].col_block != proc_store_post_write[other].col_block))
+      else $error("store: processors %0d and %0d write one posterior word", proc, other);
+
+      if ((proc % 2) == (other % 2)) begin : g_same_port
+        a_post_port_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            proc_store_post_write[proc].valid && proc_store_post_write[other].valid |->
+            (proc_store_post_write[proc].bank != proc_store_post_write[other].bank))
+        else $error("store: processors %0d and %0d share one write port", proc, other);
+      end
+
+      a_read_bank_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          proc_store_var_req[proc].valid && proc_store_var_req[other].valid |->
+          (proc_store_var_req[proc].bank != proc_store_var_req[other].bank))
+      else $error("store: processors %0d and %0d read one bank", proc, other);
+
+      a_chan_bank_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          proc_store_chan_write[proc].valid && proc_store_chan_write[other].valid |->
+          (proc_store_chan_write[proc].bank != proc_store_chan_write[other].bank))
+      else $error("store: processors %0d and %0d write one channel bank", proc, other);
+
+      a_cmsg_read_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          proc_store_cmsg_req[proc].valid && proc_store_cmsg_req[other].valid |->
+          (proc_store_cmsg_req[proc].bank != proc_store_cmsg_req[other].bank))
+      else $error("store: processors %0d and %0d read one message bank", proc, other);
+
+      a_cmsg_write_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          proc_store_cmsg_write[proc].valid && proc_store_cmsg_write[other].valid |->
+          (proc_store_cmsg_write[proc].bank != proc_store_cmsg_write[other].bank))
+      else $error("store: processors %0d and %0d write one message bank", proc, other);
+    end
+  end
+
+  // A shift never meets an accepted read
+  a_shift_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_valid |-> (read_accept == '0))
+  else $error("store: a read was accepted in a shift cycle");
+
+  // A fold never lands in the slot being refilled
+  a_fold_not_shifted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fold_valid && shift_valid |->
+      (fold_slot != shift_slot))
+  else $error("store: a fold targets the slot of the shift");
+
+  a_fold_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fold_valid |->
+      (int'(fold_slot) < WINDOW) && (int'(fold_row) < BLOCK_ROWS))
+  else $error("store: a fold names a row outside the window");
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_valid |-> (int'(shift_slot) < WINDOW))
+  else $error("store: a shift names a slot outside the window");
+
+endmodule
