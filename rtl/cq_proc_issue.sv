@@ -1,0 +1,250 @@
+// Window processor circulant issue
+
+module cq_proc_issue
+  import cq_pkg::*;
+  import cq_proc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input cq_row_table_t [       NUM_SIDES-1:0][BLOCK_ROWS-1:0] cfg_issue_row,
+    input logic          [STRENGTH_ENTRIES-1:0][STRENGTH_W-1:0] cfg_issue_strength,
+    input cq_window_t                                           seq_issue_window,
+
+    input  cq_layer_t walk_issue_layer,
+    input  logic      walk_issue_valid,
+    input  cq_layer_t walk_issue_next_layer,
+    input  logic      walk_issue_next_valid,
+    output logic      issue_walk_pop,
+
+    input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_issue_fold_busy,
+
+    input logic [    NUM_ACC-1:0] writeback_issue_acc_free,
+    input logic [    NUM_ACC-1:0] writeback_issue_acc_idle,
+    input logic [    NUM_ACC-1:0] writeback_issue_acc_single,
+    input logic                   writeback_issue_active,
+    input logic                   writeback_issue_select,
+    input logic [    COUNT_W-1:0] writeback_issue_index,
+    input logic                   writeback_issue_free,
+    input logic [EDGE_ADDR_W-1:0] writeback_issue_free_slot,
+
+    output cq_var_read_req_t issue_store_var_req,
+    input  logic             store_issue_var_ready,
+
+    output cq_row_req_t        issue_store_cmsg_req,
+    input  cq_cmsg_read_data_t store_issue_cmsg_data,
+
+    output logic         issue_read_accept,
+    output cq_edge_tag_t issue_read_tag,
+    output cq_strength_t issue_read_strength,
+    output cq_msg_word_t issue_read_message,
+    output logic         issue_top_busy,
+    output logic         issue_top_open
+);
+
+  // Entry chosen for the next read
+  typedef struct packed {
+    logic valid;
+    logic [ENTRY_W-1:0] entry;
+    logic first;
+    logic last;
+    logic [ENTRY_W-1:0] rank;
+    logic [COUNT_W-1:0] live_count;
+    logic retiring;
+    cq_bank_t var_bank;
+    logic [CB_W-1:0] col_block;
+    logic [SHIFT_W-1:0] shift;
+    cq_strength_t strength;
+    cq_bank_t check_bank;
+    logic [ROW_W-1:0] row;
+  } cq_choice_t;
+
+  logic       [  LAYER_MAX-1:0] issued_q;
+  logic       [ EDGE_DEPTH-1:0] edge_free_q;
+  logic                         acc_q;
+  cq_choice_t                   choice_q;
+
+  logic       [  LAYER_MAX-1:0] written;
+  logic       [  LAYER_MAX-1:0] issued_after;
+  cq_choice_t                   choice_stay;
+  cq_choice_t                   choice_after;
+  logic       [EDGE_ADDR_W-1:0] edge_slot;
+  logic                         edge_room;
+  logic                         fold_clear;
+  logic                         acc_clear;
+  logic                         accept;
+
+  // Choose the lowest entry not yet issued, preferring one whose word is written back
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic cq_choice_t choose(input cq_layer_t layer, input logic layer_valid,
+                                        input logic [LAYER_MAX-1:0] issued,
+                                        input logic [LAYER_MAX-1:0] preferred);
+    cq_choice_t result;
+    logic [LAYER_MAX-1:0] remaining;
+    logic [LAYER_MAX-1:0] candidates;
+    logic [ENTRY_W-1:0] entry;
+    cq_circ_entry_t circulant;
+    int unsigned target;
+    remaining = layer.live & ~issued;
+    candidates = ((remaining & preferred) != '0) ? (remaining & preferred) : remaining;
+    entry = '0;
+    for (int j = LAYER_MAX - 1; j >= 0; j--) begin
+      if (candidates[j]) begin
+        entry = ENTRY_W'(j);
+      end
+    end
+    circulant = cfg_issue_row[layer.side][layer.row].entry[entry];
+    target = int'(layer.position) + int'(circulant.coupling);
+    if (target > WINDOW - 1) begin
+      target = WINDOW - 1;
+    end
+    result = '0;
+    result.valid = layer_valid && (remaining != '0);
+    result.entry = entry;
+    result.first = (issued == '0);
+    result.last = ((remaining & ~(LAYER_MAX'(1) << entry)) == '0);
+    result.rank = layer.rank[entry];
+    result.live_count = layer.live_count;
+    result.retiring = (layer.position == POS_W'(WINDOW - 1));
+    result.var_bank.side = layer.side;
+    result.var_bank.slot = seq_issue_window[target].slot;
+    result.col_block = circulant.col_block;
+    result.shift = circulant.shift;
+    result.strength = cq_strength_t'(cfg_issue_strength[target]);
+    result.check_bank.side = layer.side;
+    result.check_bank.slot = layer.slot;
+    result.row = layer.row;
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Mark entries whose word the previous layer has written back, counting a write in this cycle
+  always_comb begin
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      written[j] = !walk_issue_layer.depend[j] || writeback_issue_acc_idle[!acc_q] ||
+          (writeback_issue_acc_single[!acc_q] && writeback_issue_active &&
+           (writeback_issue_select == !acc_q) &&
+           (int'(walk_issue_layer.depend_rank[j]) <= int'(writeback_issue_index)));
+    end
+  end
+
+  // Prepare the next choice both for an accepted and for a refused read, so that the store's
+  // ready only selects between them. The request then leaves from a register, because the
+  // store's read data arrives late in the cycle.
+  always_comb begin
+    issued_after = issued_q | (LAYER_MAX'(1) << choice_q.entry);
+    choice_stay  = choose(walk_issue_layer, walk_issue_valid, issued_q, written);
+    if (choice_q.last) begin
+      choice_after =
+          choose(walk_issue_next_layer, walk_issue_next_valid, '0, ~walk_issue_next_layer.depend);
+    end else begin
+      choice_after = choose(walk_issue_layer, walk_issue_valid, issued_after, written);
+    end
+  end
+
+  // Check edge buffer room, fold and accumulator
+  always_comb begin
+    edge_slot = '0;
+    for (int e = EDGE_DEPTH - 1; e >= 0; e--) begin
+      if (edge_free_q[e]) begin
+        edge_slot = EDGE_ADDR_W'(e);
+      end
+    end
+  end
+
+  assign edge_room = (edge_free_q != '0);
+  assign fold_clear = !choice_q.first ||
+      !commit_issue_fold_busy[choice_q.check_bank.side][choice_q.check_bank.slot];
+  assign acc_clear = !choice_q.first || writeback_issue_acc_free[acc_q];
+
+  // Request the column block and the check row
+  always_comb begin
+    issue_store_var_req = '0;
+    issue_store_var_req.valid = choice_q.valid && edge_room && fold_clear && acc_clear;
+    issue_store_var_req.bank = choice_q.var_bank;
+    issue_store_var_req.col_block = choice_q.col_block;
+
+    issue_store_cmsg_req = '0;
+    issue_store_cmsg_req.valid = choice_q.valid;
+    issue_store_cmsg_req.bank = choice_q.check_bank;
+    issue_store_cmsg_req.row = choice_q.row;
+  end
+
+  assign accept = issue_store_var_req.valid && store_issue_var_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice_q <= '0;
+    end else begin
+      choice_q <= accept ? choice_after : choice_stay;
+    end
+  end
+
+  // Take the lowest free edge slot, and return slots as write-back reads them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_free_q <= '1;
+    end else begin
+      for (int e = 0; e < EDGE_DEPTH; e++) begin
+        if (accept && (edge_slot == EDGE_ADDR_W'(e))) begin
+          edge_free_q[e] <= 1'b0;
+        end else if (writeback_issue_free && (writeback_issue_free_slot == EDGE_ADDR_W'(e))) begin
+          edge_free_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Track issued entries and the accumulator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+      acc_q <= 1'b0;
+    end else if (accept) begin
+      if (choice_q.last) begin
+        issued_q <= '0;
+        acc_q <= !acc_q;
+      end else begin
+        issued_q <= issued_after;
+      end
+    end
+  end
+
+  // Select the old message of each check lane for the chosen entry, left in sign and magnitude
+  // because the row arrives late in the cycle
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      cq_cmsg_t message;
+      message = store_issue_cmsg_data.word[k];
+      issue_read_message[k].magnitude = store_issue_cmsg_data.fresh ? '0 :
+          (choice_q.entry == message.index) ? message.min2 : message.min1;
+      issue_read_message[k].negative = !store_issue_cmsg_data.fresh &&
+          (message.parity ^ message.signs[choice_q.entry]);
+    end
+  end
+
+  // Tag the edge for the read stages
+  always_comb begin
+    issue_read_tag = '0;
+    issue_read_tag.entry = choice_q.entry;
+    issue_read_tag.edge_slot = edge_slot;
+    issue_read_tag.rank = choice_q.rank;
+    issue_read_tag.retiring = choice_q.retiring;
+    issue_read_tag.acc = acc_q;
+    issue_read_tag.first = choice_q.first;
+    issue_read_tag.last = choice_q.last;
+    issue_read_tag.live_count = choice_q.live_count;
+    issue_read_tag.var_bank = choice_q.var_bank;
+    issue_read_tag.col_block = choice_q.col_block;
+    issue_read_tag.shift = choice_q.shift;
+    issue_read_tag.check_bank = choice_q.check_bank;
+    issue_read_tag.row = choice_q.row;
+  end
+
+  assign issue_read_accept = accept;
+  assign issue_read_strength = choice_q.strength;
+  assign issue_walk_pop = accept && choice_q.last;
+  assign issue_top_busy = choice_q.valid;
+  assign issue_top_open = accept && choice_q.first;
+
+endmodule

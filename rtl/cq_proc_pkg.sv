@@ -1,0 +1,120 @@
+// Window processor definitions
+
+package cq_proc_pkg;
+
+  import cq_pkg::*;
+
+  // Edge buffer for two layers in flight. Slots are reused as soon as write-back reads them, and
+  // 14 entries measured no slower than 16 at the largest size, so the buffer is capped there.
+  localparam int unsigned EDGE_FULL_DEPTH = 2 * LAYER_MAX;
+  localparam int unsigned EDGE_DEPTH = (EDGE_FULL_DEPTH < 14) ? EDGE_FULL_DEPTH : 14;
+  localparam int unsigned EDGE_ADDR_W = $clog2(EDGE_DEPTH);
+
+  // Layer walk
+  localparam int unsigned STEP_W = (SPAN > 1) ? $clog2(SPAN) : 1;
+  localparam int unsigned LAYER_COUNT_W = 3;
+  localparam int unsigned NUM_ACC = 2;
+
+  // Old message of one check lane, as sign and magnitude
+  typedef struct packed {
+    logic negative;
+    logic [MAG_W-1:0] magnitude;
+  } cq_msg_half_t;
+
+  typedef cq_msg_half_t [CIRC-1:0] cq_msg_word_t;
+
+  // Layer found live by the walk
+  typedef struct packed {
+    logic side;
+    logic [ROW_W-1:0] row;
+    logic [POS_W-1:0] position;
+    logic [SLOT_W-1:0] slot;
+    logic [LAYER_MAX-1:0] live;
+    logic [COUNT_W-1:0] live_count;
+    logic [LAYER_MAX-1:0][ENTRY_W-1:0] rank;
+    logic [LAYER_MAX-1:0] depend;
+    logic [LAYER_MAX-1:0][ENTRY_W-1:0] depend_rank;
+  } cq_layer_t;
+
+  // Variable word of an entry, by window position and column block
+  typedef struct packed {
+    logic [POS_W-1:0] position;
+    logic [CB_W-1:0]  col_block;
+  } cq_word_t;
+
+  // Edge in flight through the read stages
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic [EDGE_ADDR_W-1:0] edge_slot;
+    logic [ENTRY_W-1:0] rank;
+    logic retiring;
+    logic acc;
+    logic first;
+    logic last;
+    logic [COUNT_W-1:0] live_count;
+    cq_bank_t var_bank;
+    logic [CB_W-1:0] col_block;
+    logic [SHIFT_W-1:0] shift;
+    cq_bank_t check_bank;
+    logic [ROW_W-1:0] row;
+  } cq_edge_tag_t;
+
+  // Edge buffer sideband
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    cq_bank_t var_bank;
+    logic [CB_W-1:0] col_block;
+    logic [SHIFT_W-1:0] shift;
+  } cq_edge_side_t;
+
+  // Check node update from the second read stage
+  typedef struct packed {
+    logic valid;
+    logic acc;
+    logic first;
+    logic last;
+    logic [ENTRY_W-1:0] entry;
+    logic [CIRC-1:0][MAG_W-1:0] mag;
+    logic [CIRC-1:0] sign;
+    logic [CIRC-1:0] syndrome;
+  } cq_cn_update_t;
+
+  // Edge buffer slot of one rank in write-back order
+  typedef struct packed {
+    logic valid;
+    logic acc;
+    logic [ENTRY_W-1:0] rank;
+    logic [EDGE_ADDR_W-1:0] edge_slot;
+  } cq_slot_map_t;
+
+  // Layer whose reads have all passed the check node
+  typedef struct packed {
+    logic valid;
+    logic acc;
+    logic retiring;
+    logic [COUNT_W-1:0] live_count;
+    cq_bank_t check_bank;
+    logic [ROW_W-1:0] row;
+  } cq_layer_ready_t;
+
+  // Message of one edge from a compressed check message
+  function automatic cq_msg_t edge_message(input cq_cmsg_t message,
+                                           input logic [ENTRY_W-1:0] entry);
+    logic [MAG_W-1:0] magnitude;
+    logic negative;
+    magnitude = (entry == message.index) ? message.min2 : message.min1;
+    negative  = message.parity ^ message.signs[entry];
+    return negative ? -cq_msg_t'({1'b0, magnitude}) : cq_msg_t'({1'b0, magnitude});
+  endfunction
+
+  // Scale a minimum by the normalization factor
+  function automatic logic [MAG_W-1:0] normalize(input logic [MAG_W-1:0] magnitude,
+                                                 input logic [NORM_W-1:0] norm);
+    logic [MAG_W+NORM_W-1:0] product;
+    logic [MAG_W+NORM_W-1:0] scaled;
+    product = magnitude * norm;
+    scaled  = product >> NORM_SHIFT;
+    return (scaled > (MAG_W + NORM_W)'(MAG_MAX)) ? MAG_W'(MAG_MAX) : scaled[MAG_W-1:0];
+  endfunction
+
+endpackage

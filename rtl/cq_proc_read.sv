@@ -1,0 +1,251 @@
+// Window processor read stages
+
+module cq_proc_read
+  import cq_pkg::*;
+  import cq_proc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         issue_read_request,
+    input logic         issue_read_accept,
+    input cq_edge_tag_t issue_read_tag,
+    input cq_strength_t issue_read_strength,
+    input cq_msg_word_t issue_read_message,
+
+    input cq_var_read_data_t store_read_var_data,
+    input cq_prior_t         prior_read_value,
+
+    output cq_chan_write_t read_store_chan_write,
+
+    output cq_row_req_t            read_store_syn_req,
+    input  logic        [CIRC-1:0] store_read_syn_data,
+
+    output logic                            read_edge_write,
+    output logic          [EDGE_ADDR_W-1:0] read_edge_addr,
+    output cq_post_word_t                   read_edge_v2c,
+    output cq_edge_side_t                   read_edge_side,
+
+    output cq_cn_update_t   read_check_update,
+    output cq_slot_map_t    read_writeback_slot,
+    output cq_layer_ready_t read_writeback_ready,
+    output logic            read_top_busy
+);
+
+  localparam int unsigned SCALED_W = PRIOR_W + STRENGTH_W + 2;
+  localparam int unsigned PRIOR_SCALED_W = PRIOR_W + STRENGTH_W;
+  localparam int unsigned SUM_W = POST_W + 3;
+
+  cq_post_word_t                                   post_first;
+  cq_chan_word_t                                   chan_first;
+  logic signed     [    STRENGTH_W+1:0]            prior_weight;
+  logic signed     [PRIOR_SCALED_W-1:0]            prior_scaled;
+
+  logic                                            valid_r1_q;
+  cq_edge_tag_t                                    tag_r1_q;
+  cq_block_state_e                                 state_r1_q;
+  cq_post_word_t                                   post_r1_q;
+  cq_chan_word_t                                   chan_r1_q;
+  logic signed     [PRIOR_SCALED_W-1:0]            prior_scaled_r1_q;
+  cq_msg_word_t                                    message_r1_q;
+  // Keep one copy of the strength per lane, because a single register fanning out to every
+  // lane's product was the longest part of the refresh path
+  (* keep *)cq_strength_t    [          CIRC-1:0]            strength_r1_q;
+
+  logic signed     [          CIRC-1:0][SUM_W-1:0] message_r1;
+  // Keep the posterior less the old message as its own sum, so that the refreshed posterior and
+  // the difference are built as two trees side by side
+  (* keep *)logic signed     [          CIRC-1:0][SUM_W-1:0] post_less_message;
+  cq_chan_word_t                                   chan_r1;
+  cq_chan_word_t                                   chan_back_r1;
+  cq_post_word_t                                   v2c_r1;
+
+  logic                                            valid_r2_q;
+  cq_edge_tag_t                                    tag_r2_q;
+  cq_post_word_t                                   v2c_r2_q;
+
+  logic            [          CIRC-1:0][MAG_W-1:0] mag_r2;
+  logic            [          CIRC-1:0]            sign_r2;
+
+  // Rotate variables onto check lanes as the block arrives, and start a FRESH block from the prior
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      if (store_read_var_data.state == BLOCK_FRESH) begin
+        post_first[k] = POST_W'(prior_read_value);
+        chan_first[k] = prior_read_value;
+      end else begin
+        post_first[k] = store_read_var_data.post[SHIFT_W'(k)+issue_read_tag.shift];
+        chan_first[k] = store_read_var_data.chan[SHIFT_W'(k)+issue_read_tag.shift];
+      end
+    end
+  end
+
+  // Scale the prior once per block, so that each lane of the refresh adds one product. The
+  // product (8 - strength) * prior lies within +-496, so ten bits hold it.
+  assign prior_weight = (STRENGTH_W + 2)'(1 << STRENGTH_SHIFT) -
+      (STRENGTH_W + 2)'(issue_read_strength);
+  assign prior_scaled = PRIOR_SCALED_W'(prior_read_value) * PRIOR_SCALED_W'(prior_weight);
+
+  // Capture the read data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r1_q <= 1'b0;
+      tag_r1_q <= '0;
+      state_r1_q <= BLOCK_FRESH;
+      strength_r1_q <= '0;
+    end else begin
+      valid_r1_q <= issue_read_accept;
+      if (issue_read_request) begin
+        tag_r1_q <= issue_read_tag;
+        state_r1_q <= store_read_var_data.state;
+        strength_r1_q <= {CIRC{issue_read_strength}};
+      end
+    end
+  end
+
+  // Load on every request rather than on acceptance, because the store's ready comes late and
+  // a refused read leaves the stage empty anyway
+  always_ff @(posedge clk) begin
+    if (issue_read_request) begin
+      post_r1_q <= post_first;
+      chan_r1_q <= chan_first;
+      prior_scaled_r1_q <= prior_scaled;
+      message_r1_q <= issue_read_message;
+    end
+  end
+
+  // Subtract the old message from the stored posterior
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      message_r1[k] = message_r1_q[k].negative ?
+          -SUM_W'(message_r1_q[k].magnitude) : SUM_W'(message_r1_q[k].magnitude);
+      post_less_message[k] = SUM_W'(cq_post_t'(post_r1_q[k])) - message_r1[k];
+    end
+  end
+
+  // Refresh the memory term of a STALE block, choosing the difference by the range of the
+  // refreshed posterior
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      cq_post_t post;
+      cq_prior_t chan;
+      cq_prior_t clipped;
+      cq_prior_t chan_new;
+      logic signed [SCALED_W-1:0] scaled;
+      logic signed [SUM_W-1:0] refreshed;
+      cq_post_t v2c_stale;
+      post = cq_post_t'(post_r1_q[k]);
+      chan = cq_prior_t'(chan_r1_q[k]);
+      clipped = sat_prior(SUM_W'(post));
+      scaled = strength_r1_q[k] * clipped + SCALED_W'(prior_scaled_r1_q);
+      chan_new = sat_prior(SUM_W'(scaled >>> STRENGTH_SHIFT));
+      refreshed = SUM_W'(post) - SUM_W'(chan) + SUM_W'(chan_new);
+      if (refreshed > $signed(SUM_W'(POST_MAX))) begin
+        v2c_stale = sat_post($signed(SUM_W'(POST_MAX)) - message_r1[k]);
+      end else if (refreshed < -$signed(SUM_W'(POST_MAX))) begin
+        v2c_stale = sat_post(-$signed(SUM_W'(POST_MAX)) - message_r1[k]);
+      end else begin
+        v2c_stale = sat_post(post_less_message[k] - SUM_W'(chan) + SUM_W'(chan_new));
+      end
+      if (state_r1_q == BLOCK_STALE) begin
+        chan_r1[k] = chan_new;
+        v2c_r1[k]  = v2c_stale;
+      end else begin
+        chan_r1[k] = chan;
+        v2c_r1[k]  = sat_post(post_less_message[k]);
+      end
+    end
+  end
+
+  // Write the channel term back in variable order on a first read
+  always_comb begin
+    for (int v = 0; v < CIRC; v++) begin
+      chan_back_r1[v] = chan_r1[SHIFT_W'(v)-tag_r1_q.shift];
+    end
+    read_store_chan_write = '0;
+    read_store_chan_write.valid = valid_r1_q && (state_r1_q != BLOCK_CURRENT);
+    read_store_chan_write.bank = tag_r1_q.var_bank;
+    read_store_chan_write.col_block = tag_r1_q.col_block;
+    read_store_chan_write.chan = chan_back_r1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r2_q <= 1'b0;
+      tag_r2_q   <= '0;
+    end else begin
+      valid_r2_q <= valid_r1_q;
+      if (valid_r1_q) begin
+        tag_r2_q <= tag_r1_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_r1_q) begin
+      v2c_r2_q <= v2c_r1;
+    end
+  end
+
+  // Take the magnitude and sign for the check node
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      cq_post_t v2c;
+      v2c = cq_post_t'(v2c_r2_q[k]);
+      sign_r2[k] = v2c[POST_W-1];
+      if (v2c[POST_W-1]) begin
+        mag_r2[k] = (-v2c > cq_post_t'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(-v2c);
+      end else begin
+        mag_r2[k] = (v2c > cq_post_t'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(v2c);
+      end
+    end
+  end
+
+  // Read the syndrome with the last entry of the layer
+  always_comb begin
+    read_store_syn_req = '0;
+    read_store_syn_req.valid = valid_r2_q && tag_r2_q.last;
+    read_store_syn_req.bank = tag_r2_q.check_bank;
+    read_store_syn_req.row = tag_r2_q.row;
+  end
+
+  // Store the edge and feed the check node
+  assign read_edge_write = valid_r2_q;
+  assign read_edge_addr  = tag_r2_q.edge_slot;
+  assign read_edge_v2c   = v2c_r2_q;
+
+  always_comb begin
+    read_edge_side = '0;
+    read_edge_side.entry = tag_r2_q.entry;
+    read_edge_side.var_bank = tag_r2_q.var_bank;
+    read_edge_side.col_block = tag_r2_q.col_block;
+    read_edge_side.shift = tag_r2_q.shift;
+
+    read_check_update = '0;
+    read_check_update.valid = valid_r2_q;
+    read_check_update.acc = tag_r2_q.acc;
+    read_check_update.first = tag_r2_q.first;
+    read_check_update.last = tag_r2_q.last;
+    read_check_update.entry = tag_r2_q.entry;
+    read_check_update.mag = mag_r2;
+    read_check_update.sign = sign_r2;
+    read_check_update.syndrome = store_read_syn_data;
+
+    read_writeback_slot = '0;
+    read_writeback_slot.valid = valid_r2_q;
+    read_writeback_slot.acc = tag_r2_q.acc;
+    read_writeback_slot.rank = tag_r2_q.rank;
+    read_writeback_slot.edge_slot = tag_r2_q.edge_slot;
+
+    read_writeback_ready = '0;
+    read_writeback_ready.valid = valid_r2_q && tag_r2_q.last;
+    read_writeback_ready.acc = tag_r2_q.acc;
+    read_writeback_ready.retiring = tag_r2_q.retiring;
+    read_writeback_ready.live_count = tag_r2_q.live_count;
+    read_writeback_ready.check_bank = tag_r2_q.check_bank;
+    read_writeback_ready.row = tag_r2_q.row;
+  end
+
+  assign read_top_busy = valid_r1_q;
+
+endmodule

@@ -1,0 +1,235 @@
+// Window processor layer walk
+
+module cq_proc_walk
+  import cq_pkg::*;
+  import cq_proc_pkg::*;
+#(
+    parameter int unsigned PROC_INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Shifts are looked up again at issue
+    input cq_row_table_t [NUM_SIDES-1:0][BLOCK_ROWS-1:0] cfg_walk_row,
+    // verilator lint_on UNUSEDSIGNAL
+    input cq_seq_proc_t seq_walk_ctrl,
+
+    input  logic      issue_walk_pop,
+    output cq_layer_t walk_issue_layer,
+    output logic      walk_issue_valid,
+    output cq_layer_t walk_issue_next_layer,
+    output logic      walk_issue_next_valid,
+    output logic      walk_top_busy
+);
+
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(BLOCK_ROWS - 1);
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(SPAN - 1);
+
+  logic                                       walk_active_q;
+  cq_phase_e                                  phase_q;
+  logic          [    ROW_W-1:0]              row_q;
+  logic          [   STEP_W-1:0]              step_q;
+
+  logic          [ OFFSET_W-1:0]              candidate_offset;
+  int unsigned                                candidate_position;
+  logic                                       candidate_side;
+  // verilator lint_off UNUSEDSIGNAL
+  // Liveness needs only the count, couplings and column blocks
+  cq_row_table_t                              candidate_table;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [ COUPLING+1:0]              coupling_live;
+  logic          [ COUPLING+1:0]              coupling_final;
+  logic          [LAYER_MAX-1:0]              entry_live;
+  logic                                       candidate_any;
+  logic                                       candidate_last;
+  logic                                       candidate_advance;
+
+  logic                                       found_valid_q;
+  cq_layer_t                                  found_q;
+  cq_layer_t                                  found_next;
+  cq_row_table_t                              found_table;
+  logic          [LAYER_MAX-1:0][ENTRY_W-1:0] writeback_position;
+  cq_word_t      [LAYER_MAX-1:0]              found_word;
+  cq_layer_t                                  ranked_layer;
+  logic                                       found_push;
+  logic                                       found_load;
+
+  cq_word_t      [LAYER_MAX-1:0]              previous_word_q;
+  logic          [LAYER_MAX-1:0]              previous_live_q;
+  logic          [LAYER_MAX-1:0][ENTRY_W-1:0] previous_rank_q;
+  cq_layer_t     [          1:0]              queue_q;
+  logic                                       read_ptr_q;
+  logic                                       write_ptr_q;
+  logic          [          1:0]              fifo_count_q;
+
+  // Evaluate the candidate layer
+  always_comb begin
+    candidate_offset = phase_offset(phase_q, int'(step_q));
+    candidate_position = SPAN * PROC_INDEX + int'(candidate_offset);
+    candidate_side = proc_side(PROC_INDEX, phase_q);
+    candidate_table = cfg_walk_row[candidate_side][row_q];
+
+    // Liveness per coupling from the window flags
+    coupling_live = '0;
+    coupling_final = '0;
+    for (int k = 0; k <= COUPLING; k++) begin
+      if (candidate_position + k <= WINDOW - 1) begin
+        coupling_live[k] = seq_walk_ctrl.window[candidate_position].valid &&
+            seq_walk_ctrl.window[candidate_position+k].valid;
+        coupling_final[k] = seq_walk_ctrl.window[candidate_position+k].final_round;
+        for (int d = 0; d < COUPLING; d++) begin
+          if (d < k && seq_walk_ctrl.window[candidate_position+d].first_round) begin
+            coupling_live[k] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Liveness per entry
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      entry_live[j] = (COUNT_W'(j) < candidate_table.count) &&
+          coupling_live[candidate_table.entry[j].coupling] &&
+          !(coupling_final[candidate_table.entry[j].coupling] &&
+            (int'(candidate_table.entry[j].col_block) >= DATA_BLOCKS));
+    end
+  end
+
+  always_comb begin
+    found_next = '0;
+    found_next.side = candidate_side;
+    found_next.row = row_q;
+    found_next.position = POS_W'(candidate_position);
+    found_next.slot = seq_walk_ctrl.window[candidate_position].slot;
+    found_next.live = entry_live;
+  end
+
+  assign candidate_any = |entry_live;
+  assign candidate_last = (row_q == LAST_ROW) && (step_q == LAST_STEP);
+  assign found_push = found_valid_q && (fifo_count_q != 2'd2);
+  assign candidate_advance = walk_active_q && (!candidate_any || !found_valid_q || found_push);
+  assign found_load = candidate_advance && candidate_any;
+
+  // Step through rows and offsets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
+      phase_q <= PHASE_A;
+      row_q <= '0;
+      step_q <= '0;
+    end else if (seq_walk_ctrl.start) begin
+      walk_active_q <= 1'b1;
+      phase_q <= seq_walk_ctrl.phase;
+      row_q <= '0;
+      step_q <= '0;
+    end else if (candidate_advance) begin
+      if (candidate_last) begin
+        walk_active_q <= 1'b0;
+      end else if (step_q == LAST_STEP) begin
+        row_q  <= row_q + 1'b1;
+        step_q <= '0;
+      end else begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // Hold the live layer found
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_valid_q <= 1'b0;
+      found_q <= '0;
+    end else begin
+      if (found_load) begin
+        found_valid_q <= 1'b1;
+      end else if (found_push) begin
+        found_valid_q <= 1'b0;
+      end
+      if (found_load) begin
+        found_q <= found_next;
+      end
+    end
+  end
+
+  // Rank the live entries in write-back order
+  always_comb begin
+    found_table = cfg_walk_row[found_q.side][found_q.row];
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      writeback_position[j] = '0;
+      for (int m = 0; m < LAYER_MAX; m++) begin
+        if ((COUNT_W'(m) < found_table.count) &&
+            (found_table.writeback_entry[m] == ENTRY_W'(j))) begin
+          writeback_position[j] = writeback_position[j] | ENTRY_W'(m);
+        end
+      end
+    end
+
+    ranked_layer = found_q;
+    ranked_layer.live_count = COUNT_W'($countones(found_q.live));
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      logic [LAYER_MAX-1:0] earlier;
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        earlier[i] = found_q.live[i] && (writeback_position[i] < writeback_position[j]);
+      end
+      ranked_layer.rank[j] = ENTRY_W'($countones(earlier));
+    end
+
+    // Find the entries that wait for a write-back of the previous layer
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      found_word[j].position  = found_q.position + POS_W'(found_table.entry[j].coupling);
+      found_word[j].col_block = found_table.entry[j].col_block;
+    end
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        if (found_q.live[j] && previous_live_q[i] && (previous_word_q[i] == found_word[j])) begin
+          ranked_layer.depend[j] = 1'b1;
+          ranked_layer.depend_rank[j] = ranked_layer.depend_rank[j] | previous_rank_q[i];
+        end
+      end
+    end
+  end
+
+  // Remember the words of the last layer queued in this phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_word_q <= '0;
+      previous_live_q <= '0;
+      previous_rank_q <= '0;
+    end else if (seq_walk_ctrl.start) begin
+      previous_live_q <= '0;
+    end else if (found_push) begin
+      previous_word_q <= found_word;
+      previous_live_q <= found_q.live;
+      previous_rank_q <= ranked_layer.rank;
+    end
+  end
+
+  // Queue two layers ahead of the issue stage. The queue is read through a pointer, so that a
+  // pop, which follows the store's late ready, loads no layer register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_q <= '0;
+      read_ptr_q <= 1'b0;
+      write_ptr_q <= 1'b0;
+      fifo_count_q <= '0;
+    end else begin
+      if (found_push) begin
+        queue_q[write_ptr_q] <= ranked_layer;
+        write_ptr_q <= !write_ptr_q;
+      end
+      if (issue_walk_pop) begin
+        read_ptr_q <= !read_ptr_q;
+      end
+      if (found_push != issue_walk_pop) begin
+        fifo_count_q <= found_push ? fifo_count_q + 1'b1 : fifo_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign walk_issue_layer = queue_q[read_ptr_q];
+  assign walk_issue_valid = (fifo_count_q != 2'd0);
+  assign walk_issue_next_layer = queue_q[!read_ptr_q];
+  assign walk_issue_next_valid = (fifo_count_q == 2'd2);
+  assign walk_top_busy = walk_active_q || found_valid_q || (fifo_count_q != 2'd0);
+
+endmodule

@@ -1,0 +1,171 @@
+// Window processor write-back
+
+module cq_proc_writeback
+  import cq_pkg::*;
+  import cq_proc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic issue_writeback_open,
+    input logic issue_writeback_open_acc,
+
+    input cq_slot_map_t    read_writeback_slot,
+    input cq_layer_ready_t read_writeback_ready,
+
+    output logic          [EDGE_ADDR_W-1:0] writeback_edge_addr,
+    input  cq_post_word_t                   edge_writeback_v2c,
+    input  cq_edge_side_t                   edge_writeback_side,
+
+    output logic           writeback_check_acc,
+    input  cq_cmsg_word_t  check_writeback_word,
+    output cq_cmsg_write_t writeback_store_cmsg_write,
+    output cq_post_write_t writeback_store_post_write,
+
+    output logic [    NUM_ACC-1:0] writeback_issue_acc_free,
+    output logic [    NUM_ACC-1:0] writeback_issue_acc_idle,
+    output logic [    NUM_ACC-1:0] writeback_issue_acc_single,
+    output logic                   writeback_issue_active,
+    output logic                   writeback_issue_select,
+    output logic [    COUNT_W-1:0] writeback_issue_index,
+    output logic                   writeback_issue_free,
+    output logic [EDGE_ADDR_W-1:0] writeback_issue_free_slot,
+    output logic                   writeback_top_retire_final,
+    output logic                   writeback_top_done
+);
+
+  logic            [NUM_ACC-1:0][          1:0]                  busy_q;
+  logic            [NUM_ACC-1:0]                                 ready_q;
+  logic            [NUM_ACC-1:0]                                 opened;
+  logic            [NUM_ACC-1:0]                                 closed;
+  cq_layer_ready_t [NUM_ACC-1:0]                                 layer_q;
+  logic                                                          select_q;
+  logic            [COUNT_W-1:0]                                 index_q;
+  logic            [NUM_ACC-1:0][LAYER_MAX-1:0][EDGE_ADDR_W-1:0] slot_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The stored copy keeps its valid and accumulator fields, which the selection already implies
+  cq_layer_ready_t                                               layer;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                          active;
+  logic                                                          finalize;
+  logic                                                          layer_last;
+  logic            [COUNT_W-1:0]                                 remaining;
+  cq_post_word_t                                                 post_lane;
+  cq_post_word_t                                                 post_var;
+
+  assign layer = layer_q[select_q];
+  assign active = ready_q[select_q];
+  assign finalize = active && (index_q == '0);
+  assign layer_last = active && (index_q == layer.live_count - 1'b1);
+  assign remaining = layer.live_count - index_q;
+
+  // Count layers holding each accumulator
+  always_comb begin
+    for (int a = 0; a < NUM_ACC; a++) begin
+      opened[a] = issue_writeback_open && (issue_writeback_open_acc == 1'(a));
+      closed[a] = layer_last && (select_q == 1'(a));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= '0;
+      ready_q <= '0;
+      layer_q <= '0;
+    end else begin
+      for (int a = 0; a < NUM_ACC; a++) begin
+        if (opened[a] != closed[a]) begin
+          busy_q[a] <= opened[a] ? busy_q[a] + 1'b1 : busy_q[a] - 1'b1;
+        end
+        if (read_writeback_ready.valid && (read_writeback_ready.acc == 1'(a))) begin
+          ready_q[a] <= 1'b1;
+          layer_q[a] <= read_writeback_ready;
+        end else if (closed[a]) begin
+          ready_q[a] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Note where each rank of a layer sits in the edge buffer
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NUM_ACC; a++) begin
+      for (int r = 0; r < LAYER_MAX; r++) begin
+        if (read_writeback_slot.valid && (read_writeback_slot.acc == 1'(a)) &&
+            (read_writeback_slot.rank == ENTRY_W'(r))) begin
+          slot_q[a][r] <= read_writeback_slot.edge_slot;
+        end
+      end
+    end
+  end
+
+  // Step through the layer in write-back order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_q <= 1'b0;
+      index_q  <= '0;
+    end else if (active) begin
+      if (layer_last) begin
+        select_q <= !select_q;
+        index_q  <= '0;
+      end else begin
+        index_q <= index_q + 1'b1;
+      end
+    end
+  end
+
+  // Release an accumulator two cycles before its last write-back
+  always_comb begin
+    for (int a = 0; a < NUM_ACC; a++) begin
+      writeback_issue_acc_free[a] = (busy_q[a] == 2'd0) ||
+          ((busy_q[a] == 2'd1) && active && (select_q == 1'(a)) && (remaining <= COUNT_W'(2)));
+    end
+  end
+
+  // Add the new message and rotate back
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      cq_msg_t message;
+      message = edge_message(check_writeback_word[k], edge_writeback_side.entry);
+      post_lane[k] =
+          sat_post((POST_W + 3)'(cq_post_t'(edge_writeback_v2c[k])) + (POST_W + 3)'(message));
+    end
+    for (int v = 0; v < CIRC; v++) begin
+      post_var[v] = post_lane[SHIFT_W'(v)-edge_writeback_side.shift];
+    end
+  end
+
+  // Drive the store writes
+  always_comb begin
+    writeback_store_cmsg_write = '0;
+    writeback_store_cmsg_write.valid = finalize;
+    writeback_store_cmsg_write.bank = layer.check_bank;
+    writeback_store_cmsg_write.row = layer.row;
+    writeback_store_cmsg_write.word = check_writeback_word;
+
+    writeback_store_post_write = '0;
+    writeback_store_post_write.valid = active;
+    writeback_store_post_write.bank = edge_writeback_side.var_bank;
+    writeback_store_post_write.col_block = edge_writeback_side.col_block;
+    writeback_store_post_write.post = post_var;
+  end
+
+  always_comb begin
+    for (int a = 0; a < NUM_ACC; a++) begin
+      writeback_issue_acc_idle[a]   = (busy_q[a] == 2'd0);
+      writeback_issue_acc_single[a] = (busy_q[a] == 2'd1);
+    end
+  end
+
+  assign writeback_issue_active = active;
+  assign writeback_issue_select = select_q;
+  assign writeback_issue_index = index_q;
+  assign writeback_edge_addr = slot_q[select_q][index_q[ENTRY_W-1:0]];
+  assign writeback_issue_free = active;
+  assign writeback_issue_free_slot = writeback_edge_addr;
+  assign writeback_top_retire_final = finalize && layer.retiring;
+  assign writeback_check_acc = select_q;
+  assign writeback_top_done = layer_last;
+
+endmodule
