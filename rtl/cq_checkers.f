@@ -8,8 +8,10 @@ checkers/cq_window_proc_checker.sv
 checkers/cq_chain_seq_checker.sv
 checkers/cq_commit_checker.sv
 checkers/cq_obs_frame_checker.sv
+checkers/cq_fifo_checker.sv
 
 // Binds
+checkers/cq_binds_common.sv
 checkers/cq_binds_frontend.sv
 checkers/cq_binds_store.sv
 checkers/cq_binds_proc.sv

@@ -1,0 +1,308 @@
+// Sequencer checker
+
+module cq_chain_seq_checker
+  import cq_pkg::*;
+(
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               ingest_seq_head_valid,
+    input cq_round_entry_t                                    ingest_seq_head,
+    input logic                                               seq_ingest_pop,
+    input logic                                               cfg_seq_swap_pending,
+    input logic                                               seq_cfg_swap,
+    input cq_seq_proc_t                                       seq_proc_ctrl,
+    input cq_proc_status_t [                    NUM_PROC-1:0] proc_seq_status,
+    input cq_store_shift_t                                    seq_store_shift,
+    input logic                                               seq_commit_retire_push,
+    input cq_retire_t                                         seq_commit_retire,
+    input logic                                               commit_seq_idle,
+    input logic                                               obs_seq_idle,
+    input logic                                               obs_seq_ff_taken,
+    input logic                                               obs_seq_records_taken,
+    input logic                                               shift_fire,
+    input logic            [          $clog2(FF_DEPTH+1)-1:0] ff_credit_q,
+    input logic            [$clog2(RECORD_QUEUE_DEPTH+1)-1:0] record_credit_q
+);
+
+  // Check only once a first reset has cleared the design. The flag starts at zero in
+  // simulation, before any reset, so it carries an initial value on purpose.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
+  // Independent copy of the window
+  typedef struct packed {
+    logic             occupied;
+    logic             valid;
+    logic             first_round;
+    logic             final_round;
+    logic             abort_marker;
+    logic [EXP_W-1:0] experiment;
+    logic [SEQ_W-1:0] seq;
+  } cq_shadow_pos_t;
+
+  cq_shadow_pos_t [WINDOW-1:0] shadow_q;
+  cq_shadow_pos_t [WINDOW-1:0] shadow_d;
+  cq_shadow_pos_t              shadow_entry;
+  logic                        flushing_q;
+  int unsigned                 since_shift_q;
+  logic           [SLOT_W-1:0] expected_slot_q;
+  logic                        entry_marker;
+  logic                        moving_needs_credit;
+  logic                        shadow_idle;
+  logic                        window_mismatch;
+  logic                        r1_violation;
+  logic                        head_may_not_enter;
+
+  // Phase bookkeeping from the ports
+  int unsigned                 start_count_q;
+  int unsigned                 issued_count_q      [NUM_PROC];
+  int unsigned                 drained_count_q     [NUM_PROC];
+  int unsigned                 starts_in_slot_q;
+  logic                        shift_barrier_ok;
+  logic                        start_barrier_ok;
+
+  // Output reservations
+  int                          ff_reserved_q;
+  int                          record_groups_q;
+
+  logic                        unused_fields;
+
+  // Payloads are checked by the store and commit checkers
+  assign unused_fields = ^{ingest_seq_head.events, ingest_seq_head.cause, seq_store_shift.events,
+                           seq_commit_retire.cause, seq_commit_retire.slot,
+                           seq_commit_retire.first_round, seq_commit_retire.final_round};
+
+  assign entry_marker = seq_ingest_pop && ingest_seq_head.abort_marker;
+
+  always_comb begin
+    shadow_entry = '0;
+    if (seq_ingest_pop) begin
+      shadow_entry.occupied = 1'b1;
+      shadow_entry.valid = !ingest_seq_head.abort_marker;
+      shadow_entry.first_round = !ingest_seq_head.abort_marker && ingest_seq_head.first_round;
+      shadow_entry.final_round = !ingest_seq_head.abort_marker && ingest_seq_head.final_round;
+      shadow_entry.abort_marker = ingest_seq_head.abort_marker;
+      shadow_entry.experiment = ingest_seq_head.experiment;
+      shadow_entry.seq = ingest_seq_head.seq;
+    end
+  end
+
+  always_comb begin
+    shadow_d = shadow_q;
+    shadow_d[0] = shadow_entry;
+    for (int pos = 1; pos < WINDOW; pos++) begin
+      shadow_d[pos] = shadow_q[pos-1];
+      if (entry_marker && (shadow_q[pos-1].experiment == ingest_seq_head.experiment)) begin
+        shadow_d[pos].valid = 1'b0;
+      end
+    end
+  end
+
+  assign moving_needs_credit = shadow_d[WINDOW-1].valid || shadow_d[WINDOW-1].abort_marker;
+
+  always_comb begin
+    shadow_idle = 1'b1;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      shadow_idle &= !shadow_q[pos].valid && !shadow_q[pos].abort_marker;
+    end
+  end
+
+  assign head_may_not_enter = !ingest_seq_head_valid ||
+      (!ingest_seq_head.abort_marker && ingest_seq_head.first_round && cfg_seq_swap_pending);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_q <= '0;
+      flushing_q <= 1'b0;
+      since_shift_q <= 0;
+      expected_slot_q <= '0;
+    end else begin
+      if (shift_fire) begin
+        shadow_q <= shadow_d;
+        since_shift_q <= 1;
+        if (seq_ingest_pop) begin
+          flushing_q <= ingest_seq_head.abort_marker || ingest_seq_head.final_round;
+        end
+      end else begin
+        since_shift_q <= since_shift_q + 1;
+      end
+      if (seq_store_shift.valid) begin
+        expected_slot_q <= (expected_slot_q == SLOT_W'(WINDOW - 1)) ? '0 : expected_slot_q + 1'b1;
+      end
+    end
+  end
+
+  // Compare the window flags with the copy
+  always_comb begin
+    window_mismatch = 1'b0;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      window_mismatch |= (seq_proc_ctrl.window[pos].valid != shadow_q[pos].valid) ||
+          (seq_proc_ctrl.window[pos].first_round != shadow_q[pos].first_round) ||
+          (seq_proc_ctrl.window[pos].final_round != shadow_q[pos].final_round) ||
+          (seq_proc_ctrl.window[pos].abort_marker != shadow_q[pos].abort_marker);
+    end
+  end
+
+  // No gap inside one experiment
+  always_comb begin
+    r1_violation = 1'b0;
+    for (int newer = 0; newer < WINDOW; newer++) begin
+      for (int older = newer + 2; older < WINDOW; older++) begin
+        if (shadow_q[newer].valid && shadow_q[older].valid &&
+            (shadow_q[newer].experiment == shadow_q[older].experiment)) begin
+          for (int middle = newer + 1; middle < older; middle++) begin
+            r1_violation |= !shadow_q[middle].valid ||
+                (shadow_q[middle].experiment != shadow_q[newer].experiment);
+          end
+        end
+      end
+    end
+  end
+
+  // Count phase starts and processor pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_count_q <= 0;
+      starts_in_slot_q <= 2;
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        issued_count_q[proc]  <= 0;
+        drained_count_q[proc] <= 0;
+      end
+    end else begin
+      if (seq_proc_ctrl.start) begin
+        start_count_q <= start_count_q + 1;
+      end
+      if (shift_fire) begin
+        starts_in_slot_q <= 0;
+      end else if (seq_proc_ctrl.start) begin
+        starts_in_slot_q <= starts_in_slot_q + 1;
+      end
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        if (proc_seq_status[proc].issued) begin
+          issued_count_q[proc] <= issued_count_q[proc] + 1;
+        end
+        if (proc_seq_status[proc].drained) begin
+          drained_count_q[proc] <= drained_count_q[proc] + 1;
+        end
+      end
+    end
+  end
+
+  // Count the pulses that each decision saw
+  always_comb begin
+    shift_barrier_ok = (starts_in_slot_q == 2);
+    start_barrier_ok = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      shift_barrier_ok &= (issued_count_q[proc] + (proc_seq_status[proc].issued ? 1 : 0) ==
+                           start_count_q) &&
+          (drained_count_q[proc] + (proc_seq_status[proc].drained ? 1 : 0) + 1 >= start_count_q);
+    end
+  end
+
+  // Track reserved outputs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ff_reserved_q   <= 0;
+      record_groups_q <= 0;
+    end else begin
+      ff_reserved_q <= ff_reserved_q + ((shift_fire && moving_needs_credit) ? 1 : 0) -
+          (obs_seq_ff_taken ? 1 : 0);
+      record_groups_q <= record_groups_q + ((shift_fire && moving_needs_credit) ? 1 : 0) -
+          (obs_seq_records_taken ? 1 : 0);
+    end
+  end
+
+  a_window_flags :
+  assert property (@(posedge clk) disable iff (!checking) !window_mismatch)
+  else $error("chain_seq: window flags differ from the entered rounds");
+
+  a_no_gap_in_experiment :
+  assert property (@(posedge clk) disable iff (!checking) !r1_violation)
+  else $error("chain_seq: empty round or marker between two rounds of one experiment");
+
+  a_pop_with_shift :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_ingest_pop |-> shift_fire && ingest_seq_head_valid)
+  else $error("chain_seq: FIFO pop without a shift");
+
+  a_retire_matches :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_commit_retire_push |->
+      (seq_commit_retire.valid == shadow_q[WINDOW-1].valid) &&
+      (seq_commit_retire.abort_marker == shadow_q[WINDOW-1].abort_marker) &&
+      (!shadow_q[WINDOW-1].occupied ||
+       ((seq_commit_retire.experiment == shadow_q[WINDOW-1].experiment) &&
+        (seq_commit_retire.seq == shadow_q[WINDOW-1].seq))))
+  else $error("chain_seq: retiring round out of entry order");
+
+  a_fold_live :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_commit_retire_push |->
+      (seq_commit_retire.fold_live_1 ==
+       (shadow_q[WINDOW-2].valid && !shadow_q[WINDOW-2].first_round)) &&
+      (seq_commit_retire.fold_live_2 ==
+       (shadow_q[WINDOW-3].valid && !shadow_q[WINDOW-3].first_round &&
+        !shadow_q[WINDOW-2].first_round)))
+  else $error("chain_seq: fold_live flags do not follow the live-edge rule");
+
+  a_shift_push :
+  assert property (@(posedge clk) disable iff (!checking)
+      shift_fire |=> seq_store_shift.valid && seq_commit_retire_push)
+  else $error("chain_seq: shift without store and retire pulses");
+
+  a_shift_slot :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_store_shift.valid |->
+      (seq_store_shift.slot == expected_slot_q) &&
+      (seq_proc_ctrl.window[0].slot == expected_slot_q))
+  else $error("chain_seq: new round not in slot arrival index mod WINDOW");
+
+  a_shift_barrier :
+  assert property (@(posedge clk) disable iff (!checking) shift_fire |-> shift_barrier_ok)
+  else $error("chain_seq: shift before the phase B barrier");
+
+  a_start_barrier :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_proc_ctrl.start |->
+      start_barrier_ok && (starts_in_slot_q < 2) &&
+      (seq_proc_ctrl.phase == ((starts_in_slot_q == 0) ? PHASE_A : PHASE_B)))
+  else $error("chain_seq: phase start without the barrier or out of order");
+
+  a_flush_rule :
+  assert property (@(posedge clk) disable iff (!checking)
+      shift_fire && !seq_ingest_pop |->
+      flushing_q && (since_shift_q >= FLUSH_INTERVAL) && head_may_not_enter)
+  else $error("chain_seq: empty round outside a flush");
+
+  a_swap_rule :
+  assert property (@(posedge clk) disable iff (!checking) seq_cfg_swap |-> $past(
+      shadow_idle && commit_seq_idle && obs_seq_idle && cfg_seq_swap_pending &&
+            ingest_seq_head_valid && !ingest_seq_head.abort_marker &&
+            ingest_seq_head.first_round
+  ))
+  else $error("chain_seq: table swap with live rounds or busy units");
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!checking)
+      (int'(ff_credit_q) <= FF_DEPTH) && (int'(record_credit_q) <= RECORD_QUEUE_DEPTH) &&
+      (ff_reserved_q >= 0) && (ff_reserved_q <= FF_DEPTH) && (record_groups_q >= 0) &&
+      (record_groups_q * RECORDS_PER_ROUND <= RECORD_QUEUE_DEPTH))
+  else $error("chain_seq: output credits out of range");
+
+  a_credit_model :
+  assert property (@(posedge clk) disable iff (!checking)
+      (int'(ff_credit_q) == FF_DEPTH - ff_reserved_q) &&
+      (int'(record_credit_q) == RECORD_QUEUE_DEPTH - RECORDS_PER_ROUND * record_groups_q))
+  else $error("chain_seq: credits differ from the reservations");
+
+endmodule

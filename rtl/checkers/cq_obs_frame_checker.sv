@@ -1,0 +1,137 @@
+// Observable and frame unit checker
+
+module cq_obs_frame_checker
+  import cq_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           commit_obs_valid,
+    input logic           obs_commit_ready,
+    input cq_commit_t     commit_obs_data,
+    input logic           ff_valid,
+    input logic           ff_ready,
+    input cq_ff_payload_t ff_payload,
+    input logic           obs_dma_record_valid,
+    input logic           dma_obs_record_ready,
+    input cq_record_t     obs_dma_record,
+    input logic           obs_seq_ff_taken,
+    input logic           obs_seq_records_taken,
+    input logic           ff_wanted,
+    input logic           ff_full,
+    input logic           ff_push,
+    input logic           record_wanted,
+    input logic           record_full,
+    input logic           record_push,
+    input logic           record_push_last
+);
+
+  // Check only once a first reset has cleared the design. The flag starts at zero in
+  // simulation, before any reset, so it carries an initial value on purpose.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
+  int unsigned accepted_q;
+  int unsigned ff_pushed_q;
+  int unsigned groups_pushed_q;
+  int unsigned groups_taken_q;
+  int unsigned records_in_group_q;
+  int unsigned records_queued_q;
+  logic        accept;
+  logic        unused_data;
+
+  assign accept = commit_obs_valid && obs_commit_ready;
+  assign unused_data = ^{commit_obs_data};
+
+  // Count results, transfers and records
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_q <= 0;
+      ff_pushed_q <= 0;
+      groups_pushed_q <= 0;
+      groups_taken_q <= 0;
+      records_in_group_q <= 0;
+      records_queued_q <= 0;
+    end else begin
+      if (accept) begin
+        accepted_q <= accepted_q + 1;
+      end
+      if (ff_push) begin
+        ff_pushed_q <= ff_pushed_q + 1;
+      end
+      if (record_push_last) begin
+        groups_pushed_q <= groups_pushed_q + 1;
+        records_in_group_q <= 0;
+      end else if (record_push) begin
+        records_in_group_q <= records_in_group_q + 1;
+      end
+      if (obs_seq_records_taken) begin
+        groups_taken_q <= groups_taken_q + 1;
+      end
+      records_queued_q <= records_queued_q + (record_push ? 1 : 0) -
+          ((obs_dma_record_valid && dma_obs_record_ready) ? 1 : 0);
+    end
+  end
+
+  a_ff_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      ff_valid && !ff_ready |=> ff_valid && $stable(
+      ff_payload
+  ))
+  else $error("obs_frame: feed-forward transfer dropped or changed before ready");
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      obs_dma_record_valid && !dma_obs_record_ready |=>
+      obs_dma_record_valid && $stable(
+      obs_dma_record
+  ))
+  else $error("obs_frame: record dropped or changed before ready");
+
+  a_ff_room :
+  assert property (@(posedge clk) disable iff (!checking) ff_wanted |-> !ff_full)
+  else $error("obs_frame: feed-forward queue full although a credit was reserved");
+
+  a_record_room :
+  assert property (@(posedge clk) disable iff (!checking) record_wanted |-> !record_full)
+  else $error("obs_frame: record queue full although credits were reserved");
+
+  a_record_depth :
+  assert property (@(posedge clk) disable iff (!checking) records_queued_q <= RECORD_QUEUE_DEPTH)
+  else $error("obs_frame: record queue overflow");
+
+  a_one_transfer_per_result :
+  assert property (@(posedge clk) disable iff (!checking)
+      (ff_pushed_q <= accepted_q) && (accepted_q <= ff_pushed_q + 1))
+  else $error("obs_frame: feed-forward transfers differ from commit results");
+
+  a_group_size :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_push |-> records_in_group_q < RECORDS_PER_ROUND)
+  else $error("obs_frame: more records for one result than reserved");
+
+  a_group_taken :
+  assert property (@(posedge clk) disable iff (!checking)
+      obs_seq_records_taken |-> groups_taken_q < groups_pushed_q)
+  else $error("obs_frame: record credits returned for a result not yet queued");
+
+  a_abort_payload :
+  assert property (@(posedge clk) disable iff (!checking)
+      ff_valid && ff_payload.abort |-> (ff_payload.flips == '0) && !ff_payload.final_round)
+  else $error("obs_frame: abort transfer carries flips or a final flag");
+
+  a_ff_taken :
+  assert property (@(posedge clk) disable iff (!checking)
+      obs_seq_ff_taken == (ff_valid && ff_ready))
+  else $error("obs_frame: feed-forward credit return without a transfer");
+
+endmodule
