@@ -1,0 +1,1166 @@
+// Decoder reference model
+
+class cq_ref_model;
+
+  // Block states and register slots
+  localparam int StateFresh = 0;
+  localparam int StateStale = 1;
+  localparam int StateCurrent = 2;
+  localparam int RegCodeDim = 0;
+  localparam int RegNorm = 1;
+  localparam int RegPriorClass = 2;
+  localparam int RegPriorX = 3;
+  localparam int RegPriorZ = 4;
+  localparam int RegStrengthLo = 5;
+  localparam int RegStrengthHi = 6;
+  localparam int ShadowRegs = 7;
+  localparam int ObsWindowRows = 16;
+  localparam int ObsWords = (DATA_VARS + 31) / 32;
+  localparam int NumCounters = 11;
+  localparam bit [31:0] CircFieldMask = 32'h800F_03FF;
+  localparam bit [31:0] CodeDimMask = 32'h1F07_0F07;
+  localparam bit [31:0] PriorValueMask = 32'h3F3F_3F3F;
+
+  // Expected outputs
+  cq_pkg::cq_ff_payload_t ff_expected[$];
+  cq_pkg::cq_commit_t commit_expected[$];
+  cq_pkg::cq_record_t record_expected[$];
+  int unsigned rounds_accepted;
+  int unsigned rounds_committed;
+  int unsigned experiments_ended;
+  int unsigned experiments_aborted;
+
+  // Further figures for the testbench
+  int unsigned rounds_dropped;
+  int unsigned slots_run;
+  int unsigned invariant_failures;
+  bit [ERR_W-1:0] errors_seen;
+  bit swap_pending;
+
+  // Control register
+  bit ctrl_enable;
+  bit ctrl_fault_record_enable;
+
+  // Table banks, indexed by physical bank
+  bit active_bank;
+  bit [31:0] circ_word[2][NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
+  bit [31:0] obs_word[2][NUM_SIDES][NUM_OBS][ObsWords];
+  bit [31:0] shadow_reg[2][ShadowRegs];
+  bit [31:0] irq_enable;
+  bit [31:0] ring_base_lo;
+  bit [31:0] ring_base_hi;
+  bit [31:0] ring_size;
+
+  // Active tables in decoded form
+  int tab_count[NUM_SIDES][BLOCK_ROWS];
+  int tab_coupling[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
+  int tab_block[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
+  int tab_shift[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
+  int tab_writeback[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
+  int tab_norm;
+  int tab_prior[NUM_SIDES][COL_BLOCKS];
+  int tab_strength[STRENGTH_ENTRIES];
+  bit [DATA_VARS-1:0] tab_obs[NUM_SIDES][NUM_OBS];
+
+  // Ingest
+  int beat_count;
+  bit [AXIS_W-1:0] beat_data[BEATS_PER_ROUND];
+  bit long_drop;
+  bit round_gap;
+  bit experiment_open;
+  bit [EXP_W-1:0] experiment_count;
+  bit [SEQ_W-1:0] last_seq;
+  bit [CHECKS-1:0] previous_syndrome[NUM_SIDES];
+  cq_round_entry_t round_fifo[$];
+
+  // Window flags per position
+  bit pos_valid[WINDOW];
+  bit pos_first[WINDOW];
+  bit pos_final[WINDOW];
+  bit pos_abort[WINDOW];
+  int pos_slot[WINDOW];
+  bit [EXP_W-1:0] pos_exp[WINDOW];
+  bit [SEQ_W-1:0] pos_seq[WINDOW];
+  cq_cause_e pos_cause[WINDOW];
+  bit flushing;
+  int unsigned arrival_count;
+  bit coupling_live[WINDOW][NUM_MATRICES];
+
+  // Store contents per side and physical slot
+  int post[NUM_SIDES][WINDOW][VARS];
+  int chan[NUM_SIDES][WINDOW][VARS];
+  int block_state[NUM_SIDES][WINDOW][COL_BLOCKS];
+  int msg_min1[NUM_SIDES][WINDOW][CHECKS];
+  int msg_min2[NUM_SIDES][WINDOW][CHECKS];
+  int msg_index[NUM_SIDES][WINDOW][CHECKS];
+  int msg_signs[NUM_SIDES][WINDOW][CHECKS];
+  bit msg_parity[NUM_SIDES][WINDOW][CHECKS];
+  bit row_fresh[NUM_SIDES][WINDOW][BLOCK_ROWS];
+  bit [CHECKS-1:0] syndrome[NUM_SIDES][WINDOW];
+
+  // Layer scratch
+  bit entry_live[LAYER_MAX];
+  int edge_v2c[LAYER_MAX][CIRC];
+  int node_min1[CIRC];
+  int node_min2[CIRC];
+  int node_index[CIRC];
+  int node_signs[CIRC];
+  bit node_parity[CIRC];
+
+  // Frame state of the experiment being committed
+  bit frame_open;
+  bit [EXP_W-1:0] frame_exp;
+  bit [NUM_OBS-1:0] frame[NUM_SIDES];
+  int unsigned frame_rounds;
+
+  // Invariant bookkeeping
+  cq_round_entry_t pending_rounds[$];
+  bit aborted_exp[bit [EXP_W-1:0]];
+  bit failed_exp[bit [EXP_W-1:0]];
+  bit ended_exp[bit [EXP_W-1:0]];
+  bit [VARS-1:0] older_faults[NUM_SIDES][2];
+
+  function new();
+    reset();
+  endfunction
+
+  // Reset everything
+  function void reset();
+    ff_expected.delete();
+    commit_expected.delete();
+    record_expected.delete();
+    round_fifo.delete();
+    pending_rounds.delete();
+    aborted_exp.delete();
+    failed_exp.delete();
+    ended_exp.delete();
+    rounds_accepted = 0;
+    rounds_committed = 0;
+    experiments_ended = 0;
+    experiments_aborted = 0;
+    rounds_dropped = 0;
+    slots_run = 0;
+    invariant_failures = 0;
+    errors_seen = '0;
+    swap_pending = 0;
+    ctrl_enable = 0;
+    ctrl_fault_record_enable = 0;
+    irq_enable = '0;
+    ring_base_lo = '0;
+    ring_base_hi = '0;
+    ring_size = '0;
+
+    // Clear both table banks
+    active_bank = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        for (int row = 0; row < BLOCK_ROWS; row++) begin
+          for (int entry = 0; entry < LAYER_MAX; entry++) begin
+            circ_word[bank][side][row][entry] = '0;
+          end
+        end
+        for (int obs = 0; obs < NUM_OBS; obs++) begin
+          for (int word = 0; word < ObsWords; word++) begin
+            obs_word[bank][side][obs][word] = '0;
+          end
+        end
+      end
+      for (int index = 0; index < ShadowRegs; index++) begin
+        shadow_reg[bank][index] = '0;
+      end
+      shadow_reg[bank][RegNorm] = 32'd8;
+    end
+    decode_active();
+
+    clear_chain();
+    arrival_count = 0;
+    experiment_count = '1;
+    frame_open = 0;
+    frame_exp = '0;
+    frame_rounds = 0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      frame[side] = '0;
+    end
+
+    // Start the store from a known state
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        syndrome[side][slot] = '0;
+        for (int v = 0; v < VARS; v++) begin
+          post[side][slot][v] = 0;
+          chan[side][slot][v] = 0;
+        end
+        for (int c = 0; c < COL_BLOCKS; c++) begin
+          block_state[side][slot][c] = StateFresh;
+        end
+        for (int check = 0; check < CHECKS; check++) begin
+          msg_min1[side][slot][check]   = 0;
+          msg_min2[side][slot][check]   = 0;
+          msg_index[side][slot][check]  = 0;
+          msg_signs[side][slot][check]  = 0;
+          msg_parity[side][slot][check] = 0;
+        end
+        for (int row = 0; row < BLOCK_ROWS; row++) begin
+          row_fresh[side][slot][row] = 1;
+        end
+      end
+    end
+  endfunction
+
+  // Empty the window and the ingest
+  function void clear_chain();
+    beat_count = 0;
+    long_drop = 0;
+    round_gap = 0;
+    experiment_open = 0;
+    last_seq = '0;
+    round_fifo.delete();
+    pending_rounds.delete();
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      previous_syndrome[side] = '0;
+    end
+    for (int position = 0; position < WINDOW; position++) begin
+      pos_valid[position] = 0;
+      pos_first[position] = 0;
+      pos_final[position] = 0;
+      pos_abort[position] = 0;
+      pos_slot[position]  = 0;
+      pos_exp[position]   = '0;
+      pos_seq[position]   = '0;
+      pos_cause[position] = CAUSE_NONE;
+    end
+    flushing   = 0;
+    frame_open = 0;
+  endfunction
+
+  // Registers
+
+  function void apb_write(bit [15:0] addr, bit [31:0] data);
+    bit shadow = !active_bank;
+    bit table_access = 0;
+    int reg_index = -1;
+
+    addr[1:0] = 2'b00;
+    case (addr)
+      REG_CTRL: begin
+        ctrl_enable = data[0];
+        ctrl_fault_record_enable = data[1];
+        if (data[2]) begin
+          request_swap();
+        end
+
+        // Soft clear has no effect until the result DMA exists
+        drain_fifo();
+        return;
+      end
+      REG_ERR_STATUS, REG_IRQ_STATUS: return;
+      REG_IRQ_ENABLE: begin
+        irq_enable = data & 32'h3;
+        return;
+      end
+      REG_RING_BASE_LO: begin
+        ring_base_lo = data & 32'hFFFF_FFE0;
+        return;
+      end
+      REG_RING_BASE_HI: begin
+        ring_base_hi = data & 32'hFF;
+        return;
+      end
+      REG_RING_SIZE: begin
+        ring_size = data & 32'h1F;
+        return;
+      end
+      REG_CODE_DIM: reg_index = RegCodeDim;
+      REG_NORM: reg_index = RegNorm;
+      REG_PRIOR_CLASS: reg_index = RegPriorClass;
+      REG_PRIOR_X: reg_index = RegPriorX;
+      REG_PRIOR_Z: reg_index = RegPriorZ;
+      REG_STRENGTH_LO: reg_index = RegStrengthLo;
+      REG_STRENGTH_HI: reg_index = RegStrengthHi;
+      default: ;
+    endcase
+
+    // Drop table writes while a swap waits
+    table_access = (reg_index >= 0) || (addr >= REG_CIRC_BASE && addr < 16'h1000);
+    if (!table_access || swap_pending) begin
+      return;
+    end
+
+    if (reg_index >= 0) begin
+      shadow_reg[shadow][reg_index] = data & shadow_reg_mask(reg_index);
+    end else if (addr < REG_OBS_BASE) begin
+      int word = (int'(addr) - int'(REG_CIRC_BASE)) >> 2;
+      int entry = word % CIRC_WINDOW_ENTRIES;
+      int row = (word / CIRC_WINDOW_ENTRIES) % CIRC_WINDOW_ROWS;
+      int side = word / (CIRC_WINDOW_ENTRIES * CIRC_WINDOW_ROWS);
+      if (side < NUM_SIDES && row < BLOCK_ROWS && entry < LAYER_MAX) begin
+        circ_word[shadow][side][row][entry] = data & CircFieldMask;
+      end
+    end else begin
+      int word = (int'(addr) - int'(REG_OBS_BASE)) >> 2;
+      int part = word % OBS_WORDS_PER_ROW;
+      int obs = (word / OBS_WORDS_PER_ROW) % ObsWindowRows;
+      int side = word / (OBS_WORDS_PER_ROW * ObsWindowRows);
+      if (side < NUM_SIDES && obs < NUM_OBS && part < ObsWords) begin
+        obs_word[shadow][side][obs][part] = data;
+      end
+    end
+  endfunction
+
+  function bit [31:0] shadow_reg_mask(int reg_index);
+    case (reg_index)
+      RegCodeDim: return CodeDimMask;
+      RegNorm: return 32'hF;
+      RegPriorClass: return (32'h1 << (2 * COL_BLOCKS)) - 1;
+      RegPriorX, RegPriorZ: return PriorValueMask;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  function bit [31:0] apb_read_expect(bit [15:0] addr, output bit known);
+    bit shadow = !active_bank;
+    known = 1;
+    addr[1:0] = 2'b00;
+
+    case (addr)
+      REG_ID: return CQ_ID_VALUE;
+      REG_CTRL: return {30'd0, ctrl_fault_record_enable, ctrl_enable};
+      REG_IRQ_ENABLE: return irq_enable;
+      REG_RING_BASE_LO: return ring_base_lo;
+      REG_RING_BASE_HI: return ring_base_hi;
+      REG_RING_SIZE: return ring_size;
+      REG_STATUS, REG_ERR_STATUS, REG_IRQ_STATUS, REG_RING_HEAD, REG_RING_TAIL: begin
+        known = 0;
+        return '0;
+      end
+      REG_CODE_DIM: return shadow_reg[shadow][RegCodeDim];
+      REG_NORM: return shadow_reg[shadow][RegNorm];
+      REG_PRIOR_CLASS: return shadow_reg[shadow][RegPriorClass];
+      REG_PRIOR_X: return shadow_reg[shadow][RegPriorX];
+      REG_PRIOR_Z: return shadow_reg[shadow][RegPriorZ];
+      REG_STRENGTH_LO: return shadow_reg[shadow][RegStrengthLo];
+      REG_STRENGTH_HI: return shadow_reg[shadow][RegStrengthHi];
+      default: ;
+    endcase
+
+    // Counters follow the hardware's timing
+    if (addr >= REG_COUNTER_BASE && int'(addr) < int'(REG_COUNTER_BASE) + 4 * NumCounters) begin
+      known = 0;
+      return '0;
+    end
+
+    if (addr >= REG_CIRC_BASE && addr < REG_OBS_BASE) begin
+      int word = (int'(addr) - int'(REG_CIRC_BASE)) >> 2;
+      int entry = word % CIRC_WINDOW_ENTRIES;
+      int row = (word / CIRC_WINDOW_ENTRIES) % CIRC_WINDOW_ROWS;
+      int side = word / (CIRC_WINDOW_ENTRIES * CIRC_WINDOW_ROWS);
+      if (side < NUM_SIDES && row < BLOCK_ROWS && entry < LAYER_MAX) begin
+        return circ_word[shadow][side][row][entry];
+      end
+      return '0;
+    end
+
+    if (addr >= REG_OBS_BASE) begin
+      int word = (int'(addr) - int'(REG_OBS_BASE)) >> 2;
+      int part = word % OBS_WORDS_PER_ROW;
+      int obs = (word / OBS_WORDS_PER_ROW) % ObsWindowRows;
+      int side = word / (OBS_WORDS_PER_ROW * ObsWindowRows);
+      if (side < NUM_SIDES && obs < NUM_OBS && part < ObsWords) begin
+        return obs_word[shadow][side][obs][part];
+      end
+      return '0;
+    end
+
+    // Unmapped addresses read zero
+    return '0;
+  endfunction
+
+  // Tables
+
+  // Validate the shadow bank and arm the swap
+  function void request_swap();
+    if (swap_pending) begin
+      return;
+    end
+    if (shadow_valid()) begin
+      swap_pending = 1;
+    end else begin
+      errors_seen[ERR_TABLE_REFUSED] = 1;
+    end
+  endfunction
+
+  function bit shadow_valid();
+    bit shadow = !active_bank;
+    bit [31:0] dim = shadow_reg[shadow][RegCodeDim];
+    int data_blocks = int'(dim[11:8]);
+    int meas_blocks = int'(dim[18:16]);
+
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      int side_total = 0;
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        bit seen_invalid = 0;
+        int count = 0;
+        bit [LAYER_MAX-1:0] position_used = '0;
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          bit [31:0] word = circ_word[shadow][side][row][entry];
+          int coupling = int'(word[9:8]);
+          int block = int'(word[7:4]);
+          if (!word[31]) begin
+            seen_invalid = 1;
+            continue;
+          end
+          if (seen_invalid || coupling > COUPLING || block >= COL_BLOCKS) begin
+            return 0;
+          end
+          if (block < DATA_BLOCKS ? block >= data_blocks : block - DATA_BLOCKS >= meas_blocks) begin
+            return 0;
+          end
+
+          // Refuse a repeated matrix and column block in one layer
+          for (int other = 0; other < entry; other++) begin
+            bit [31:0] earlier = circ_word[shadow][side][row][other];
+            if (earlier[9:8] == word[9:8] && earlier[7:4] == word[7:4]) begin
+              return 0;
+            end
+          end
+          count++;
+        end
+
+        // Require a write-back permutation
+        for (int entry = 0; entry < count; entry++) begin
+          int position = int'(circ_word[shadow][side][row][entry][19:16]);
+          if (position >= count || position_used[position]) begin
+            return 0;
+          end
+          position_used[position] = 1;
+        end
+        side_total += count;
+      end
+      if (side_total > SIDE_CIRC_MAX) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Build the decoded active tables
+  function void decode_active();
+    bit bank = active_bank;
+    bit [31:0] class_word = shadow_reg[bank][RegPriorClass];
+    bit [31:0] strength_word;
+
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        int count = 0;
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          bit [31:0] word = circ_word[bank][side][row][entry];
+          tab_coupling[side][row][entry] = int'(word[9:8]);
+          tab_block[side][row][entry] = int'(word[7:4]);
+          tab_shift[side][row][entry] = int'(word[3:0]) % CIRC;
+          tab_writeback[side][row][entry] = 0;
+          if (word[31] && count == entry) begin
+            count++;
+          end
+        end
+        tab_count[side][row] = count;
+        for (int entry = 0; entry < count; entry++) begin
+          tab_writeback[side][row][circ_word[bank][side][row][entry][19:16]] = entry;
+        end
+      end
+      for (int obs = 0; obs < NUM_OBS; obs++) begin
+        for (int v = 0; v < DATA_VARS; v++) begin
+          tab_obs[side][obs][v] = obs_word[bank][side][obs][v/32][v%32];
+        end
+      end
+    end
+
+    tab_norm = int'(shadow_reg[bank][RegNorm][NORM_W-1:0]);
+    for (int c = 0; c < COL_BLOCKS; c++) begin
+      int prior_class = int'(class_word[2*c+:2]);
+      tab_prior[SIDE_X][c] = int'(signed'(shadow_reg[bank][RegPriorX][8*prior_class+:PRIOR_W]));
+      tab_prior[SIDE_Z][c] = int'(signed'(shadow_reg[bank][RegPriorZ][8*prior_class+:PRIOR_W]));
+    end
+    for (int n = 0; n < STRENGTH_ENTRIES; n++) begin
+      strength_word   = shadow_reg[bank][(n<8)?RegStrengthLo : RegStrengthHi];
+      tab_strength[n] = int'(signed'(strength_word[4*(n%8)+:STRENGTH_W]));
+    end
+  endfunction
+
+  // Ingest
+
+  function void push_beat(bit [63:0] tdata, bit tlast);
+    bit long_round;
+    if (long_drop) begin
+      long_drop = !tlast;
+      return;
+    end
+
+    beat_data[beat_count] = tdata;
+    beat_count++;
+
+    // Check the sequence number on the first beat
+    if (beat_count == 1) begin
+      round_gap = !tdata[SEQ_W] && experiment_open && tdata[SEQ_W-1:0] != last_seq + 1'b1;
+      if (round_gap) begin
+        push_marker(CAUSE_GAP);
+      end
+    end
+
+    // Close the round at tlast or at the third beat
+    if (tlast || beat_count == BEATS_PER_ROUND) begin
+      long_round = !tlast;
+      long_drop  = long_round;
+      if (round_gap) begin
+        round_gap = 0;
+      end else if (beat_count < BEATS_PER_ROUND || long_round) begin
+        bad_round(long_round ? CAUSE_LONG : CAUSE_SHORT);
+      end else begin
+        complete_round();
+      end
+      beat_count = 0;
+    end
+    drain_fifo();
+  endfunction
+
+  // Abort the experiment that a malformed round belongs to
+  function void bad_round(cq_cause_e cause);
+    bit first = beat_data[0][SEQ_W];
+    if (cause == CAUSE_SHORT) begin
+      errors_seen[ERR_SHORT] = 1;
+    end else begin
+      errors_seen[ERR_LONG] = 1;
+    end
+    if (first) begin
+      if (experiment_open) begin
+        push_marker(CAUSE_EARLY_FIRST);
+      end
+      experiment_count++;
+      last_seq = '0;
+      experiment_open = 1;
+      forget_experiment(experiment_count);
+      push_marker(cause);
+    end else if (experiment_open) begin
+      push_marker(cause);
+    end else begin
+      rounds_dropped++;
+      errors_seen[ERR_DROPPED_ROUND] = 1;
+    end
+  endfunction
+
+  function void push_marker(cq_cause_e cause);
+    cq_round_entry_t marker = '0;
+    marker.abort_marker = 1;
+    marker.cause = cause;
+    marker.experiment = experiment_count;
+    marker.seq = last_seq;
+    round_fifo.push_back(marker);
+    experiment_open = 0;
+    case (cause)
+      CAUSE_GAP: errors_seen[ERR_GAP] = 1;
+      CAUSE_EARLY_FIRST: errors_seen[ERR_EARLY_FIRST] = 1;
+      default: ;
+    endcase
+  endfunction
+
+  function void complete_round();
+    bit [ROUND_PAYLOAD_W-1:0] payload = {beat_data[2], beat_data[1], beat_data[0]};
+    bit [SEQ_W-1:0] seq = payload[SEQ_W-1:0];
+    bit first = payload[SEQ_W];
+    bit final_round = payload[SEQ_W+1];
+    bit [CHECKS-1:0] raw[NUM_SIDES];
+    cq_round_entry_t round = '0;
+
+    raw[SIDE_X] = payload[HEADER_W+:CHECKS];
+    raw[SIDE_Z] = payload[HEADER_W+CHECKS+:CHECKS];
+
+    if (first) begin
+      if (experiment_open) begin
+        push_marker(CAUSE_EARLY_FIRST);
+      end
+      experiment_count++;
+      experiment_open = 1;
+      forget_experiment(experiment_count);
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        previous_syndrome[side] = '0;
+      end
+    end else if (!experiment_open) begin
+      rounds_dropped++;
+      errors_seen[ERR_DROPPED_ROUND] = 1;
+      return;
+    end
+
+    // Form detection events
+    round.first_round = first;
+    round.final_round = final_round;
+    round.experiment = experiment_count;
+    round.seq = seq;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      round.events[side] = raw[side] ^ previous_syndrome[side];
+      previous_syndrome[side] = raw[side];
+    end
+    last_seq = seq;
+    round_fifo.push_back(round);
+    pending_rounds.push_back(round);
+    rounds_accepted++;
+    if (final_round) begin
+      experiment_open = 0;
+    end
+  endfunction
+
+  // Chain
+
+  function bit window_busy();
+    for (int position = 0; position < WINDOW; position++) begin
+      if (pos_valid[position] || pos_abort[position]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Shift in every entry that may enter
+  function void drain_fifo();
+    cq_round_entry_t empty = '0;
+    cq_round_entry_t head;
+    while (ctrl_enable && round_fifo.size() > 0) begin
+      head = round_fifo.pop_front();
+
+      // Hold a first round for a pending swap until the window is empty
+      if (swap_pending && !head.abort_marker && head.first_round) begin
+        while (window_busy()) begin
+          run_slot(empty, 1'b0);
+        end
+        active_bank  = !active_bank;
+        swap_pending = 0;
+        decode_active();
+      end
+      run_slot(head, 1'b1);
+    end
+  endfunction
+
+  function void idle_flush();
+    cq_round_entry_t empty = '0;
+    drain_fifo();
+    if (!ctrl_enable || round_fifo.size() > 0) begin
+      return;
+    end
+    while (flushing && window_busy()) begin
+      run_slot(empty, 1'b0);
+    end
+  endfunction
+
+  // One slot: shift, phase A, phase B, commit of the oldest position
+  function void run_slot(cq_round_entry_t entry, bit is_entry);
+    shift_window(entry, is_entry);
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        run_phase(proc, cq_phase_e'(phase));
+      end
+    end
+    commit_oldest();
+    slots_run++;
+  endfunction
+
+  function void shift_window(cq_round_entry_t entry, bit is_entry);
+    int slot = arrival_count % WINDOW;
+    bit is_round = is_entry && !entry.abort_marker;
+    arrival_count++;
+
+    // Move every round one position older
+    for (int position = WINDOW - 1; position > 0; position--) begin
+      pos_valid[position] = pos_valid[position-1];
+      pos_first[position] = pos_first[position-1];
+      pos_final[position] = pos_final[position-1];
+      pos_abort[position] = pos_abort[position-1];
+      pos_slot[position]  = pos_slot[position-1];
+      pos_exp[position]   = pos_exp[position-1];
+      pos_seq[position]   = pos_seq[position-1];
+      pos_cause[position] = pos_cause[position-1];
+    end
+    pos_valid[0] = is_round;
+    pos_first[0] = is_round && entry.first_round;
+    pos_final[0] = is_round && entry.final_round;
+    pos_abort[0] = is_entry && entry.abort_marker;
+    pos_slot[0]  = slot;
+    pos_exp[0]   = entry.experiment;
+    pos_seq[0]   = entry.seq;
+    pos_cause[0] = is_entry ? entry.cause : CAUSE_NONE;
+
+    // Clear the aborted experiment
+    if (pos_abort[0]) begin
+      aborted_exp[entry.experiment] = 1;
+      for (int position = 1; position < WINDOW; position++) begin
+        if (pos_valid[position] && pos_exp[position] == entry.experiment) begin
+          pos_valid[position] = 0;
+        end
+      end
+    end
+
+    if (is_round) begin
+      flushing = entry.final_round;
+    end else if (pos_abort[0]) begin
+      flushing = 1;
+    end
+
+    // Update block and row states
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int other = 0; other < WINDOW; other++) begin
+        for (int c = 0; c < COL_BLOCKS; c++) begin
+          if (block_state[side][other][c] == StateCurrent) begin
+            block_state[side][other][c] = StateStale;
+          end
+        end
+      end
+      for (int c = 0; c < COL_BLOCKS; c++) begin
+        block_state[side][slot][c] = StateFresh;
+      end
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        row_fresh[side][slot][row] = 1;
+      end
+      syndrome[side][slot] = is_round ? entry.events[side] : '0;
+    end
+
+    // Find the live couplings per check position
+    for (int position = 0; position < WINDOW; position++) begin
+      bit open;
+      open = 1;
+      for (int k = 0; k < NUM_MATRICES; k++) begin
+        int target = position + k;
+        if (k > 0) begin
+          open = open && !pos_first[position+k-1];
+        end
+        coupling_live[position][k] = target < WINDOW && open && pos_valid[position] &&
+            pos_valid[target];
+      end
+    end
+  endfunction
+
+  function void run_phase(int proc, cq_phase_e phase);
+    int side = int'(proc_side(proc, phase));
+    for (int row = 0; row < BLOCK_ROWS; row++) begin
+      for (int step = 0; step < SPAN; step++) begin
+        run_layer(side, SPAN * proc + int'(phase_offset(phase, step)), row);
+      end
+    end
+  endfunction
+
+  // Layer
+
+  function void run_layer(int side, int check_pos, int row);
+    int count = tab_count[side][row];
+    int check_slot;
+    int live_count = 0;
+    bit fresh;
+
+    for (int entry = 0; entry < count; entry++) begin
+      int k = tab_coupling[side][row][entry];
+      bit live = coupling_live[check_pos][k];
+      if (live && pos_final[check_pos+k] && tab_block[side][row][entry] >= DATA_BLOCKS) begin
+        live = 0;
+      end
+      entry_live[entry] = live;
+      live_count += live;
+    end
+    if (live_count == 0) begin
+      return;
+    end
+
+    check_slot = pos_slot[check_pos];
+    fresh = row_fresh[side][check_slot][row];
+    for (int lane = 0; lane < CIRC; lane++) begin
+      node_min1[lane]   = MAG_MAX;
+      node_min2[lane]   = MAG_MAX;
+      node_index[lane]  = 0;
+      node_signs[lane]  = 0;
+      node_parity[lane] = 0;
+    end
+
+    // Read the variables and update the check nodes
+    for (int entry = 0; entry < count; entry++) begin
+      int var_pos;
+      int var_slot;
+      int base;
+      int shift;
+      if (!entry_live[entry]) begin
+        continue;
+      end
+      var_pos = check_pos + tab_coupling[side][row][entry];
+      var_slot = pos_slot[var_pos];
+      base = tab_block[side][row][entry] * CIRC;
+      shift = tab_shift[side][row][entry];
+      read_block(side, var_slot, tab_block[side][row][entry], var_pos);
+
+      for (int lane = 0; lane < CIRC; lane++) begin
+        int check = row * CIRC + lane;
+        int value = post[side][var_slot][base+((lane+shift)%CIRC)];
+        int magnitude;
+        if (!fresh) begin
+          value -= old_message(side, check_slot, check, entry);
+        end
+        value = saturate(value, POST_MAX);
+        edge_v2c[entry][lane] = value;
+        magnitude = (value < 0) ? -value : value;
+        if (magnitude > MAG_MAX) begin
+          magnitude = MAG_MAX;
+        end
+        if (magnitude < node_min1[lane]) begin
+          node_min2[lane]  = node_min1[lane];
+          node_min1[lane]  = magnitude;
+          node_index[lane] = entry;
+        end else if (magnitude < node_min2[lane]) begin
+          node_min2[lane] = magnitude;
+        end
+        if (value < 0) begin
+          node_signs[lane] |= 1 << entry;
+          node_parity[lane] ^= 1;
+        end
+      end
+    end
+
+    // Scale and store the compressed messages
+    for (int lane = 0; lane < CIRC; lane++) begin
+      int check = row * CIRC + lane;
+      msg_min1[side][check_slot][check]   = scale(node_min1[lane]);
+      msg_min2[side][check_slot][check]   = scale(node_min2[lane]);
+      msg_index[side][check_slot][check]  = node_index[lane];
+      msg_signs[side][check_slot][check]  = node_signs[lane];
+      msg_parity[side][check_slot][check] = node_parity[lane] ^ syndrome[side][check_slot][check];
+    end
+    row_fresh[side][check_slot][row] = 0;
+
+    // Write back in the table's order
+    for (int order = 0; order < count; order++) begin
+      int entry = tab_writeback[side][row][order];
+      int var_slot;
+      int base;
+      int shift;
+      if (!entry_live[entry]) begin
+        continue;
+      end
+      var_slot = pos_slot[check_pos+tab_coupling[side][row][entry]];
+      base = tab_block[side][row][entry] * CIRC;
+      shift = tab_shift[side][row][entry];
+      for (int lane = 0; lane < CIRC; lane++) begin
+        int check = row * CIRC + lane;
+        post[side][var_slot][base+((lane+shift)%CIRC)] =
+            saturate(edge_v2c[entry][lane] + old_message(side, check_slot, check, entry), POST_MAX);
+      end
+    end
+  endfunction
+
+  // Check-to-variable message of one edge from the stored row
+  function int old_message(int side, int slot, int check, int entry);
+    int magnitude = (msg_index[side][slot][check] == entry) ? msg_min2[side][slot][check] :
+        msg_min1[side][slot][check];
+    bit sign = msg_parity[side][slot][check] ^ msg_signs[side][slot][check][entry];
+    return sign ? -magnitude : magnitude;
+  endfunction
+
+  function int scale(int magnitude);
+    int scaled = (magnitude * tab_norm) >>> NORM_SHIFT;
+    return (scaled > MAG_MAX) ? MAG_MAX : scaled;
+  endfunction
+
+  function int saturate(int value, int limit);
+    if (value > limit) begin
+      return limit;
+    end
+    if (value < -limit) begin
+      return -limit;
+    end
+    return value;
+  endfunction
+
+  // First read of a column block in a slot
+  function void read_block(int side, int slot, int block, int var_pos);
+    int prior = tab_prior[side][block];
+    int base = block * CIRC;
+    int state = block_state[side][slot][block];
+
+    if (state == StateFresh) begin
+      for (int lane = 0; lane < CIRC; lane++) begin
+        post[side][slot][base+lane] = prior;
+        chan[side][slot][base+lane] = prior;
+      end
+    end else if (state == StateStale) begin
+      int strength = tab_strength[var_pos];
+      for (int lane = 0; lane < CIRC; lane++) begin
+        int posterior = post[side][slot][base+lane];
+        int channel = chan[side][slot][base+lane];
+        int clipped = saturate(posterior, PRIOR_MAX);
+        int refreshed = saturate(
+            prior + ((strength * (clipped - prior)) >>> STRENGTH_SHIFT), PRIOR_MAX
+        );
+        post[side][slot][base+lane] = saturate(posterior - channel + refreshed, POST_MAX);
+        chan[side][slot][base+lane] = refreshed;
+      end
+    end
+    block_state[side][slot][block] = StateCurrent;
+  endfunction
+
+  // Commit
+
+  // Apply one matrix of the active table to a fault vector
+  function bit [CHECKS-1:0] apply_matrix(int side, int k, bit [VARS-1:0] faults);
+    bit [CHECKS-1:0] result = '0;
+    for (int row = 0; row < BLOCK_ROWS; row++) begin
+      for (int entry = 0; entry < tab_count[side][row]; entry++) begin
+        int base;
+        int shift;
+        if (tab_coupling[side][row][entry] != k) begin
+          continue;
+        end
+        base  = tab_block[side][row][entry] * CIRC;
+        shift = tab_shift[side][row][entry];
+        for (int lane = 0; lane < CIRC; lane++) begin
+          result[row*CIRC+lane] ^= faults[base+((lane+shift)%CIRC)];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function void commit_oldest();
+    int oldest = WINDOW - 1;
+    if (pos_abort[oldest]) begin
+      retire_marker();
+    end else if (pos_valid[oldest]) begin
+      commit_round();
+    end
+  endfunction
+
+  function void commit_round();
+    int oldest = WINDOW - 1;
+    int slot = pos_slot[oldest];
+    bit fold_live_1 = pos_valid[oldest-1] && !pos_first[oldest-1];
+    bit fold_live_2 = pos_valid[oldest-2] && !pos_first[oldest-2] && !pos_first[oldest-1];
+    bit [VARS-1:0] faults[NUM_SIDES];
+    bit [CHECKS-1:0] residual[NUM_SIDES];
+    bit [NUM_OBS-1:0] flips[NUM_SIDES];
+    cq_commit_t result = '0;
+    cq_ff_payload_t transfer = '0;
+
+    for (int side = 0; side < NUM_SIDES; side++) begin
+
+      // Capture the hard decisions
+      faults[side] = '0;
+      for (int c = 0; c < COL_BLOCKS; c++) begin
+        if (block_state[side][slot][c] == StateFresh) begin
+          continue;
+        end
+        for (int lane = 0; lane < CIRC; lane++) begin
+          faults[side][c*CIRC+lane] = post[side][slot][c*CIRC+lane] < 0;
+        end
+      end
+
+      // Form the residual and fold into the younger rounds
+      residual[side] = syndrome[side][slot] ^ apply_matrix(side, 0, faults[side]);
+      if (fold_live_1) begin
+        syndrome[side][pos_slot[oldest-1]] ^= apply_matrix(side, 1, faults[side]);
+      end
+      if (fold_live_2) begin
+        syndrome[side][pos_slot[oldest-2]] ^= apply_matrix(side, 2, faults[side]);
+      end
+
+      // Compute the observable flips
+      for (int obs = 0; obs < NUM_OBS; obs++) begin
+        flips[side][obs] = ^(tab_obs[side][obs] & faults[side][DATA_VARS-1:0]);
+      end
+    end
+
+    // Accumulate the frame
+    if (pos_first[oldest] || !frame_open || frame_exp != pos_exp[oldest]) begin
+      frame_open = 1;
+      frame_exp = pos_exp[oldest];
+      frame_rounds = 0;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        frame[side] = '0;
+      end
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      frame[side] ^= flips[side];
+    end
+    frame_rounds++;
+
+    result.round_valid = 1;
+    result.cause = CAUSE_NONE;
+    result.first_round = pos_first[oldest];
+    result.final_round = pos_final[oldest];
+    result.experiment = pos_exp[oldest];
+    result.seq = pos_seq[oldest];
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      result.faults[side]   = faults[side];
+      result.residual[side] = residual[side];
+    end
+    commit_expected.push_back(result);
+    rounds_committed++;
+
+    transfer.experiment = pos_exp[oldest];
+    transfer.seq = pos_seq[oldest];
+    transfer.final_round = pos_final[oldest];
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      transfer.flips[side] = flips[side];
+      transfer.frame[side] = frame[side];
+    end
+    ff_expected.push_back(transfer);
+
+    push_round_records(result, flips);
+    check_round(result);
+    if (pos_final[oldest]) begin
+      push_closing_record(RECORD_END, pos_exp[oldest], pos_seq[oldest], CAUSE_NONE);
+      experiments_ended++;
+      ended_exp[pos_exp[oldest]] = 1;
+      frame_open = 0;
+    end
+  endfunction
+
+  function void retire_marker();
+    int oldest = WINDOW - 1;
+    cq_commit_t result = '0;
+    cq_ff_payload_t transfer = '0;
+
+    // Drop the frame of another experiment
+    if (!frame_open || frame_exp != pos_exp[oldest]) begin
+      frame_rounds = 0;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        frame[side] = '0;
+      end
+    end
+
+    result.abort_marker = 1;
+    result.cause = pos_cause[oldest];
+    result.experiment = pos_exp[oldest];
+    result.seq = pos_seq[oldest];
+    commit_expected.push_back(result);
+
+    transfer.abort = 1;
+    transfer.experiment = pos_exp[oldest];
+    transfer.seq = pos_seq[oldest];
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      transfer.frame[side] = frame[side];
+    end
+    ff_expected.push_back(transfer);
+
+    push_closing_record(RECORD_ERROR, pos_exp[oldest], pos_seq[oldest], pos_cause[oldest]);
+    experiments_aborted++;
+    frame_open   = 0;
+    frame_rounds = 0;
+  endfunction
+
+  // Records
+
+  function void push_round_records(cq_commit_t result, bit [NUM_OBS-1:0] flips[NUM_SIDES]);
+    cq_record_t record = '0;
+    record.header.record_type = RECORD_ROUND;
+    record.header.first_round = result.first_round;
+    record.header.final_round = result.final_round;
+    record.header.experiment = result.experiment;
+    record.header.seq = result.seq;
+    record.body[0+:CHECKS] = result.residual[SIDE_X];
+    record.body[CHECKS+:CHECKS] = result.residual[SIDE_Z];
+    record.body[2*CHECKS+:NUM_OBS] = flips[SIDE_X];
+    record.body[2*CHECKS+NUM_OBS+:NUM_OBS] = flips[SIDE_Z];
+    record_expected.push_back(record);
+    if (!ctrl_fault_record_enable) begin
+      return;
+    end
+
+    // Fault parts: X data, Z data, both measurement sets
+    for (int part = 0; part < 3; part++) begin
+      record.header.record_type = RECORD_FAULT;
+      record.header.part = 4'(part);
+      record.body = '0;
+      if (part < 2) begin
+        record.body[0+:DATA_VARS] = result.faults[part][DATA_VARS-1:0];
+      end else begin
+        record.body[0+:MEAS_VARS] = result.faults[SIDE_X][DATA_VARS+:MEAS_VARS];
+        record.body[CHECKS+:MEAS_VARS] = result.faults[SIDE_Z][DATA_VARS+:MEAS_VARS];
+      end
+      record_expected.push_back(record);
+    end
+  endfunction
+
+  function void push_closing_record(cq_record_type_e record_type, bit [EXP_W-1:0] experiment,
+                                    bit [SEQ_W-1:0] seq, cq_cause_e cause);
+    cq_record_t record = '0;
+    record.header.record_type = record_type;
+    record.header.final_round = (record_type == RECORD_END);
+    record.header.abort = (record_type == RECORD_ERROR);
+    record.header.experiment = experiment;
+    record.header.seq = seq;
+    record.header.cause = cause;
+    record.body[0+:NUM_OBS] = frame[SIDE_X];
+    record.body[16+:NUM_OBS] = frame[SIDE_Z];
+    record.body[32+:16] = frame_rounds[15:0];
+    record_expected.push_back(record);
+  endfunction
+
+  // Invariants
+
+  function bit cleared(cq_round_entry_t accepted, cq_commit_t result);
+    if (!aborted_exp.exists(accepted.experiment)) begin
+      return 0;
+    end
+    return accepted.experiment != result.experiment || accepted.seq != result.seq;
+  endfunction
+
+  // Check order and the residual equation of one committed round
+  function void check_round(cq_commit_t result);
+    cq_round_entry_t accepted;
+    bit [CHECKS-1:0] expected_events;
+
+    // Skip rounds that an abort cleared
+    while (pending_rounds.size() > 0 && cleared(
+        pending_rounds[0], result
+    )) begin
+      void'(pending_rounds.pop_front());
+    end
+    if (pending_rounds.size() == 0) begin
+      failed_exp[result.experiment] = 1;
+      invariant_failures++;
+      return;
+    end
+    accepted = pending_rounds.pop_front();
+    if (accepted.experiment != result.experiment || accepted.seq != result.seq) begin
+      failed_exp[result.experiment] = 1;
+      invariant_failures++;
+      return;
+    end
+
+    if (result.first_round) begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        older_faults[side][0] = '0;
+        older_faults[side][1] = '0;
+      end
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      expected_events = result.residual[side] ^ apply_matrix(side, 0, result.faults[side]) ^
+          apply_matrix(side, 1, older_faults[side][0]) ^
+          apply_matrix(side, 2, older_faults[side][1]);
+      if (expected_events != accepted.events[side]) begin
+        failed_exp[result.experiment] = 1;
+        invariant_failures++;
+      end
+      older_faults[side][1] = older_faults[side][0];
+      older_faults[side][0] = result.faults[side];
+    end
+  endfunction
+
+  // Drop the bookkeeping of an earlier experiment with a reused number
+  function void forget_experiment(bit [EXP_W-1:0] experiment);
+    aborted_exp.delete(experiment);
+    failed_exp.delete(experiment);
+    ended_exp.delete(experiment);
+  endfunction
+
+  function void check_invariants();
+    foreach (failed_exp[experiment]) begin
+      if (ended_exp.exists(experiment)) begin
+        $error("cq_ref_model: invariant fails for experiment %0d", experiment);
+      end else if (!aborted_exp.exists(experiment)) begin
+        $error("cq_ref_model: round order fails in experiment %0d", experiment);
+      end
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,3 @@
+// Reference model, paths relative to this file
++incdir+.
+cq_model_pkg.sv
