@@ -1,0 +1,10 @@
+// Syndrome stream interface
+
+interface cq_axis_if (
+    input logic clk
+);
+  logic [63:0] tdata;
+  logic        tvalid;
+  logic        tready;
+  logic        tlast;
+endinterface

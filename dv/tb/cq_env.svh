@@ -1,0 +1,916 @@
+// Testbench environment and scoreboard
+
+class cq_stat;
+  string name;
+  longint limit;
+  longint count = 0;
+  longint total = 0;
+  longint worst = 0;
+  longint over = 0;
+
+  function new(string name, longint limit);
+    this.name = name;
+    this.limit = limit;
+  endfunction
+
+  function void add(longint value);
+    count++;
+    total += value;
+    if (value > worst) worst = value;
+    if (limit > 0 && value > limit) over++;
+  endfunction
+
+  function string text();
+    if (count == 0) return $sformatf("%s: no samples", name);
+    return $sformatf("%s: %0d samples, mean %0d, worst %0d cycles, limit %0d, %0d over", name, count,
+                     total / count, worst, limit, over);
+  endfunction
+endclass
+
+// One committed round of an independent implementation
+class cq_expected_round;
+  bit first_round;
+  bit final_round;
+  bit [VARS-1:0] faults[NUM_SIDES];
+  bit [CHECKS-1:0] residual[NUM_SIDES];
+  bit [NUM_OBS-1:0] flips[NUM_SIDES];
+  bit [NUM_OBS-1:0] frame[NUM_SIDES];
+  bit seen = 0;
+endclass
+
+class cq_env;
+  cq_tb_config cfg;
+  cq_ref_model model;
+  virtual cq_probe_if probe;
+  virtual cq_axis_if axis_vif;
+  virtual cq_apb_if apb_vif;
+  virtual cq_ff_if ff_vif;
+  virtual cq_axi_if axi_vif;
+  cq_apb_driver apb;
+  cq_axis_driver axis;
+  cq_ff_monitor ff;
+  cq_result_monitor result;
+  cq_axi_memory axi;
+  cq_round_gen gen;
+
+  longint cycle = 0;
+  longint last_progress = 0;
+  bit watchdog_on = 0;
+  int unsigned errors = 0;
+  int unsigned cycles_since_release = 0;
+
+  // Tables as the block should hold them
+  cq_code_table active;
+  cq_code_table shadow;
+  cq_code_table pending_table;
+  bit enable = 0;
+  bit fault_records = 0;
+  bit swap_outstanding = 0;
+  longint last_swap_applied = -100000;
+
+  // Outputs seen and not yet matched
+  cq_ff_payload_t rtl_ff[$];
+  cq_commit_t rtl_commit[$];
+  cq_record_t rtl_record[$];
+  int unsigned ff_matched = 0;
+  int unsigned commit_matched = 0;
+  int unsigned record_matched = 0;
+  int unsigned ring_matched = 0;
+  int unsigned mismatches = 0;
+
+  // Independent checks
+  cq_round round_by_key[bit [31:0]];
+  bit [31:0] accept_order[$];
+  bit closed[int];
+  int history_experiment = -1;
+  bit [SEQ_W-1:0] history_seq[2];
+  bit history_valid[2];
+  bit [VARS-1:0] history_faults[2][NUM_SIDES];
+  bit [NUM_OBS-1:0] frame_of_experiment[int][NUM_SIDES];
+  cq_ff_payload_t ff_from_commit[$];
+  cq_record_t records_from_commit[$];
+  bit record_flags_checked[$];
+  int unsigned rounds_of_experiment[int];
+  cq_record_t ring_expected[$];
+  int unsigned aborts_seen = 0;
+  int unsigned commits_valid = 0;
+  bit check_zero_faults = 0;
+  cq_expected_round expected_rounds[bit [31:0]];
+  bit expected_loaded = 0;
+
+  // Measurements
+  cq_stat acceptance;
+  cq_stat latency;
+  cq_stat final_latency;
+  bit enforce_acceptance = 1;
+  bit enforce_latency = 1;
+  bit enforce_slot = 1;
+
+  function new(cq_tb_config cfg, virtual cq_probe_if probe, virtual cq_axis_if axis_vif,
+               virtual cq_apb_if apb_vif, virtual cq_ff_if ff_vif, virtual cq_axi_if axi_vif);
+    this.cfg = cfg;
+    this.probe = probe;
+    this.axis_vif = axis_vif;
+    this.apb_vif = apb_vif;
+    this.ff_vif = ff_vif;
+    this.axi_vif = axi_vif;
+    model = new();
+    apb = new(apb_vif, this);
+    axis = new(axis_vif, this);
+    ff = new(ff_vif, this);
+    result = new(probe, this);
+    axi = new(axi_vif, this);
+    gen = new();
+    active = new("reset");
+    shadow = new("reset");
+    acceptance = new("round acceptance", 480);
+    latency = new("last beat to feed-forward", 12 * 480 + 320);
+    final_latency = new("final round with idle input, last beat to feed-forward", 0);
+  endfunction
+
+  // Report a failure
+  function void fail(string message);
+    errors++;
+    if (errors <= 30) $display("[tb] ERROR %0d: %s", cycle, message);
+    else if (errors == 31) $display("[tb] further errors are counted only");
+  endfunction
+
+  function void progress();
+    last_progress = cycle;
+  endfunction
+
+  // Start the background processes
+  task start();
+    axis.idle();
+    apb.idle();
+    ff_vif.ready = 0;
+    fork
+      count_cycles();
+      watchdog();
+      check_reset_outputs();
+      axis.run();
+      ff.drive();
+      ff.watch();
+      result.watch();
+      axi.drive();
+      axi.watch();
+      consume_ring();
+    join_none
+  endtask
+
+  // Hand ring space back as the host would, once the block writes records
+  bit host_enabled = 1;
+
+  task consume_ring();
+    bit [31:0] tail;
+    forever begin
+      repeat (2000) @(posedge probe.clk);
+      if (!host_enabled || !probe.rst_n || axi.records == 0 || apb.locked) continue;
+      read(REG_RING_TAIL, tail);
+      write(REG_RING_HEAD, tail);
+    end
+  endtask
+
+  task count_cycles();
+    forever begin
+      @(posedge probe.clk);
+      cycle++;
+    end
+  endtask
+
+  task watchdog();
+    forever begin
+      @(posedge probe.clk);
+      if (watchdog_on && cycle - last_progress > cfg.watchdog_cycles) begin
+        fail($sformatf("watchdog: nothing progressed for %0d cycles", cfg.watchdog_cycles));
+        report_outstanding();
+        finish();
+      end
+    end
+  endtask
+
+  // Ports must accept nothing in reset and for two cycles after it
+  task check_reset_outputs();
+    forever begin
+      @(posedge probe.clk);
+      if (!probe.rst_n) cycles_since_release = 0;
+      else if (cycles_since_release < 1000) cycles_since_release++;
+      if (!probe.rst_n || cycles_since_release <= 2) begin
+        if (axis_vif.tready !== 1'b0) fail("s_axis_tready is not low in reset");
+        if (apb_vif.pready !== 1'b0) fail("apb_pready is not low in reset");
+        if (ff_vif.valid !== 1'b0) fail("ff_valid is not low in reset");
+        if (axi_vif.awvalid !== 1'b0 || axi_vif.wvalid !== 1'b0 || axi_vif.bready !== 1'b0) begin
+          fail("AXI awvalid, wvalid or bready is not low in reset");
+        end
+      end
+    end
+  endtask
+
+  // Clear every expectation, as rst_n does
+  function void on_reset();
+    model.reset();
+    axis.flush();
+    gen.reset_state();
+    rtl_ff.delete();
+    rtl_commit.delete();
+    rtl_record.delete();
+    round_by_key.delete();
+    accept_order.delete();
+    closed.delete();
+    frame_of_experiment.delete();
+    ff_from_commit.delete();
+    records_from_commit.delete();
+    record_flags_checked.delete();
+    rounds_of_experiment.delete();
+    ring_expected.delete();
+    history_experiment = -1;
+    aborts_seen = 0;
+    active = new("reset");
+    shadow = new("reset");
+    pending_table = null;
+    swap_outstanding = 0;
+    last_swap_applied = -100000;
+    enable = 0;
+    fault_records = 0;
+  endfunction
+
+  // Stream callbacks
+  function void on_round_start(cq_round r);
+    if (cfg.verbose > 1) $display("[tb] %0d: send %s", cycle, r.describe());
+  endfunction
+
+  function void on_beat(cq_round r, int index, bit [AXIS_W-1:0] data, bit last);
+    model.push_beat(data, last);
+    progress();
+    if (index != r.beats.size() - 1) return;
+    r.accept_cycle = cycle;
+    if (r.kind == ROUND_GOOD) begin
+      acceptance.add(cycle - r.present_cycle);
+      if (enforce_acceptance && cycle - r.present_cycle > 480) begin
+        fail($sformatf("%s accepted %0d cycles after its first beat", r.describe(), cycle - r.present_cycle));
+      end
+    end
+    if (r.accepted) begin
+      if (r.first_round) begin
+        if (pending_table != null) begin
+          shadow = active;
+          active = pending_table;
+          pending_table = null;
+        end
+      end
+      r.code = active;
+      round_by_key[{16'(r.experiment), r.seq}] = r;
+      accept_order.push_back({16'(r.experiment), r.seq});
+    end
+    compare();
+  endfunction
+
+  // Register callbacks
+  function void on_apb(bit write, bit [15:0] addr, bit [31:0] wdata, bit [31:0] rdata, bit error);
+    if (write) begin
+      progress();
+      model.apb_write(addr, wdata);
+      if (!error) void'(shadow.put(addr, wdata));
+      if (addr == REG_CTRL && !error) begin
+        enable = wdata[0];
+        fault_records = wdata[1];
+      end
+    end else begin
+      bit known;
+      bit [31:0] expected = model.apb_read_expect(addr, known);
+      if (known && expected !== rdata) begin
+        fail($sformatf("APB read %h = %h, model expects %h", addr, rdata, expected));
+      end
+    end
+  endfunction
+
+  // Output callbacks
+  function void on_commit(cq_commit_t c);
+    progress();
+    rtl_commit.push_back(c);
+    check_commit(c);
+    compare();
+  endfunction
+
+  function void on_ff(cq_ff_payload_t p, longint present_cycle);
+    bit [31:0] key = {p.experiment, p.seq};
+    progress();
+    rtl_ff.push_back(p);
+    if (!p.abort && round_by_key.exists(key)) begin
+      cq_round r = round_by_key[key];
+      latency.add(present_cycle - r.accept_cycle);
+      if (enforce_latency && present_cycle - r.accept_cycle > 12 * 480 + 320) begin
+        fail($sformatf("flips of %s appeared %0d cycles after its last beat", r.describe(),
+                       present_cycle - r.accept_cycle));
+      end
+      r.ff_cycle = present_cycle;
+    end
+    if (ff_from_commit.size() == 0) begin
+      fail($sformatf("feed-forward transfer exp %0d seq %0d with no commit before it", p.experiment, p.seq));
+    end else begin
+      cq_ff_payload_t expected = ff_from_commit.pop_front();
+      if (p.abort) expected.final_round = p.final_round;
+      if (p !== expected) begin
+        fail($sformatf("feed-forward %s does not follow its commit, expected %s", ff_text(p), ff_text(expected)));
+      end
+    end
+    compare();
+  endfunction
+
+  function void on_record(cq_record_t record);
+    progress();
+    rtl_record.push_back(record);
+    ring_expected.push_back(record);
+    check_record_from_commit(record);
+    compare();
+  endfunction
+
+  function void on_ring_record(cq_record_t record);
+    if (ring_expected.size() == 0) begin
+      fail("record written to the ring before it left the frame unit");
+      return;
+    end
+    if (ring_expected[0] !== record) begin
+      fail($sformatf("ring record %0d differs from the record port: %h, expected %h", ring_matched, record,
+                     ring_expected[0]));
+    end
+    void'(ring_expected.pop_front());
+    ring_matched++;
+  endfunction
+
+  // Read committed rounds expected by an independent implementation
+  function bit load_expected(string path);
+    int handle;
+    string line;
+    bit [15:0] experiment, seq;
+    int count = 0;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      fail($sformatf("cannot open expected results %s", path));
+      return 0;
+    end
+    while (!$feof(handle)) begin
+      cq_expected_round e = new();
+      line = "";
+      void'($fgets(line, handle));
+      if (line.len() < 4 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%h %h %h %h %h %h %h %h %h %h %h %h", experiment, seq, e.first_round, e.final_round,
+                  e.faults[SIDE_X], e.faults[SIDE_Z], e.residual[SIDE_X], e.residual[SIDE_Z], e.flips[SIDE_X],
+                  e.flips[SIDE_Z], e.frame[SIDE_X], e.frame[SIDE_Z]) != 12) begin
+        continue;
+      end
+      expected_rounds[{experiment, seq}] = e;
+      count++;
+    end
+    $fclose(handle);
+    expected_loaded = 1;
+    $display("[tb] loaded %0d expected rounds from %s", count, path);
+    return count > 0;
+  endfunction
+
+  // Compare a commit and its transfer with the independent results
+  function void check_expected(cq_commit_t c, cq_ff_payload_t flips_and_frame);
+    bit [31:0] key = {c.experiment, c.seq};
+    cq_expected_round e;
+    if (!expected_loaded) return;
+    if (!expected_rounds.exists(key)) begin
+      fail($sformatf("exp %0d seq %0d committed, not in the expected results", c.experiment, c.seq));
+      return;
+    end
+    e = expected_rounds[key];
+    e.seen = 1;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      if (c.faults[s] !== e.faults[s] || c.residual[s] !== e.residual[s] ||
+          flips_and_frame.flips[s] !== e.flips[s] || flips_and_frame.frame[s] !== e.frame[s]) begin
+        fail($sformatf("exp %0d seq %0d side %0d differs from the independent results:\n  faults %h residual %h flips %h frame %h\n  expected %h residual %h flips %h frame %h",
+                       c.experiment, c.seq, s, c.faults[s], c.residual[s], flips_and_frame.flips[s],
+                       flips_and_frame.frame[s], e.faults[s], e.residual[s], e.flips[s], e.frame[s]));
+      end
+    end
+    if (c.first_round != e.first_round || c.final_round != e.final_round) begin
+      fail($sformatf("exp %0d seq %0d flags differ from the independent results", c.experiment, c.seq));
+    end
+  endfunction
+
+  // Residual invariant, commit order and flips, from the block's own commits
+  function void check_commit(cq_commit_t c);
+    cq_ff_payload_t expected_ff = '0;
+    expected_ff.experiment = c.experiment;
+    expected_ff.seq = c.seq;
+    if (c.abort_marker) begin
+      aborts_seen++;
+      expected_ff.abort = 1;
+      if (frame_of_experiment.exists(c.experiment)) begin
+        expected_ff.frame[SIDE_X] = frame_of_experiment[c.experiment][SIDE_X];
+        expected_ff.frame[SIDE_Z] = frame_of_experiment[c.experiment][SIDE_Z];
+      end
+      ff_from_commit.push_back(expected_ff);
+      expect_closing_record(RECORD_ERROR, c, expected_ff);
+      return;
+    end
+    if (!c.round_valid) begin
+      fail($sformatf("commit of exp %0d seq %0d that is neither a round nor a marker", c.experiment, c.seq));
+      return;
+    end
+    commits_valid++;
+    begin
+      bit [31:0] key = {c.experiment, c.seq};
+      cq_round r;
+      cq_code_table code;
+
+      // Check commit order
+      if (!round_by_key.exists(key)) begin
+        fail($sformatf("commit of exp %0d seq %0d, which was never accepted", c.experiment, c.seq));
+        return;
+      end
+      r = round_by_key[key];
+      while (accept_order.size() != 0 && accept_order[0] != key) begin
+        bit [31:0] skipped = accept_order.pop_front();
+        int skipped_experiment = skipped[31:16];
+        if (!gen.aborted.exists(skipped_experiment)) begin
+          fail($sformatf("exp %0d seq %0d was skipped by the commits", skipped[31:16], skipped[15:0]));
+        end
+        closed[skipped_experiment] = 1;
+      end
+      if (accept_order.size() == 0) begin
+        fail($sformatf("exp %0d seq %0d committed twice", c.experiment, c.seq));
+        return;
+      end
+      void'(accept_order.pop_front());
+      if (closed.exists(c.experiment)) begin
+        fail($sformatf("exp %0d seq %0d committed after a round of its aborted experiment was dropped",
+                       c.experiment, c.seq));
+      end
+      if (c.first_round != r.first_round || c.final_round != r.final_round) begin
+        fail($sformatf("commit flags of %s are first %0d final %0d", r.describe(), c.first_round, c.final_round));
+      end
+
+      // Check the residual invariant
+      code = r.code;
+      if (c.first_round || history_experiment != c.experiment) begin
+        history_valid[0] = 0;
+        history_valid[1] = 0;
+        history_experiment = c.experiment;
+      end
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        bit [CHECKS-1:0] rebuilt = c.residual[s] ^ code.apply(s, 0, c.faults[s]);
+        if (history_valid[0] && history_seq[0] == c.seq - 1'b1) rebuilt ^= code.apply(s, 1, history_faults[0][s]);
+        if (history_valid[1] && history_seq[1] == c.seq - 2'd2) rebuilt ^= code.apply(s, 2, history_faults[1][s]);
+        if (rebuilt !== r.events[s]) begin
+          fail($sformatf("residual invariant fails for %s side %0d: events %h, rebuilt %h", r.describe(), s,
+                         r.events[s], rebuilt));
+        end
+        if (c.final_round && c.faults[s][VARS-1:DATA_VARS] != 0) begin
+          fail($sformatf("measurement faults committed in final %s side %0d", r.describe(), s));
+        end
+        if (check_zero_faults && (c.faults[s] != 0 || c.residual[s] != 0)) begin
+          fail($sformatf("zero syndrome stream: %s side %0d commits faults or residual", r.describe(), s));
+        end
+      end
+      history_seq[1] = history_seq[0];
+      history_valid[1] = history_valid[0];
+      history_faults[1] = history_faults[0];
+      history_seq[0] = c.seq;
+      history_valid[0] = 1;
+      history_faults[0][SIDE_X] = c.faults[SIDE_X];
+      history_faults[0][SIDE_Z] = c.faults[SIDE_Z];
+
+      // Expect the flips and frame
+      if (c.first_round || !frame_of_experiment.exists(c.experiment)) begin
+        frame_of_experiment[c.experiment][SIDE_X] = '0;
+        frame_of_experiment[c.experiment][SIDE_Z] = '0;
+      end
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        expected_ff.flips[s] = code.observe(s, c.faults[s]);
+        frame_of_experiment[c.experiment][s] ^= expected_ff.flips[s];
+        expected_ff.frame[s] = frame_of_experiment[c.experiment][s];
+      end
+      expected_ff.final_round = c.final_round;
+      ff_from_commit.push_back(expected_ff);
+      check_expected(c, expected_ff);
+      expect_round_records(c, expected_ff);
+    end
+  endfunction
+
+  // Records that the commits call for, formed here from the commit port
+  function void expect_round_records(cq_commit_t c, cq_ff_payload_t flips_and_frame);
+    cq_record_t record = '0;
+    if (c.first_round || !rounds_of_experiment.exists(c.experiment)) rounds_of_experiment[c.experiment] = 0;
+    rounds_of_experiment[c.experiment]++;
+    record.header.record_type = RECORD_ROUND;
+    record.header.first_round = c.first_round;
+    record.header.final_round = c.final_round;
+    record.header.experiment = c.experiment;
+    record.header.seq = c.seq;
+    record.body[79:0] = c.residual[SIDE_X];
+    record.body[159:80] = c.residual[SIDE_Z];
+    record.body[175:160] = flips_and_frame.flips[SIDE_X];
+    record.body[191:176] = flips_and_frame.flips[SIDE_Z];
+    push_record(record, 1);
+    if (fault_records) begin
+      for (int part = 0; part < 3; part++) begin
+        record.header.record_type = RECORD_FAULT;
+        record.header.part = 4'(part);
+        record.body = '0;
+        if (part < 2) record.body[DATA_VARS-1:0] = c.faults[part][DATA_VARS-1:0];
+        else begin
+          record.body[79:0] = c.faults[SIDE_X][VARS-1:DATA_VARS];
+          record.body[159:80] = c.faults[SIDE_Z][VARS-1:DATA_VARS];
+        end
+        push_record(record, 1);
+      end
+    end
+    if (c.final_round) expect_closing_record(RECORD_END, c, flips_and_frame);
+  endfunction
+
+  // End and error records; their header flags are left to the model
+  function void expect_closing_record(cq_record_type_e kind, cq_commit_t c, cq_ff_payload_t flips_and_frame);
+    cq_record_t record = '0;
+    record.header.record_type = kind;
+    record.header.experiment = c.experiment;
+    record.header.seq = c.seq;
+    record.header.cause = (kind == RECORD_ERROR) ? c.cause : CAUSE_NONE;
+    record.body[15:0] = flips_and_frame.frame[SIDE_X];
+    record.body[31:16] = flips_and_frame.frame[SIDE_Z];
+    record.body[47:32] = rounds_of_experiment.exists(c.experiment) ? 16'(rounds_of_experiment[c.experiment]) : 16'd0;
+    push_record(record, 0);
+  endfunction
+
+  function void push_record(cq_record_t record, bit flags_checked);
+    records_from_commit.push_back(record);
+    record_flags_checked.push_back(flags_checked);
+  endfunction
+
+  function void check_record_from_commit(cq_record_t record);
+    cq_record_t expected;
+    bit flags_checked;
+    if (records_from_commit.size() == 0) begin
+      fail($sformatf("record %s with no commit before it", record_text(record)));
+      return;
+    end
+    expected = records_from_commit.pop_front();
+    flags_checked = record_flags_checked.pop_front();
+    if (!flags_checked) begin
+      expected.header.first_round = record.header.first_round;
+      expected.header.final_round = record.header.final_round;
+      expected.header.abort = record.header.abort;
+    end
+    if (record !== expected) begin
+      fail($sformatf("record %s does not follow its commit, expected %s", record_text(record), record_text(expected)));
+    end
+  endfunction
+
+  // Bit-exact comparison with the model queues
+  function void compare();
+    while (rtl_commit.size() != 0 && model.commit_expected.size() != 0) begin
+      cq_commit_t seen = rtl_commit.pop_front();
+      cq_commit_t expected = model.commit_expected.pop_front();
+      if (seen !== expected) begin
+        mismatches++;
+        fail($sformatf("commit %0d differs from the model:\n%s", commit_matched, commit_diff(seen, expected)));
+      end else if (cfg.verbose > 2) begin
+        $display("[tb] commit %0d exp %0d seq %0d faults %h %h residual %h %h", commit_matched, seen.experiment,
+                 seen.seq, seen.faults[SIDE_X], seen.faults[SIDE_Z], seen.residual[SIDE_X], seen.residual[SIDE_Z]);
+      end
+      commit_matched++;
+    end
+    while (rtl_ff.size() != 0 && model.ff_expected.size() != 0) begin
+      cq_ff_payload_t seen = rtl_ff.pop_front();
+      cq_ff_payload_t expected = model.ff_expected.pop_front();
+      if (seen !== expected) begin
+        mismatches++;
+        fail($sformatf("feed-forward %0d differs from the model: seen %s, expected %s", ff_matched, ff_text(seen),
+                       ff_text(expected)));
+      end
+      ff_matched++;
+    end
+    while (rtl_record.size() != 0 && model.record_expected.size() != 0) begin
+      cq_record_t seen = rtl_record.pop_front();
+      cq_record_t expected = model.record_expected.pop_front();
+      if (seen !== expected) begin
+        mismatches++;
+        fail($sformatf("record %0d differs from the model: seen %s, expected %s", record_matched,
+                       record_text(seen), record_text(expected)));
+      end
+      record_matched++;
+    end
+  endfunction
+
+  function bit all_matched();
+    return rtl_commit.size() == 0 && model.commit_expected.size() == 0 && rtl_ff.size() == 0 &&
+        model.ff_expected.size() == 0 && rtl_record.size() == 0 && model.record_expected.size() == 0;
+  endfunction
+
+  // Every accepted round committed or aborted, and every abort seen
+  function bit all_committed();
+    foreach (accept_order[i]) if (!gen.aborted.exists(int'(accept_order[i][31:16]))) return 0;
+    return ff_from_commit.size() == 0 && records_from_commit.size() == 0 && aborts_seen >= gen.aborted.size();
+  endfunction
+
+  static function string ff_text(cq_ff_payload_t p);
+    return $sformatf("{exp %0d seq %0d flips %h/%h frame %h/%h final %0d abort %0d}", p.experiment, p.seq,
+                     p.flips[SIDE_X], p.flips[SIDE_Z], p.frame[SIDE_X], p.frame[SIDE_Z], p.final_round, p.abort);
+  endfunction
+
+  static function string record_text(cq_record_t r);
+    return $sformatf("{type %0d part %0d exp %0d seq %0d cause %0d flags %b body %h}", r.header.record_type,
+                     r.header.part, r.header.experiment, r.header.seq, r.header.cause,
+                     {r.header.first_round, r.header.final_round, r.header.abort}, r.body);
+  endfunction
+
+  static function string commit_diff(cq_commit_t seen, cq_commit_t expected);
+    string text;
+    text = $sformatf("  seen     exp %0d seq %0d valid %0d marker %0d cause %0d first %0d final %0d\n",
+                     seen.experiment, seen.seq, seen.round_valid, seen.abort_marker, seen.cause, seen.first_round,
+                     seen.final_round);
+    text = {text, $sformatf("  expected exp %0d seq %0d valid %0d marker %0d cause %0d first %0d final %0d",
+                            expected.experiment, expected.seq, expected.round_valid, expected.abort_marker,
+                            expected.cause, expected.first_round, expected.final_round)};
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      if (seen.faults[s] !== expected.faults[s]) begin
+        text = {text, $sformatf("\n  side %0d faults seen %h\n  side %0d faults exp  %h", s, seen.faults[s], s,
+                                expected.faults[s])};
+      end
+      if (seen.residual[s] !== expected.residual[s]) begin
+        text = {text, $sformatf("\n  side %0d residual seen %h\n  side %0d residual exp  %h", s,
+                                seen.residual[s], s, expected.residual[s])};
+      end
+    end
+    return text;
+  endfunction
+
+  function void report_outstanding();
+    $display("[tb] outstanding: block commits %0d, ff %0d, records %0d; model commits %0d, ff %0d, records %0d",
+             rtl_commit.size(), rtl_ff.size(), rtl_record.size(), model.commit_expected.size(),
+             model.ff_expected.size(), model.record_expected.size());
+    $display("[tb] driver queue %0d busy %0d, tready %b, ff_valid %b, commit_valid %b", axis.pending.size(),
+             axis.busy, axis_vif.tready, ff_vif.valid, probe.commit_valid);
+  endfunction
+
+  // Register sequences
+  task write(bit [15:0] addr, bit [31:0] data, bit expect_error = 0, bit at_once = 0);
+    apb.write(addr, data, expect_error, at_once);
+  endtask
+
+  task read(bit [15:0] addr, output bit [31:0] data);
+    apb.read(addr, data);
+  endtask
+
+  task set_ctrl(bit enable_bit, bit fault_bit);
+    write(REG_CTRL, {30'd0, fault_bit, enable_bit});
+  endtask
+
+  // Wait until no swap is pending, because the shadow bank refuses writes until then
+  task wait_swap_applied();
+    bit [31:0] status;
+    longint start = cycle;
+    if (!swap_outstanding) return;
+    forever begin
+      read(REG_STATUS, status);
+      if (!status[0] && !status[3]) break;
+      if (cycle - start > 200000) begin
+        fail("a pending swap is never applied");
+        break;
+      end
+      repeat (50) @(posedge probe.clk);
+    end
+    swap_outstanding = 0;
+    last_swap_applied = cycle;
+    $display("[tb] %0d: pending swap applied, waited %0d cycles", cycle, cycle - start);
+  endtask
+
+  task load_table(cq_code_table code);
+    bit [15:0] addrs[$];
+    bit [31:0] datas[$];
+    wait_swap_applied();
+    code.writes(addrs, datas);
+    $display("[tb] %0d: load table %s into the shadow bank (%0d writes)", cycle, code.name, addrs.size());
+    foreach (addrs[i]) write(addrs[i], datas[i]);
+  endtask
+
+  // Unmapped addresses, read-only registers and the ID
+  localparam bit [15:0] UnmappedAddresses[4] = '{16'h0028, 16'h0058, 16'h00FC, 16'h0300};
+
+  task check_register_map();
+    bit [31:0] value;
+    bit [31:0] ctrl_before;
+    bit [31:0] rdata;
+    bit error;
+    read(REG_ID, value);
+    if (value !== CQ_ID_VALUE) fail($sformatf("ID reads %h", value));
+    foreach (UnmappedAddresses[i]) begin
+      apb.access(0, UnmappedAddresses[i], 0, rdata, error);
+      if (!error || rdata !== 0) begin
+        fail($sformatf("read of unmapped %h gives pslverr %0d data %h", UnmappedAddresses[i], error, rdata));
+      end
+      apb.access(1, UnmappedAddresses[i], 32'hFFFF_FFFF, rdata, error);
+      if (!error) fail($sformatf("write of unmapped %h gives no pslverr", UnmappedAddresses[i]));
+    end
+    read(REG_CTRL, ctrl_before);
+
+    // The error response of a write to a read-only register is left open, only its effect is checked
+    apb.access(1, REG_ID, 32'h1234_5678, rdata, error);
+    read(REG_ID, value);
+    if (value !== CQ_ID_VALUE) fail($sformatf("ID reads %h after a write", value));
+    read(REG_CTRL, value);
+    if (value !== ctrl_before) fail("CTRL changed by a write elsewhere");
+    $display("[tb] %0d: register map checked", cycle);
+  endtask
+
+  // Read the shadow bank back and compare it with the image
+  task verify_table(cq_code_table code);
+    bit [15:0] addrs[$];
+    bit [31:0] datas[$];
+    bit [31:0] value;
+    int unsigned wrong = 0;
+    code.writes(addrs, datas);
+    foreach (addrs[i]) begin
+      read(addrs[i], value);
+      if (value !== datas[i]) begin
+        wrong++;
+        if (wrong <= 5) fail($sformatf("shadow bank %h reads %h, written %h", addrs[i], value, datas[i]));
+      end
+    end
+    $display("[tb] %0d: shadow bank read back, %0d of %0d words differ", cycle, wrong, addrs.size());
+  endtask
+
+  // Request a swap and wait for the check; returns 1 when the bank was accepted
+  // A request binds to the first round that reaches the head of the round queue, which the
+  // model cannot see. Wait until rounds queued behind an earlier swap have entered, so that
+  // no first round is queued at the request and the binding follows the stream order.
+  task request_swap(bit expect_ok, output bit accepted);
+    bit [31:0] status, err;
+    int unsigned polls = 0;
+    wait_swap_applied();
+    while (cycle < last_swap_applied + longint'(ROUND_FIFO_DEPTH * FLUSH_INTERVAL + 200)) @(posedge probe.clk);
+    write(REG_CTRL, {28'd0, 1'b0, 1'b1, fault_records, enable});
+    accepted = 0;
+    forever begin
+      read(REG_STATUS, status);
+      polls++;
+      if (cfg.verbose > 0) $display("[tb] %0d: STATUS %h", cycle, status);
+      if (!status[3]) begin
+        if (status[0]) begin
+          accepted = 1;
+          break;
+        end
+        read(REG_ERR_STATUS, err);
+        if (err[ERR_TABLE_REFUSED]) break;
+        if (polls > 20) begin
+          accepted = 1;
+          break;
+        end
+      end
+      if (polls > 2000) begin
+        fail("table check never finishes");
+        break;
+      end
+    end
+    if (accepted) begin
+      pending_table = shadow.copy(shadow.name);
+      swap_outstanding = 1;
+    end
+    $display("[tb] %0d: swap request %s after %0d polls", cycle, accepted ? "accepted" : "refused", polls);
+    if (accepted != expect_ok) begin
+      fail($sformatf("swap request %s, expected %s", accepted ? "accepted" : "refused",
+                     expect_ok ? "accepted" : "refused"));
+    end
+  endtask
+
+  task setup_ring();
+    write(REG_RING_BASE_LO, axi.ring_base[31:0]);
+    write(REG_RING_BASE_HI, {24'd0, axi.ring_base[39:32]});
+    write(REG_RING_SIZE, axi.ring_log2);
+    write(REG_RING_HEAD, 0);
+  endtask
+
+  // Reset, load a code, swap it in and enable the chain
+  task bring_up(cq_code_table code, bit fault_bit);
+    bit accepted;
+    bit [31:0] id;
+    read(REG_ID, id);
+    if (id !== CQ_ID_VALUE) fail($sformatf("ID reads %h", id));
+    setup_ring();
+    load_table(code);
+    verify_table(code);
+    request_swap(1, accepted);
+    set_ctrl(1, fault_bit);
+  endtask
+
+  // Queue rounds for the driver
+  function void send_all();
+    while (gen.out.size() != 0) axis.pending.push_back(gen.out.pop_front());
+  endfunction
+
+  task send_and_wait();
+    send_all();
+    watchdog_on = 1;
+    axis.wait_done();
+  endtask
+
+  // Wait until the window is empty and every output has been matched
+  task drain();
+    longint quiet_start;
+    send_and_wait();
+    model.idle_flush();
+    compare();
+    watchdog_on = 1;
+    progress();
+    while (!all_matched() || !all_committed()) begin
+      @(posedge probe.clk);
+      compare();
+      if (cfg.verbose > 1 && cycle % 2000 == 0) show_registers();
+    end
+    quiet_start = cycle;
+    while (cycle - quiet_start < 600) begin
+      @(posedge probe.clk);
+      if (!all_matched()) begin
+        fail("output seen after the model had none left");
+        report_outstanding();
+        break;
+      end
+    end
+    watchdog_on = 0;
+    $display("[tb] %0d: drained, %0d commits, %0d feed-forward transfers, %0d records matched", cycle,
+             commit_matched, ff_matched, record_matched);
+  endtask
+
+  // Counters against the model
+  task check_counters();
+    bit [31:0] value;
+    int unsigned expected[4];
+    string names[4] = '{"rounds accepted", "rounds committed", "experiments ended", "experiments aborted"};
+    expected[0] = model.rounds_accepted;
+    expected[1] = model.rounds_committed;
+    expected[2] = model.experiments_ended;
+    expected[3] = model.experiments_aborted;
+    for (int n = 0; n < 4; n++) begin
+      read(16'(REG_COUNTER_BASE + 4 * n), value);
+      $display("[tb] counter %s = %0d (model %0d)", names[n], value, expected[n]);
+      if (value != expected[n]) fail($sformatf("counter %s = %0d, model %0d", names[n], value, expected[n]));
+    end
+    for (int n = 4; n < 10; n++) read(16'(REG_COUNTER_BASE + 4 * n), value);
+    read(REG_ERR_STATUS, value);
+    $display("[tb] ERR_STATUS %h", value);
+    read(REG_IRQ_STATUS, value);
+    read(16'(REG_COUNTER_BASE + 4 * 10), value);
+    $display("[tb] largest slot time %0d cycles (limit 320)", value);
+    if (value > 320) begin
+      if (enforce_slot) fail($sformatf("largest slot time %0d cycles exceeds 320", value));
+      else $display("[tb] largest slot time over 320 cycles, reported only for this table order");
+    end
+    if (value == 0 && commits_valid != 0) fail("largest slot time counter reads 0");
+  endtask
+
+  // Print status and counters while waiting
+  task show_registers();
+    bit [31:0] value;
+    string text;
+    read(REG_STATUS, value);
+    text = $sformatf("STATUS %h counters", value);
+    for (int n = 0; n <= 10; n++) begin
+      read(16'(REG_COUNTER_BASE + 4 * n), value);
+      text = {text, $sformatf(" %0d", value)};
+    end
+    $display("[tb] %0d: %s", cycle, text);
+  endtask
+
+  // End of test checks and the verdict
+  task finish_checks();
+    foreach (expected_rounds[key]) begin
+      if (!expected_rounds[key].seen) begin
+        fail($sformatf("expected exp %0d seq %0d was never committed", key[31:16], key[15:0]));
+        break;
+      end
+    end
+    foreach (accept_order[i]) begin
+      if (!gen.aborted.exists(int'(accept_order[i][31:16]))) begin
+        fail($sformatf("exp %0d seq %0d was accepted and never committed", accept_order[i][31:16],
+                       accept_order[i][15:0]));
+        break;
+      end
+    end
+    if (ring_expected.size() != 0 && axi.records != 0) begin
+      fail($sformatf("%0d records never reached the ring", ring_expected.size()));
+    end
+    check_counters();
+    model.check_invariants();
+    $display("[tb] %s", acceptance.text());
+    $display("[tb] %s", latency.text());
+    if (final_latency.count != 0) $display("[tb] %s", final_latency.text());
+    $display("[tb] %0d rounds sent, %0d commits (%0d rounds, %0d aborts), %0d ring records", axis.sent,
+             commit_matched, commits_valid, aborts_seen, ring_matched);
+  endtask
+
+  // The exit status follows the verdict in every simulator
+  function void finish();
+    if (errors == 0 && mismatches == 0) begin
+      $display("TEST PASSED");
+      $finish;
+      return;
+    end
+    $display("[tb] %0d errors", errors);
+    $display("TEST FAILED");
+    $fatal(1, "test failed");
+  endfunction
+endclass

@@ -1,0 +1,84 @@
+// Decoder top-level testbench
+
+module cq_tb;
+  import cq_pkg::*;
+  import cq_tb_pkg::*;
+
+  logic clk = 0;
+
+  // Clock, period of ten time units
+  always #5 clk = ~clk;
+
+  cq_axis_if axis_if (.clk(clk));
+  cq_apb_if apb_if (.clk(clk));
+  cq_ff_if ff_if (.clk(clk));
+  cq_axi_if axi_if (.clk(clk));
+  cq_probe_if probe_if (.clk(clk));
+
+  // Give the power-on reset a falling edge before the first clock edge
+  initial begin
+    probe_if.rst_n = 1;
+    #1 probe_if.rst_n = 0;
+  end
+
+  cq_top dut (
+      .clk(clk),
+      .rst_n(probe_if.rst_n),
+      .s_axis_tdata(axis_if.tdata),
+      .s_axis_tvalid(axis_if.tvalid),
+      .s_axis_tready(axis_if.tready),
+      .s_axis_tlast(axis_if.tlast),
+      .apb_psel(apb_if.psel),
+      .apb_penable(apb_if.penable),
+      .apb_pwrite(apb_if.pwrite),
+      .apb_paddr(apb_if.paddr),
+      .apb_pwdata(apb_if.pwdata),
+      .apb_pstrb(apb_if.pstrb),
+      .apb_pprot(apb_if.pprot),
+      .apb_prdata(apb_if.prdata),
+      .apb_pready(apb_if.pready),
+      .apb_pslverr(apb_if.pslverr),
+      .m_axi_awid(axi_if.awid),
+      .m_axi_awaddr(axi_if.awaddr),
+      .m_axi_awlen(axi_if.awlen),
+      .m_axi_awsize(axi_if.awsize),
+      .m_axi_awburst(axi_if.awburst),
+      .m_axi_awcache(axi_if.awcache),
+      .m_axi_awprot(axi_if.awprot),
+      .m_axi_awvalid(axi_if.awvalid),
+      .m_axi_awready(axi_if.awready),
+      .m_axi_wdata(axi_if.wdata),
+      .m_axi_wstrb(axi_if.wstrb),
+      .m_axi_wlast(axi_if.wlast),
+      .m_axi_wvalid(axi_if.wvalid),
+      .m_axi_wready(axi_if.wready),
+      .m_axi_bid(axi_if.bid),
+      .m_axi_bresp(axi_if.bresp),
+      .m_axi_bvalid(axi_if.bvalid),
+      .m_axi_bready(axi_if.bready),
+      .ff_valid(ff_if.valid),
+      .ff_ready(ff_if.ready),
+      .ff_payload(ff_if.payload),
+      .irq(probe_if.irq)
+  );
+
+  // Internal observation points
+  assign probe_if.commit_valid = dut.commit_obs_valid;
+  assign probe_if.commit_ready = dut.obs_commit_ready;
+  assign probe_if.commit_data  = dut.commit_obs_data;
+  assign probe_if.record_valid = dut.obs_dma_record_valid;
+  assign probe_if.record_ready = dut.dma_obs_record_ready;
+  assign probe_if.record_data  = dut.obs_dma_record;
+
+  // Run the selected test
+  initial begin
+    cq_tb_config cfg;
+    cq_env env;
+    cq_tests tests;
+    cfg = new();
+    cfg.parse();
+    env = new(cfg, probe_if, axis_if, apb_if, ff_if, axi_if);
+    tests = new(env);
+    tests.run();
+  end
+endmodule

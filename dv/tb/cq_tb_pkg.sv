@@ -1,0 +1,19 @@
+// Top-level testbench classes
+
+package cq_tb_pkg;
+  import cq_pkg::*;
+  import cq_model_pkg::*;
+
+  typedef class cq_env;
+
+  `include "cq_tb_config.svh"
+  `include "cq_code_table.svh"
+  `include "cq_round.svh"
+  `include "cq_apb_driver.svh"
+  `include "cq_axis_driver.svh"
+  `include "cq_ff_monitor.svh"
+  `include "cq_result_monitor.svh"
+  `include "cq_axi_memory.svh"
+  `include "cq_env.svh"
+  `include "cq_tests.svh"
+endpackage

@@ -1,0 +1,690 @@
+// Top-level test scenarios
+
+class cq_tests;
+  cq_env env;
+  cq_tb_config cfg;
+  cq_round_gen gen;
+
+  localparam string SmallCode = "dv/tests/cases/small.apb";
+  localparam string LargestCode = "dv/tests/cases/largest.apb";
+
+  function new(cq_env env);
+    this.env = env;
+    this.cfg = env.cfg;
+    this.gen = env.gen;
+  endfunction
+
+  task run();
+    $display("[tb] test %s", cfg.test);
+    env.axis.idle_max = cfg.beat_gap;
+    env.start();
+    case (cfg.test)
+      "smoke": smoke();
+      "continuous": continuous();
+      "zero": zero();
+      "first_round": first_round();
+      "shared_columns": shared_columns();
+      "back_to_back": back_to_back();
+      "errors": errors();
+      "swap": swap();
+      "reset": reset();
+      "stim": stim();
+      default: env.fail($sformatf("unknown test %s", cfg.test));
+    endcase
+    env.finish();
+  endtask
+
+  function cq_code_table code(string path);
+    cq_code_table table_image = new();
+    if (!table_image.load(path)) begin
+      env.fail($sformatf("code file %s cannot be read", path));
+      env.finish();
+    end
+
+    // Replace the settings named by plusargs, to reach the saturation corners
+    if (cfg.has_norm) table_image.scalar[1] = cfg.norm_override;
+    if (cfg.has_strength) begin
+      table_image.scalar[5] = cfg.strength_override;
+      table_image.scalar[6] = cfg.strength_override;
+    end
+    if (cfg.has_prior) begin
+      table_image.scalar[3] = cfg.prior_override;
+      table_image.scalar[4] = cfg.prior_override;
+    end
+    if (cfg.short_first_layer) table_image.short_first_layer();
+    if (cfg.drop_h0_block >= 0) table_image.drop_h0_block(cfg.drop_h0_block);
+    return table_image;
+  endfunction
+
+  // Hold rst_n low for some cycles, asserted away from the clock edge
+  task apply_reset(int unsigned cycles);
+    @(posedge env.probe.clk);
+    #2;
+    env.probe.rst_n = 0;
+    env.on_reset();
+    env.axis.idle();
+    repeat (cycles) @(negedge env.probe.clk);
+    env.probe.rst_n = 1;
+    $display("[tb] %0d: reset released", env.cycle);
+  endtask
+
+  task wait_cycles(int unsigned cycles);
+    repeat (cycles) @(posedge env.probe.clk);
+  endtask
+
+  // Stream the generated rounds, or a stimulus file when one is given
+  task stream_rounds();
+    if (cfg.stim_file != "") begin
+      gen.asap = cfg.asap;
+      if (cfg.asap) env.enforce_acceptance = 0;
+      if (!gen.load_stim(cfg.stim_file)) env.fail("stimulus file gives no rounds");
+      cfg.stim_file = "";
+    end
+    env.send_and_wait();
+  endtask
+
+  cq_experiment_shape shape = new();
+
+  // Experiments of random length, some of which break off with an input error
+  function void random_experiments(int unsigned rounds, int unsigned shortest, int unsigned longest,
+                                   int unsigned error_percent = 0);
+    int unsigned left = rounds;
+    shape.shortest = shortest;
+    shape.longest = longest;
+    shape.error_percent = error_percent;
+    while (left != 0) begin
+      if (!shape.randomize()) begin
+        env.fail("experiment shape cannot be drawn");
+        return;
+      end
+      if (shape.length > left) shape.length = left;
+      left -= shape.length;
+      if (shape.ending == END_FINAL || shape.break_after >= shape.length) begin
+        gen.experiment_rounds(shape.length);
+        continue;
+      end
+      gen.open_rounds(shape.break_after);
+      case (shape.ending)
+        END_GAP: void'(gen.error_round(ROUND_GAP));
+        END_SHORT: void'(gen.error_round(ROUND_SHORT));
+        END_LONG: void'(gen.error_round(ROUND_LONG));
+        END_MALFORMED_FIRST: void'(gen.malformed_first($urandom_range(1) ? ROUND_SHORT : ROUND_LONG));
+        END_GAP_SHORT: void'(gen.gap_and_short());
+        END_GAP_ORPHAN: begin
+          void'(gen.error_round(ROUND_GAP));
+          void'(gen.next(0, $urandom_range(1)));
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  task smoke();
+    cfg.defaults(SmallCode, 8, 0);
+    gen.jitter = 16;
+    apply_reset(8);
+    env.check_register_map();
+    env.bring_up(code(cfg.code_file), 0);
+    if (cfg.stim_file == "") begin
+      gen.experiment_rounds(cfg.rounds / 2);
+      gen.experiment_rounds(cfg.rounds - cfg.rounds / 2);
+    end
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Stream a stimulus file and compare with independent results when given
+  task stim();
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    if (cfg.stim_file == "") env.fail("test stim needs +stim=FILE");
+    if (cfg.expect_file != "") void'(env.load_expected(cfg.expect_file));
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  task continuous();
+    int unsigned report_every;
+    cfg.defaults(LargestCode, 200, 50);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+
+    // Start near the sequence wrap
+    gen.next_seq = 16'hFF80;
+
+    // A backlog keeps a round waiting at every barrier, so arrival figures do not apply
+    if (cfg.asap) begin
+      gen.asap = 1;
+      env.enforce_acceptance = 0;
+      env.enforce_latency = 0;
+    end
+    if (cfg.toggle_enable || cfg.ff_bursts) begin
+      env.enforce_acceptance = 0;
+      env.enforce_latency = 0;
+    end
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+    fork
+      if (cfg.toggle_enable) toggle_enable();
+      if (cfg.poll_registers) poll_registers();
+      if (cfg.ff_bursts) stall_feed_forward();
+    join_none
+    if (cfg.stim_file != "") begin
+      stream_rounds();
+    end else begin
+      // Send in batches so that progress is reported as the run goes
+      report_every = (cfg.rounds > 1000) ? 1000 : 50;
+      for (int unsigned done = 0; done < cfg.rounds; done += report_every) begin
+        int unsigned batch = (cfg.rounds - done < report_every) ? cfg.rounds - done : report_every;
+        if (cfg.error_percent != 0) random_experiments(batch, 4, 30, cfg.error_percent);
+        else random_experiments(batch, 8, 40);
+        env.send_and_wait();
+        $display("[tb] %0d: %0d of %0d rounds sent, %0d commits matched, %0d errors", env.cycle,
+                 done + batch, cfg.rounds, env.commit_matched, env.errors);
+      end
+
+      // Close an experiment left open by an injected first round
+      if (gen.open) begin
+        void'(gen.next(0, 1));
+        env.send_and_wait();
+      end
+    end
+    running = 0;
+    wait_cycles(3000);
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  bit running = 1;
+
+  // Stop and restart the chain with CTRL.enable while rounds keep coming
+  task toggle_enable();
+    while (running) begin
+      wait_cycles($urandom_range(4000, 1000));
+      if (!running) break;
+      env.set_ctrl(0, env.fault_records);
+      wait_cycles($urandom_range(2500, 100));
+      env.set_ctrl(1, env.fault_records);
+    end
+  endtask
+
+  // Hold the feed-forward port for long stretches, so that the round queue fills and drains
+  task stall_feed_forward();
+    while (running) begin
+      wait_cycles($urandom_range(6000, 500));
+      env.ff.hold = 1;
+      wait_cycles($urandom_range(9000, 200));
+      env.ff.hold = 0;
+    end
+  endtask
+
+  // Read status and counters under traffic, compared where the model knows them
+  task poll_registers();
+    bit [31:0] value;
+    while (running) begin
+      wait_cycles($urandom_range(400, 50));
+      env.read(REG_STATUS, value);
+      env.read(16'(REG_COUNTER_BASE + 4 * $urandom_range(10)), value);
+      env.read(REG_ERR_STATUS, value);
+    end
+  endtask
+
+  task zero();
+    cq_code_table table_image;
+    cfg.defaults(LargestCode, 36, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.zero = 1;
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    table_image = code(cfg.code_file);
+    env.check_zero_faults = table_image.zero_safe();
+    if (!env.check_zero_faults) $display("[tb] priors or strengths allow faults on a zero stream, not checked");
+    env.bring_up(table_image, 1);
+    random_experiments(cfg.rounds, 3, 15);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  task first_round();
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+
+    // Single and double rounds back to back
+    $display("[tb] %0d: experiments of one and two rounds at the nominal rate", env.cycle);
+    repeat (3) begin
+      gen.experiment_rounds(1);
+      gen.experiment_rounds(2);
+    end
+    stream_rounds();
+
+    // The same after the window has flushed
+    $display("[tb] %0d: experiments of one and two rounds after idle gaps", env.cycle);
+    for (int i = 0; i < 4; i++) begin
+      cq_round r;
+      gen.experiment_rounds((i % 2) + 1);
+      r = gen.out[gen.out.size()-((i%2)+1)];
+      r.idle_before = 12 * 320 + 400;
+    end
+    stream_rounds();
+
+    // As fast as the block takes them
+    $display("[tb] %0d: experiments of one and two rounds with a backlog", env.cycle);
+    gen.asap = 1;
+    repeat (4) begin
+      gen.experiment_rounds(1);
+      gen.experiment_rounds(2);
+    end
+    env.enforce_acceptance = 0;
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  task shared_columns();
+    cq_code_table table_image;
+    cfg.defaults(LargestCode, 60, 0);
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    table_image = code(cfg.code_file);
+    table_image.worst_order();
+    table_image.name = {table_image.name, " in reversed order"};
+    env.bring_up(table_image, 1);
+
+    // The slot budget assumes the reference order, so its figures are reported only
+    env.enforce_slot = 0;
+    env.enforce_latency = 0;
+
+    // Nominal rate first, then a backlog so that rounds wait at every barrier
+    random_experiments(cfg.rounds / 2, 10, 30);
+    stream_rounds();
+    gen.asap = 1;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    random_experiments(cfg.rounds - cfg.rounds / 2, 10, 30);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  task back_to_back();
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+
+    // Back to back at the nominal rate
+    $display("[tb] %0d: back-to-back experiments at the nominal rate", env.cycle);
+    for (int i = 0; i < 8; i++) gen.experiment_rounds($urandom_range(8, 3));
+    stream_rounds();
+
+    // After idle gaps that end in the middle of a flush
+    $display("[tb] %0d: experiments after idle gaps", env.cycle);
+    for (int i = 0; i < 5; i++) begin
+      int unsigned length = $urandom_range(6, 2);
+      gen.experiment_rounds(length);
+      gen.out[gen.out.size()-length].idle_before = 320 * (i + 1) + $urandom_range(300);
+    end
+    stream_rounds();
+
+    // Final round with idle input
+    $display("[tb] %0d: final round followed by idle input", env.cycle);
+    begin
+      cq_round final_round;
+      cq_round last_rounds[$];
+      string spacing = "";
+      gen.experiment_rounds(6);
+      last_rounds = gen.out;
+      final_round = gen.out[gen.out.size()-1];
+      stream_rounds();
+      wait_cycles(12 * 480 + 2000);
+
+      // Report the spacing of the flushed commits, which follows the shifts
+      for (int i = 1; i < last_rounds.size(); i++) begin
+        spacing = {spacing, $sformatf(" %0d", last_rounds[i].ff_cycle - last_rounds[i-1].ff_cycle)};
+      end
+      $display("[tb] feed-forward spacing of the last experiment's rounds while flushing:%s cycles", spacing);
+      if (final_round.ff_cycle < 0) begin
+        env.fail("final round with idle input never reached the feed-forward port");
+      end else begin
+        env.final_latency.add(final_round.ff_cycle - final_round.accept_cycle);
+        $display("[tb] final round with idle input: %0d cycles from its last beat to its feed-forward transfer (12 x 320 = 3840 plus the ingest delay)",
+                 final_round.ff_cycle - final_round.accept_cycle);
+      end
+    end
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  task errors();
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+    env.write(REG_IRQ_ENABLE, 32'h1);
+
+    $display("[tb] %0d: sequence gap in mid-experiment", env.cycle);
+    gen.open_rounds(6);
+    void'(gen.error_round(ROUND_GAP));
+    void'(gen.next(0, 0));
+    gen.experiment_rounds(4);
+    stream_rounds();
+    check_error_interrupt((1 << ERR_GAP) | (1 << ERR_DROPPED_ROUND));
+
+    $display("[tb] %0d: short rounds in mid-experiment", env.cycle);
+    gen.open_rounds(5);
+    void'(gen.error_round(ROUND_SHORT));
+    gen.experiment_rounds(3);
+    gen.open_rounds(14);
+    void'(gen.error_round(ROUND_SHORT));
+    gen.experiment_rounds(3);
+    stream_rounds();
+
+    check_error_interrupt(1 << ERR_SHORT);
+
+    $display("[tb] %0d: long round in mid-experiment", env.cycle);
+    gen.open_rounds(7);
+    void'(gen.error_round(ROUND_LONG));
+    gen.experiment_rounds(4);
+    stream_rounds();
+    check_error_interrupt(1 << ERR_LONG);
+
+    $display("[tb] %0d: first round before the previous final", env.cycle);
+    gen.open_rounds(4);
+    gen.experiment_rounds(5);
+    stream_rounds();
+    check_error_interrupt(1 << ERR_EARLY_FIRST);
+
+    $display("[tb] %0d: short and long first rounds, and a gap in a short round", env.cycle);
+    gen.open_rounds(3);
+    void'(gen.malformed_first(ROUND_SHORT));
+    void'(gen.malformed_first(ROUND_LONG));
+    gen.experiment_rounds(2);
+    gen.open_rounds(4);
+    void'(gen.gap_and_short());
+    gen.experiment_rounds(3);
+    stream_rounds();
+
+    // Fill the round queue behind a stalled feed-forward port, then break the sequence
+    $display("[tb] %0d: sequence gap with the round queue full", env.cycle);
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    env.ff.hold = 1;
+    gen.asap = 1;
+    gen.open_rounds(22);
+    void'(gen.error_round(ROUND_GAP));
+    void'(gen.next(0, 0));
+    void'(gen.next(0, 1));
+    gen.experiment_rounds(3);
+    env.send_all();
+    env.watchdog_on = 1;
+    wait_cycles(12000);
+    $display("[tb] %0d: feed-forward released, %0d rounds still queued in the driver", env.cycle,
+             env.axis.pending.size());
+    env.ff.hold = 0;
+    env.progress();
+    env.axis.wait_done();
+    gen.asap = 0;
+
+    $display("[tb] %0d: clean experiments after the errors", env.cycle);
+    gen.experiment_rounds(10);
+    gen.experiment_rounds(6);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // The error bits raise irq, and clearing them drops it
+  task check_error_interrupt(bit [31:0] bits);
+    bit [31:0] value;
+    if (env.probe.irq !== 1'b1) env.fail("irq is low after an input error");
+    env.read(REG_ERR_STATUS, value);
+    if ((value & bits) != bits) env.fail($sformatf("ERR_STATUS %h lacks bits %h", value, bits));
+    env.write(REG_ERR_STATUS, value);
+    env.write(REG_IRQ_STATUS, 32'h1);
+    env.read(REG_IRQ_STATUS, value);
+    if (value[0]) env.fail("IRQ_STATUS error bit stays set after clearing");
+    wait_cycles(2);
+    if (env.probe.irq !== 1'b0) env.fail("irq stays high after clearing");
+    $display("[tb] %0d: error interrupt raised and cleared", env.cycle);
+  endtask
+
+  // Tables that the check must refuse
+  function cq_code_table invalid_table(cq_code_table good, int variant);
+    cq_code_table broken;
+    int row = 0;
+    int count;
+
+    // Find a row with room for one more entry
+    for (int b = 0; b < BLOCK_ROWS; b++) begin
+      if (!good.circ_word[SIDE_Z][b][LAYER_MAX-1][31]) begin
+        row = b;
+        break;
+      end
+    end
+    count = 0;
+    for (int e = 0; e < LAYER_MAX; e++) if (good.circ_word[SIDE_Z][row][e][31]) count++;
+    case (variant)
+      0: begin
+        broken = good.copy("duplicate entry");
+        broken.circ_word[SIDE_Z][1][1][9:0] = broken.circ_word[SIDE_Z][1][0][9:0];
+      end
+      1: begin
+        broken = good.copy("coupling 3");
+        broken.circ_word[SIDE_X][2][0][9:8] = 2'd3;
+      end
+      2: begin
+        broken = good.copy("write-back position used twice");
+        broken.circ_word[SIDE_X][3][1][19:16] = broken.circ_word[SIDE_X][3][0][19:16];
+      end
+      3: begin
+        int unsigned rank;
+        broken = good.copy("valid entry after an invalid one");
+        broken.circ_word[SIDE_X][0][1][31] = 0;
+        for (int e = 0; e < LAYER_MAX; e++) begin
+          if (!broken.circ_word[SIDE_X][0][e][31]) continue;
+          rank = 0;
+          for (int o = 0; o < LAYER_MAX; o++) begin
+            if (broken.circ_word[SIDE_X][0][o][31] &&
+                broken.circ_word[SIDE_X][0][o][19:16] < good.circ_word[SIDE_X][0][e][19:16]) begin
+              rank++;
+            end
+          end
+          broken.circ_word[SIDE_X][0][e][19:16] = 4'(rank);
+        end
+      end
+      4: begin
+        broken = good.copy("column block 15");
+        broken.circ_word[SIDE_X][0][0][7:4] = 4'd15;
+      end
+      default: begin
+        broken = good.copy("one entry over the side limit");
+        broken.circ_word[SIDE_Z][row][count] = 32'h8000_0000 | (32'(count) << 16) | (32'd2 << 8);
+        for (int c = 0; c < DATA_BLOCKS; c++) begin
+          bit used = 0;
+          for (int e = 0; e < count; e++) begin
+            used |= broken.circ_word[SIDE_Z][row][e][9:8] == 2 && broken.circ_word[SIDE_Z][row][e][7:4] == c;
+          end
+          if (!used) begin
+            broken.circ_word[SIDE_Z][row][count][7:4] = 4'(c);
+            break;
+          end
+        end
+      end
+    endcase
+    return broken;
+  endfunction
+
+  task swap();
+    cq_code_table table_a, table_b, broken;
+    bit accepted;
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    table_a = code(cfg.code_file);
+    if (cfg.code2_file != "") begin
+      table_b = code(cfg.code2_file);
+    end else begin
+      table_b = table_a.copy({table_a.name, " with shifts moved by 5"});
+      table_b.offset_shifts(5);
+    end
+
+    // Swaps wait for the window to empty, a boundary cost that the latency figure includes
+    env.enforce_latency = 0;
+
+    // Swap right after reset
+    apply_reset(8);
+    $display("[tb] %0d: swap right after reset", env.cycle);
+    env.bring_up(table_a, 1);
+    gen.experiment_rounds(6);
+    stream_rounds();
+
+    // Back to back across a swap, loaded while the previous experiment runs
+    $display("[tb] %0d: back-to-back experiments across a swap", env.cycle);
+    gen.open_rounds(3);
+    stream_rounds();
+    env.load_table(table_b);
+    void'(gen.next(0, 0));
+    void'(gen.next(0, 1));
+    stream_rounds();
+    env.request_swap(1, accepted);
+    gen.experiment_rounds(7);
+    stream_rounds();
+
+    // A gap among rounds queued behind a first round that waits for the swap
+    $display("[tb] %0d: sequence gap while the next experiment waits for a swap", env.cycle);
+    gen.experiment_rounds(3);
+    stream_rounds();
+    env.load_table(table_a);
+    env.request_swap(1, accepted);
+    gen.open_rounds(4);
+    void'(gen.error_round(ROUND_GAP));
+    gen.experiment_rounds(3);
+    stream_rounds();
+    env.load_table(table_b);
+    env.request_swap(1, accepted);
+
+    // Swap after an aborted experiment, and a table write while it is pending
+    $display("[tb] %0d: swap after an aborted experiment", env.cycle);
+    gen.open_rounds(5);
+    void'(gen.error_round(ROUND_GAP));
+    stream_rounds();
+    env.load_table(table_a);
+    env.request_swap(1, accepted);
+    $display("[tb] %0d: table write while the swap is pending", env.cycle);
+    env.write(cq_code_table::circ_addr(SIDE_X, 0, 0), 32'h8000_0123, 1);
+    env.write(REG_NORM, 32'h0000_0003, 1);
+    gen.experiment_rounds(6);
+    stream_rounds();
+
+    // A refused table leaves the active one in place
+    $display("[tb] %0d: invalid tables are refused", env.cycle);
+    for (int variant = 0; variant < 6; variant++) begin
+      broken = invalid_table(table_b, variant);
+      env.load_table(broken);
+      env.request_swap(0, accepted);
+      env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+    end
+    gen.experiment_rounds(5);
+    stream_rounds();
+
+    // Swap requested while the next experiment is already running
+    $display("[tb] %0d: swap requested in mid-experiment", env.cycle);
+    env.load_table(table_b);
+    gen.open_rounds(4);
+    stream_rounds();
+    env.request_swap(1, accepted);
+    void'(gen.next(0, 0));
+    void'(gen.next(0, 1));
+    gen.experiment_rounds(5);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  task reset();
+    cq_code_table table_image;
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    table_image = code(cfg.code_file);
+
+    // Keep the host quiet, because an access must not span the reset
+    env.host_enabled = 0;
+    apply_reset(8);
+    env.bring_up(table_image, 1);
+
+    for (int n = 0; n < cfg.resets; n++) begin
+      cq_round first;
+      int unsigned sent_before = env.axis.sent;
+      env.watchdog_on = 1;
+      case (n % 3)
+        0: begin
+          $display("[tb] %0d: rst_n in the middle of an experiment", env.cycle);
+          gen.experiment_rounds(20);
+          env.send_all();
+          while (env.axis.sent < sent_before + 14) @(posedge env.probe.clk);
+          wait_cycles($urandom_range(300, 20));
+        end
+        1: begin
+          $display("[tb] %0d: rst_n with the feed-forward port stalled and the round queue filling", env.cycle);
+          env.ff.hold = 1;
+          gen.asap = 1;
+          gen.experiment_rounds(30);
+          env.send_all();
+          wait_cycles($urandom_range(9000, 6000));
+          if (env.ff_vif.valid !== 1'b1) env.fail("feed-forward port not presenting before the reset");
+          gen.asap = 0;
+        end
+        default: begin
+          $display("[tb] %0d: rst_n while the window flushes", env.cycle);
+          gen.experiment_rounds(4);
+          env.send_and_wait();
+          wait_cycles($urandom_range(3000, 400));
+        end
+      endcase
+      env.watchdog_on = 0;
+      apply_reset(5);
+      env.ff.hold = 0;
+
+      // Access and beat in the first cycles after the release
+      gen.experiment_rounds(2);
+      first = gen.out.pop_front();
+      fork
+        env.axis.send_now(first);
+        begin
+          wait_cycles(2);
+          @(negedge env.probe.clk);
+          $display("[tb] %0d: APB write in the first cycle after the synchronized release", env.cycle);
+          env.write(REG_CTRL, 32'h0000_0003, 0, 1);
+        end
+      join
+      stream_rounds();
+
+      // Load and swap while that experiment flushes, then decode again. The swap waits for
+      // the window to empty, so the latency figure is reported only.
+      $display("[tb] %0d: reload after reset", env.cycle);
+      env.enforce_latency = 0;
+      env.setup_ring();
+      env.load_table(table_image);
+      begin
+        bit accepted;
+        env.request_swap(1, accepted);
+      end
+      random_experiments(16, 4, 12);
+      stream_rounds();
+      env.drain();
+    end
+    env.finish_checks();
+  endtask
+endclass
