@@ -118,8 +118,9 @@ never stalls the stream for it.
 
 ``s_axis_tready`` is low while the block is in reset, while a soft clear runs, and while the
 16-entry round queue cannot take two more entries beyond those already accepted. Accepted
-beats pass through two register stages before the queue, and an entry reaches the head of
-the queue two cycles after its last beat. At the nominal rate of one
+beats pass through two register stages before the queue. When the last beat of a round is
+taken in cycle ``c`` and nothing is queued ahead of it, the round is at the head of the
+queue from cycle ``c + 3``. At the nominal rate of one
 round per 480 cycles the queue stays nearly empty, and ``tready`` stays high.
 
 Feed-forward port
@@ -386,7 +387,8 @@ queue but keeps the tables and registers. It stops new AXI write bursts, drops r
 yet bound to a burst, and completes the W beats and B responses of bursts already issued
 before it ends. A feed-forward transfer already presented is held until taken. While the
 clear runs ``STATUS.clear busy`` is set and ``tready`` is low. The soft clear is part of
-the result DMA work and is not built yet.
+the result DMA work and is not built yet. Until it is, a write of ``CTRL.soft_clear`` has no
+effect and ``STATUS.clear busy`` reads 0.
 
 Where requests meet
 -------------------

@@ -1,0 +1,133 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it. They
+worked concrete cases through the plan and reported faults that they could show. A second
+reading of the plan added six more cases (S1 to S6). The table keeps each failing case, its
+severity, the fix taken into the specification, and the test or run that covers it. Test
+names are those of ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Back-to-back experiments at the nominal rate. The flush timer fires while the old
+       final round is still in the window, an empty round lands between two rounds of the
+       next experiment, and the fold is misrouted.
+     - High
+     - Flushing starts when a final round or marker enters and stops when any round
+       enters, so empty rounds only follow the end of an experiment.
+     - ``top_back_to_back``, and the chain checker's assertion that no empty round lies
+       between two valid rounds of one experiment
+   * - R2
+     - A swap after reset or after an abort waits for a final round that never comes, or a
+       swap fires under the live rounds of the next experiment.
+     - High
+     - The swap binds to the next first round at the head of the round queue, which waits
+       for an empty window and idle commit and frame units.
+     - ``top_swap``
+   * - R3
+     - A gap is found while rounds of the same experiment are still queued. They later
+       enter as a live experiment with no final round, and the error record overtakes
+       older records.
+     - High
+     - An abort marker follows the last good round through the round queue, clears the
+       experiment in the window when it enters and emits the error record when it leaves.
+     - ``top_errors``
+   * - R4
+     - A soft clear in the middle of a burst leaves W beats owed, late B responses
+       underflow the count, and the feed-forward valid drops before ready.
+     - High
+     - The clear finishes issued bursts and holds a presented feed-forward transfer.
+     - Not yet built (result DMA and soft clear). The rule is in :doc:`interface`.
+   * - R5
+     - The ring-full test uses the tail, so bursts in flight overwrite unread records, and
+       an error response followed by OKAY exposes unwritten records.
+     - High
+     - An issue pointer advanced at AW decides fullness, and an error response freezes the
+       tail.
+     - Not yet built (result DMA)
+   * - R6
+     - The commit unit waits on the scoreboard bit that processor 0 set in the reused bank,
+       while processor 0 waits on the commit: deadlock.
+     - High
+     - The commit unit reads all 240 sign bits of a side in one cycle on a drain signal,
+       and reads of the reused bank wait only for that capture.
+     - ``top_continuous`` with a backlog, and the store checker's assertion that no write
+       lands in a bank whose capture is pending
+   * - R7
+     - The crossbar steers by phase, so writes that drain past the barrier are lost or
+       collide with the next phase's writes.
+     - High
+     - Every access carries its bank tag, and each posterior bank has a write port for even
+       and one for odd processors.
+     - ``store`` unit test (overlapping drains), and the store checker's assertions on
+       colliding and unmatched writes
+   * - R8
+     - One 32-byte record cannot hold 480 fault bits, and the room check counts too few
+       records.
+     - Medium
+     - Three fault records per round, and five records reserved per round.
+     - ``top_continuous`` (record monitor on the internal record port)
+   * - R9
+     - Edge buffers carrying the channel term put storage over the limit, and the
+       accumulators were not counted.
+     - Medium
+     - The channel term has its own array, and every message, posterior, channel and prior
+       holder is counted.
+     - ``make synth`` storage table, see the README
+   * - R10
+     - The final round reaches position 11 only after 11 flush slots and retires at the
+       12th, too late for the end record.
+     - Medium
+     - The round at position 11 commits as soon as its last iteration drains.
+     - ``top_back_to_back`` measures the final round's latency with idle input
+   * - S1
+     - A column block that nothing reads in its first slot turns STALE at the next shift
+       and is then used with another round's posteriors, and the commit reads old signs of
+       unread blocks.
+     - High
+     - A block stays FRESH until its first read, and the commit reports no fault for a
+       FRESH block.
+     - ``store`` unit test, ``window_proc`` unit test, ``top_continuous`` (bit-exact)
+   * - S2
+     - With short phases during a flush, the fold into the next rounds lands after the
+       oldest processor has read their syndromes.
+     - High
+     - The commit unit marks the target rows fold-busy, and a processor does not start a
+       layer on a busy check round.
+     - ``top_back_to_back`` (flush with a following experiment), and the processor
+       checker's fold-busy assertion
+   * - S3
+     - The room check at the shift does not cover the round that commits next, so the
+       record queue overflows.
+     - High
+     - Output room is reserved at the shift that moves a round into the oldest position.
+     - ``top_continuous`` with feed-forward backpressure, and the chain checker's credit
+       assertions
+   * - S4
+     - Clearing a DMA error with bursts outstanding lets a late OKAY move the tail over
+       unwritten records.
+     - High
+     - Not yet built (result DMA). The DMA will restart only after every burst issued
+       before the restart has answered.
+     - Not yet built
+   * - S5
+     - A table with two entries on one column in one row, or a write-back order that is not
+       a permutation, hangs the scoreboard.
+     - High
+     - The table check refuses both.
+     - ``top_swap`` (refused tables)
+   * - S6
+     - In the reduced build side Z is committed before its last update, because the span
+       does not exceed the coupling memory.
+     - Medium
+     - Where the span does not exceed the coupling memory, both sides are captured after
+       phase B of every processor.
+     - Reduced build elaboration in ``make elab``. The proofs are not built yet.

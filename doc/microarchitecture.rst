@@ -1,0 +1,794 @@
+Microarchitecture
+=================
+
+The decoder is one synchronous block. Rounds enter through the ingest, wait in its round
+queue, and enter the window at a shift. Four window processors iterate on the window
+between shifts, the commit unit turns the oldest round into faults, residuals and folds,
+and the frame unit turns those into feed-forward transfers and records. This page
+describes what the RTL does, unit by unit, so that you can read the code and integrate the
+block. The decoded values are defined in :doc:`decoder` and the ports and registers in
+:doc:`interface`. Neither is repeated here.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Unit
+     - Module files
+     - Job
+   * - Syndrome ingest
+     - ``cq_ingest.sv``, ``cq_fifo.sv``
+     - Stream slave, round assembly and checks, detection events, 16-entry round queue
+   * - Registers
+     - ``cq_regs.sv``
+     - APB4 completer, control, status, interrupts, counters, table forwarding
+   * - Configuration tables
+     - ``cq_cfg_tables.sv``
+     - Shadow and active banks, table check, swap, observable rows
+   * - Prior unit
+     - ``cq_prior.sv``
+     - Combinational prior lookup for each processor's read
+   * - Message and posterior store
+     - ``cq_store.sv``, ``cq_store_bank.sv``, ``cq_store_scoreboard.sv``,
+       ``cq_store_state.sv``, ``cq_store_syndrome.sv``, ``cq_ram_1r1w.sv``,
+       ``cq_ram_1r2w.sv``
+     - 24 window banks, crossbar by bank tag, scoreboard, block states, syndromes
+   * - Window processor (four instances)
+     - ``cq_window_proc.sv``, ``cq_proc_pkg.sv``, ``cq_proc_walk.sv``,
+       ``cq_proc_issue.sv``, ``cq_proc_read.sv``, ``cq_proc_check.sv``,
+       ``cq_proc_writeback.sv``
+     - Layer walk, circulant issue, memory refresh, check node, write-back
+   * - Chain and termination sequencer
+     - ``cq_chain_seq.sv``, ``cq_seq_phase.sv``
+     - Window flags, shift decision, flush, abort clear, swap hold, phases, barriers,
+       credits
+   * - Commit and residual unit
+     - ``cq_commit.sv``, ``cq_commit_walk.sv``
+     - Captures, residual syndromes, folds, fold-busy flags, results in retire order
+   * - Observable and frame unit
+     - ``cq_obs_frame.sv``, ``cq_obs_flips.sv``
+     - Flips, frames, feed-forward queue, record formation and queue
+   * - Top
+     - ``cq_top.sv``, ``cq_reset_sync.sv``, ``cq_pkg.sv``
+     - Wiring, reset synchronizer, shared definitions
+
+The connections follow the data. The ingest feeds the sequencer, which drives the store
+(shift), the processors (phase starts and window flags) and the commit unit (retiring
+round and drain pulses). The processors read and write the store, the commit unit reads
+and folds the store, and the frame unit takes the commit unit's results. The tables feed
+every unit that walks circulants, and the registers collect events from the ingest, the
+frame unit and the sequencer. Every port is named ``source_destination_meaning``, and the
+groups below use the names of ``cq_top.sv``.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+The block has one clock, ``clk``, and no clock gates. ``rst_n`` goes through
+``cq_reset_sync``, two flops that clear at once when ``rst_n`` falls and release on the
+second rising edge after it rises. Every unit receives the synchronized ``rst_n_sync``.
+All control state has an active-low asynchronous reset. Storage arrays and data registers
+are not reset, and each table below says which are. The datapath reads an unreset
+register only after a valid flag, a first flag or a FRESH state has made its content
+defined.
+
+Syndrome ingest
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``ingest_seq_head_valid``, ``ingest_seq_head``
+     - Head of the round queue (a round or an abort marker), combinational from the queue,
+       stable until popped
+   * - ``seq_ingest_pop``
+     - Pulse, only with a valid head, only in a shift cycle
+   * - ``ingest_regs_event``
+     - Registered event pulses (round accepted, gap, short, long, early first, dropped)
+
+A beat is registered at the port (``beat_valid_q``), decoded in the next cycle, and the
+entries that it produces (at most a marker and a round) wait in two staging registers
+(``stage_entry_q``) before the round queue. An entry is at the head in the third cycle
+after the beat's handshake. ``s_axis_tready`` is high only out of reset, outside a clear,
+and while the queue has room for the staged entries, two per registered beat, and two
+more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Round queue (``cq_fifo`` on ``cq_ram_1r1w``)
+     - 16 x 199
+     - 3,184
+     - pointers only
+   * - Staging entries
+     - 2 x 199
+     - 398
+     - count only
+   * - Previous syndromes, beat 0 and beat 1
+     - 160, 32, 64
+     - 256
+     - no
+   * - Experiment and sequence state
+     - flags and 16-bit counters
+     - 
+     - yes
+
+Registers, tables and priors
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``regs_core_ctrl``
+     - Enable and fault-record enable levels, soft-clear pulse
+   * - ``regs_cfg_req``, ``cfg_regs_rsp``
+     - Table-space access held for the APB access phase, answered one cycle later, a
+       partial write done as a read and a merged write
+   * - ``regs_cfg_swap_req``
+     - Pulse on a write of ``CTRL.swap_req``
+   * - ``cfg_regs_status``
+     - Swap pending and check busy levels, refused pulse
+   * - ``cfg_seq_swap_pending``, ``seq_cfg_swap``
+     - Validated swap waiting (level), swap now (pulse, registered in the sequencer)
+   * - ``cfg_core_active``
+     - Active bank, registered, changes only at the end of a swap cycle
+   * - ``obs_cfg_row_req``, ``cfg_obs_row``
+     - One observable row per request, data the next cycle
+   * - ``seq_regs_window_empty``, ``seq_regs_slot_done``, ``seq_regs_slot_cycles``
+     - Registered window-empty level, and a slot pulse with the cycles from the shift to the
+       first cycle that the phase barriers allowed the next shift
+   * - ``proc_store_var_req`` to ``cq_prior``, ``prior_proc_value``
+     - Combinational class and prior for each processor's current read request
+
+A table write is registered once more (``table_write_q``) and lands at the end of the
+response cycle, because its decode fans out to every table flop. The table check walks the shadow bank one entry a cycle, 100
+cycles for both sides, and also builds each row's count and write-back permutation
+(``check_order_q``), which become active at the swap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Circulant tables, shadow and active
+     - 2 x 100 x 15
+     - 3,000
+     - yes
+   * - Row counts and write-back orders, checked and active
+     - 2 x 10 x 44
+     - 880
+     - yes
+   * - Scalar settings (dimensions, norm, classes, priors, strengths), two banks
+     - 2 x 161
+     - 322
+     - yes
+   * - Observable arrays (``cq_ram_1r1w``), two banks of five words
+     - 10 x 32 x 32
+     - 10,240
+     - no, a reset written flag per row and word reads unwritten words as 0
+   * - Observable row register
+     - 160
+     - 160
+     - yes
+
+Message and posterior store
+---------------------------
+
+Each of the 24 banks (side and window slot) has a posterior array with two write ports, a
+channel array and a check-message array. Every request carries its bank tag
+(``cq_bank_t``), and each bank selects by tag, never by phase. All reads are combinational.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``proc_store_var_req``, ``store_proc_var_ready``, ``store_proc_var_data``
+     - Read of one column block. Ready and data (state before the read, P and L of 16
+       lanes) are combinational in the request cycle. An accepted read sets the pending
+       bit and makes the block CURRENT.
+   * - ``proc_store_chan_write``
+     - Write of L for a block, any cycle, in the processor's R1 stage
+   * - ``proc_store_post_write``
+     - Write-back of P, clears the pending bit. Even processors use write port 0, odd ones
+       port 1.
+   * - ``proc_store_cmsg_req``, ``store_proc_cmsg_data``
+     - Read of one check row (FRESH flag and 16 compressed messages), combinational
+   * - ``proc_store_cmsg_write``
+     - Write of one check row, clears its FRESH flag
+   * - ``proc_store_syn_req``, ``store_proc_syn_data``
+     - Read of 16 syndrome bits of one row, combinational
+   * - ``seq_store_shift``
+     - Pulse one cycle after the shift decision with the new slot and events. Writes both
+       sides' syndromes, sets the slot's blocks and rows FRESH, turns CURRENT blocks of
+       other slots STALE.
+   * - ``commit_store_capture_bank``, ``store_commit_capture_faults``
+     - Combinational sign bits of one bank, 0 for FRESH blocks
+   * - ``commit_store_syn_slot``, ``store_commit_syn``
+     - Combinational syndromes of both sides of one slot
+   * - ``commit_store_fold``
+     - XOR of a 16-bit mask into one syndrome row, lands at the clock edge
+   * - ``commit_store_block_valid``, ``commit_store_block_slot``
+     - Reads of the named bank are refused while valid
+
+A read is ready unless the block's pending bit is set or the bank is blocked. A posterior
+write-back from any processor to the same word in the same cycle is forwarded into the read
+data and makes the read ready. The bit then stays set for the new read's own write-back.
+A read in a shift cycle counts as before the shift, although the sequencer never lets the
+two meet.
+
+The capture mask of FRESH blocks has one exception. At every shift the store keeps the
+FRESH mask of the slot being refilled (``retired_fresh_q``), and a capture of that slot
+uses the kept mask. This is what lets the X capture of the retired round follow the shift
+that reuses its slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Posterior arrays (``cq_ram_1r2w``)
+     - 24 x 15 x 112
+     - 40,320
+     - no
+   * - Channel arrays (``cq_ram_1r1w``)
+     - 24 x 15 x 96
+     - 34,560
+     - no
+   * - Check-message arrays (``cq_ram_1r1w``)
+     - 24 x 5 x 368
+     - 44,160
+     - no
+   * - Syndromes
+     - 2 x 12 x 5 x 16
+     - 1,920
+     - no
+   * - Pending scoreboard
+     - 24 x 15
+     - 360
+     - yes, to 0
+   * - Block states
+     - 24 x 15 x 2
+     - 720
+     - yes, to FRESH
+   * - Check-row FRESH flags
+     - 24 x 5
+     - 120
+     - yes, to 1
+   * - Kept FRESH mask, slot and valid
+     - 30 + 4 + 1
+     - 35
+     - yes
+
+Window processor
+----------------
+
+``cq_window_proc`` is parameterized by ``PROC_INDEX``. Its own groups to the sequencer and
+commit unit are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``seq_proc_ctrl``
+     - Start pulse, phase, and the window flags of every position, stable from a shift to
+       the next
+   * - ``proc_seq_status``
+     - ``issued`` pulse once per started phase, ``drained`` pulse once per started phase,
+       in phase order
+   * - ``commit_proc_fold_busy``
+     - Level per side and slot, the first read of a layer on a busy check round waits
+
+The processor's store groups are listed under the store.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Stage
+     - Cycle
+     - Work
+   * - walk
+     - ahead
+     - Evaluates one candidate layer a cycle in the phase's row and offset order, keeps the
+       live ones, ranks each entry by write-back order, marks the entries whose word the
+       previous layer also uses, and queues up to two layers (``queue_q``) behind a
+       found-layer register
+   * - issue
+     - I
+     - ``choice_q`` drives the block request and the check-row request. The store answers
+       in the same cycle. The block is rotated onto the check lanes, or replaced by the
+       prior when FRESH, the prior is scaled by ``8 - g`` for the refresh, and ``c2v_old``
+       is selected from the row as sign and magnitude (0 when the row is FRESH). The r1
+       registers load on every request, and ``valid_r1_q`` only on acceptance.
+   * - r1
+     - I + 1
+     - STALE refreshes the memory term, FRESH and CURRENT keep P and L as loaded. Forms
+       ``v2c`` and writes L back for FRESH and STALE blocks.
+   * - r2
+     - I + 2
+     - Magnitude and sign, check-node update of the layer's accumulator, edge buffer write,
+       write-back slot map. With the last entry the syndrome row is read, the parity
+       completed and the minima normalized.
+   * - write-back
+     - I + 3 on
+     - The message row is written with the first posterior. One posterior per cycle in
+       write-back order, ``P = sat7(v2c + c2v_new)``, rotated back.
+
+Issue chooses the lowest entry not yet issued, preferring entries with no dependency or
+whose dependency is already written back. The next choice is prepared both for an accepted
+and for a refused read, so the store's ready only selects between two registered values.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage, per processor
+     - Size
+     - Bits
+     - Reset
+   * - Edge buffer of ``v2c`` (``cq_ram_1r1w``)
+     - 14 x 112
+     - 1,568
+     - no
+   * - Edge sideband (entry, bank, block, shift)
+     - 14 x 17
+     - 238
+     - no
+   * - Check-node accumulators
+     - 2 x 16 x 23
+     - 736
+     - no
+   * - R1 data (P, L, scaled prior, ``c2v_old``)
+     - 112 + 96 + 10 + 80
+     - 298
+     - no
+   * - R1 strength, one copy per lane
+     - 16 x 4
+     - 64
+     - yes
+   * - R2 ``v2c``
+     - 112
+     - 112
+     - no
+   * - Write-back slot map
+     - 2 x 10 x 4
+     - 80
+     - no
+   * - Walk queue, choice, edge free mask, counters
+     - 
+     - 
+     - yes
+
+The edge buffer has 14 entries, fewer than two layers of ten. Write-back frees a slot in
+the cycle that it reads it, so back-to-back layers of ten hold at most 12 slots and do not
+stall on room.
+
+Hazards
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Hazard
+     - Handling
+   * - Read after write, same or other processor
+     - The store refuses a read of a pending word. A write-back of that word in the same
+       cycle is forwarded and the read is accepted.
+   * - Accumulator reuse
+     - A layer uses the accumulator of the layer two before it. Its first read waits
+       until that layer has at most two write-backs left, so the r2 update lands after
+       the last write-back has read the accumulator.
+   * - Edge buffer room
+     - A read waits while no edge slot is free. Write-back frees a slot in the cycle it
+       reads it.
+   * - Fold busy
+     - The first read of a layer waits while ``commit_proc_fold_busy`` is set for its
+       check round. Later reads of an opened layer do not wait.
+   * - Capture interlock
+     - Reads of a bank named by ``commit_store_block_*`` are refused. This holds the new
+       round's X bank at position 0 until the retired round's X capture.
+   * - Issue barrier at the oldest position
+     - ``issued`` waits until every layer opened on the check round at position 11 has
+       written its message row. A shift right after the barrier sets that slot's rows
+       FRESH, and a later message write would clear the flag of the new round.
+
+Schedule as built
+~~~~~~~~~~~~~~~~~
+
+The processor issues one circulant per cycle. The first write-back of a layer lands three
+cycles after the layer's last read, in write-back rank 0, so a read of that word in the same
+cycle is forwarded. Write-back of a layer takes one cycle per live entry and starts as soon
+as the previous layer's write-back ends, so the reads of one layer overlap the write-back of
+the one before. A layer runs without a stall when at least two of its entries are
+unshared with the previous layer, so that they fill the two cycles before the first
+forwarded write, and the previous layer writes the shared words back first. The ordering
+rule in :doc:`decoder` (The code tables) is meant to give this.
+
+The issue stalls in these cases:
+
+* the store refuses the read (pending word without a write this cycle, or a blocked bank),
+* no edge slot is free,
+* at the first read of a layer, the accumulator is not free or its check round is fold-busy,
+* the walk has not yet queued a live layer.
+
+A start pulse comes one cycle after the shift or the phase B start decision, and the first
+read follows four cycles after the start pulse. ``issued`` comes two cycles after the last
+read of the phase, later if a layer at position 11 has not yet written its message.
+Between the last read of one phase and the first read of the next on the slowest
+processor there are therefore at least six idle cycles.
+
+Chain and termination sequencer
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``seq_commit_retire_push``, ``seq_commit_retire``
+     - Pulse one cycle after every shift with the round now at position 11, valid or not,
+       and its ``fold_live_1`` and ``fold_live_2`` flags from the flags after the shift
+   * - ``seq_commit_drain_z``, ``seq_commit_drain_x``
+     - Registered pulses, one of each per slot, whether or not the round at position 11 is
+       valid
+   * - ``commit_seq_shift_ready``, ``commit_seq_idle``
+     - Levels from the commit unit
+   * - ``obs_seq_ff_taken``, ``obs_seq_records_taken``, ``obs_seq_idle``
+     - Credit returns per transfer and per result's last record, and the frame unit's idle
+       level
+
+Each position holds occupied, valid, first, final and abort flags with the cause,
+experiment, sequence number and slot (``window_q``). ``cq_seq_phase`` holds the slot stage
+(``stage_q``, A after a shift and B after the phase B start), the current phase, one
+issue-wait bit per processor, one drain-wait bit per processor and phase, and the Z
+capture owed (``z_due_q``). The drain pulses of a processor are counted against its older
+open phase first.
+
+A phase B start needs every processor's ``issued`` of phase A, every drain of the previous
+phase B, and no Z capture owed. A shift needs all of these:
+
+* ``CTRL.enable`` set and no soft clear,
+* stage B, every processor's ``issued`` of phase B, and every drain of phase A,
+* no Z capture owed,
+* ``commit_seq_shift_ready``,
+* output credits when the round at position 10 is valid (and not cleared by an entering
+  marker) or is a marker, one feed-forward credit out of 4 and five record credits out of
+  16,
+* something to shift in, which is a head that may enter or a flush shift.
+
+``issued`` pulses of the deciding cycle count, so a shift can follow the last processor's
+pulse in the same cycle. The Z capture owed is set by the drain that triggers the Z
+capture when the round at position 11 is valid, and it holds the next start until the
+commit unit shows ``commit_seq_shift_ready``.
+
+A flush starts when a final round or a marker enters and ends when any other round
+enters. While flushing, and while no head may enter, the sequencer shifts an empty round
+once ``timer_q`` has reached 320. The timer restarts at 1 with every shift and saturates.
+
+When a marker is at the head, it enters only when the experiment comparison of every
+position (``head_match_q``), made one cycle earlier, is current, so a marker waits at least
+one cycle after becoming the head or after any shift. At its shift every position 1 to 11
+after the shift whose round belongs to the marker's experiment loses its valid flag.
+
+A first round at the head is held while a validated swap is pending and not yet done
+(``head_held``). A held head does not count as waiting, so a flush goes on. The swap fires
+when no position holds a valid round or a marker and the commit and frame units are idle.
+``seq_cfg_swap`` follows one cycle later, in the cycle that the round may enter, and the
+active bank changes at the end of that cycle, before the processors' start pulse.
+``swap_done_q`` keeps the round free to enter and clears when a first round enters.
+
+The drain pulses are derived from the processors' ``drained`` pulses as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Z capture
+     - X capture
+   * - shipped (``CAPTURE_Z_AFTER_A``)
+     - processor 3's ``drained`` of phase A
+     - processor 3's ``drained`` of phase B
+   * - reduced
+     - every processor's ``drained`` of phase B
+     - the same cycle as Z
+
+In the shipped build only processor 3 writes variables at position 11, so the Z capture
+comes a phase early and the X capture can follow the next shift. In the reduced build the
+span does not exceed the coupling memory, so processor 0 also writes position 3.
+
+Commit and residual unit
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``commit_proc_fold_busy``
+     - Set the cycle after a drain pulse for slots r + 1 and r + 2 of that side when the
+       fold is live, cleared the cycle after the side's walk ends
+   * - ``commit_obs_valid``, ``obs_commit_ready``, ``commit_obs_data``
+     - One result per valid round and per marker in retire order, held until taken
+
+``commit_seq_shift_ready`` is high when the descriptor queue has fewer than four entries,
+the newest descriptor's Z side has been captured (when it is valid), and no fold is still
+pending into the newest descriptor's slot, which the next shift reuses. ``commit_seq_idle``
+is high when no valid round or marker descriptor is queued and no result is offered. The
+retired X bank is blocked from the cycle that a newer descriptor is queued until its X
+capture.
+
+The engine takes the head descriptor through these states in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - State
+     - Action
+   * - ``ENG_IDLE``
+     - Latches the slot, then goes to ``ENG_SYN`` for a valid round, ``ENG_EMIT`` for a
+       marker and ``ENG_RELEASE`` for an empty round
+   * - ``ENG_SYN``
+     - Copies both sides' syndromes of the slot into the residual, one cycle
+   * - ``ENG_WAIT_Z``
+     - Captures the Z signs once the Z drain has arrived and starts the walk
+   * - ``ENG_WALK_Z``
+     - Walks the Z table
+   * - ``ENG_WAIT_X``
+     - Captures the X signs once the X drain has arrived and starts the walk
+   * - ``ENG_WALK_X``
+     - Walks the X table
+   * - ``ENG_EMIT``
+     - Offers the result until the frame unit takes it
+   * - ``ENG_RELEASE``
+     - Pops the descriptor once both drains of its slot have been seen
+
+The walk (``cq_commit_walk``) has an index stage, an entry stage, a mask stage and a fold
+stage. It visits every entry of every block row of the side in table order, one a cycle,
+and a row with no entry takes one cycle. H0 masks are XORed into the residual from the mask
+stage, and H1 and H2 masks leave the fold stage into the rows of slot r + 1 and r + 2 when
+``fold_live_1`` or ``fold_live_2`` is set. With N the sum over the five rows of the row's
+count (at least 1), a side takes N + 5 cycles from its capture to the next step, 53 cycles
+at 48 circulants. A valid round with both drains already seen takes 2N + 14 cycles in the
+engine, 110 cycles at the largest configuration, if the frame unit is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Descriptor queue
+     - 4 x 46
+     - 184
+     - pointers and drain flags only
+   * - Faults
+     - 2 x 240
+     - 480
+     - no
+   * - Residual syndromes
+     - 2 x 80
+     - 160
+     - no
+   * - Fold-busy counters
+     - 2 x 12 x 2
+     - 48
+     - yes
+
+Observable and frame unit
+-------------------------
+
+The unit takes one result at a time (``obs_commit_ready`` is its idle state). For a valid
+round ``cq_obs_flips`` requests the 32 observable rows, X first, one a cycle, and each
+returned row is ANDed with the 160 data faults of its side and reduced to one flip bit. The
+flips are ready 36 cycles after the result is taken. A marker skips this step. The unit
+then pushes one feed-forward entry, updates the frame, and pushes the result's records one
+a cycle in the order round (or error), fault parts 0 to 2, end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Feed-forward queue (``cq_fifo``)
+     - 4 x 98
+     - 392
+     - pointers only
+   * - Record queue (``cq_fifo``)
+     - 16 x 256
+     - 4,096
+     - pointers only
+   * - Last-record tags
+     - 16 x 1
+     - 16
+     - pointers only
+   * - Result copy
+     - 680
+     - 680
+     - no
+   * - Frame, round count, experiment, open flag
+     - 32 + 16 + 16 + 1
+     - 65
+     - yes
+
+The queues never refuse a push, because the sequencer reserved their room at the shift
+that moved the round into position 11. The record tag marks the last record of a result,
+and its pop returns five record credits.
+
+Storage count
+-------------
+
+The shipped build holds the following registers with a message, posterior, channel term or
+prior, pipeline registers included. The tables are counted as in the storage table of
+:doc:`decoder`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 36 16
+
+   * - Item
+     - Arithmetic
+     - Bits
+   * - Posterior P
+     - 24 banks x 15 words x 16 lanes x 7
+     - 40,320
+   * - Channel term L
+     - 24 x 15 x 16 x 6
+     - 34,560
+   * - Compressed check messages
+     - 24 x 5 x 16 x 23
+     - 44,160
+   * - Edge buffers (``v2c``)
+     - 4 processors x 14 x 16 x 7
+     - 6,272
+   * - Check-node accumulators
+     - 4 x 2 x 16 x 23
+     - 2,944
+   * - R1 posterior
+     - 4 x 16 x 7
+     - 448
+   * - R1 channel term
+     - 4 x 16 x 6
+     - 384
+   * - R1 scaled prior, ``(8 - g) x prior``
+     - 4 x 10
+     - 40
+   * - R1 old message ``c2v_old``
+     - 4 x 16 x 5
+     - 320
+   * - R2 ``v2c``
+     - 4 x 16 x 7
+     - 448
+   * - Priors, classes, strengths and normalization, two banks
+     - 2 x (2 x 4 x 6 + 15 x 2 + 16 x 4 + 4)
+     - 292
+   * - Total
+     -
+     - 130,188
+
+The total is within the specification's limit of 131,072 bits by 884 bits. It differs from
+the storage table of :doc:`decoder` in two items. The edge buffers hold 14 entries, not 16
+(896 bits fewer), and the five R1 and R2 items (1,640 bits) are not in that table. Note that
+the R1 stage also keeps a copy of the strength for each lane (4 x 16 x 4 = 256 bits) and the
+issue register one strength (4 x 4 = 16 bits). They hold no message or prior and are not
+counted. Counted with the table strengths, they would bring the total to 130,460, still
+within the limit. Bus staging registers that carry a table word only in passing, the
+syndromes, the faults and the residuals are not counted.
+
+Checkers
+--------
+
+Concurrent assertions live in bound checker modules under ``rtl/checkers``, listed in
+``rtl/cq_checkers.f`` and used only in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Checker
+     - Bound to
+     - Assertion groups
+   * - ``cq_ingest_checker``
+     - ``cq_ingest``
+     - ``tready`` low in reset and during a clear, high only with two free entries. The
+       master holds a refused beat. No push into a full queue, no pop without a head, the
+       head stable until popped, no events on a marker, staging never over two entries.
+   * - ``cq_regs_checker``
+     - ``cq_regs``
+     - ``pready`` low in reset, only in an access phase, ``pslverr`` only with ``pready``.
+       The requester keeps setup, access and wait-state order. Table requests only in an
+       access phase, responses only to a request. Soft clear and swap request are one-cycle
+       pulses, and ``irq`` follows status and enable.
+   * - ``cq_cfg_tables_checker``
+     - ``cq_cfg_tables``
+     - A swap only while pending, the active bank stable outside a swap, pending and busy
+       exclusive, refused never pending, no shadow write during a check or a pending swap,
+       errors only on writes.
+   * - ``cq_store_checker``
+     - ``cq_store``
+     - Every request, write, fold and shift inside the window. A write-back only to a
+       pending word, a pending read only with forwarding. The capture block rises before
+       any read after the shift, and no write follows such a read before the capture.
+       Only processor 0 writes rows of the newest round. One writer per posterior word,
+       one per write port and bank, one reader per bank, one channel and one message
+       writer per bank. No read in a shift cycle, no fold into the slot being refilled.
+   * - ``cq_window_proc_checker``
+     - ``cq_window_proc``
+     - An accepted read enters r1 and nothing else does. The processor's own scoreboard
+       (no read of its pending word unless forwarded, no write without a read, no word
+       twice in one layer). One write-back per read of a layer, the message written at
+       the start of write-back. ``issued`` once per start and ``drained`` after
+       ``issued``. No layer opens on a fold-busy round. Edge slots written only when free
+       and read only when full. The r2 update and write-back never share an accumulator.
+   * - ``cq_chain_seq_checker``
+     - ``cq_chain_seq``
+     - An independent copy of the window matches the flags, and no empty round or marker
+       lies between two rounds of one experiment. Pops only at a shift. Retiring rounds
+       and their fold flags in entry order. Every shift gives a store pulse and a retire
+       push, with slots in arrival order. Shifts only after the phase B barrier, phase
+       starts in order. Empty rounds only under the flush rule, swaps only with an idle
+       window and units. Credits in range and equal to the reservations.
+   * - ``cq_commit_checker``
+     - ``cq_commit``
+     - Drain pulses only for queued descriptors. Each capture after its drain and of the
+       right bank, X after Z. The retired X bank blocked until its capture, the Z bank
+       never. No shift while the newest round owes its Z capture. Fold targets busy the
+       cycle after the drain and while folded, and every fold lands before its target slot
+       is reused. Results in retire order, after both captures, held until taken.
+   * - ``cq_obs_frame_checker``
+     - ``cq_obs_frame``
+     - Feed-forward transfers and records held until taken. Room in both queues whenever a
+       push is wanted, the record queue within its depth. One transfer per result, at most
+       five records per result, credits returned only for queued results. Abort transfers
+       carry no flips and no final flag, and each taken transfer returns one credit.
+
+The binds are grouped by area in ``cq_binds_frontend.sv``, ``cq_binds_store.sv``,
+``cq_binds_proc.sv`` and ``cq_binds_chain.sv``. The FIFO, RAM wrappers, reset synchronizer
+and prior lookup have no checker of their own.
+
+Not built yet
+-------------
+
+The result DMA is not built. The top holds the AXI4 master idle and takes every record from
+the record queue at once, so records are formed and then dropped. The soft clear exists
+only in part. It empties the ingest and holds the sequencer for its cycle, but the window,
+the commit unit and the record queue are not cleared. Note that the dropped records still
+count as written in the counters and in ``IRQ_STATUS``. No formal proof is built yet, and the
+reduced build is only elaborated and simulated.
