@@ -23,6 +23,7 @@ TESTS ?=
 TEST ?=
 TEST_TIMEOUT ?= 900
 LONG_TIMEOUT ?= 36000
+MUTANT_UNITS ?= store window_proc
 
 # Modules that synthesis lint keeps as black boxes
 ELAB_BLACKBOXES ?=
@@ -57,7 +58,7 @@ define step
 	fi
 endef
 
-.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy elab \
+.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci elab \
 	sim-verilator synth pnr tool-versions check-lists clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
 
@@ -74,6 +75,8 @@ help:
 	@echo "make lint-verible  style lint of rtl/"
 	@echo "make test-long     the long regression of dv/tests_long.list (hours)"
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
+	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
+	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store and window_proc)"
 	@echo "make tool-versions versions of the tools in use"
 
 # File lists must name only files that exist
@@ -120,6 +123,13 @@ test-long:
 	@mkdir -p $(BUILD)/test-long
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(LONG_TIMEOUT) TEST_LIST=$(ROOT)/dv/tests_long.list \
 	  TEST_BUILD=$(BUILD)/test-long dv/run_tests.sh $(TESTS)
+
+# Mutation testing on copies of the RTL
+mutants:
+	@SIM_TEST="$(SIM_TEST)" MUTANT_JOBS=$(JOBS) dv/scripts/run_mutants.sh
+
+mutants-ci:
+	@SIM_TEST="$(SIM_TEST)" MUTANT_JOBS=$(JOBS) dv/scripts/run_mutants.sh $(MUTANT_UNITS)
 
 # Decoding accuracy of use case 3
 accuracy:

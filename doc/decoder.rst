@@ -369,6 +369,9 @@ table.
 Storage
 -------
 
+Every register that holds a message, posterior, channel term or prior counts against the
+limit of 131,072 bits, pipeline registers included. The shipped build holds:
+
 .. list-table::
    :header-rows: 1
 
@@ -376,32 +379,47 @@ Storage
      - Width
      - Count
      - Bits
-   * - Posterior ``P`` and channel term ``L``
-     - 7 + 6
+   * - Posterior ``P``
+     - 7
      - 24 x 240
-     - 74,880
+     - 40,320
+   * - Channel term ``L``
+     - 6
+     - 24 x 240
+     - 34,560
    * - Compressed check message (min1, min2, index, 10 signs, parity)
-     - 4 + 4 + 4 + 10 + 1
+     - 23
      - 24 x 80
      - 44,160
    * - Processor edge buffers (``v2c``)
      - 7
-     - 4 x 16 x 16
-     - 7,168
+     - 4 x 14 x 16
+     - 6,272
    * - Check-node accumulators (two layers in flight)
      - 23
      - 4 x 2 x 16
      - 2,944
+   * - Read stage 1 posterior, channel term and old message
+     - 7 + 6 + 5
+     - 4 x 16
+     - 1,152
+   * - Read stage 1 scaled prior
+     - 10
+     - 4
+     - 40
+   * - Read stage 2 ``v2c``
+     - 7
+     - 4 x 16
+     - 448
    * - Prior, strength and normalization tables (two banks)
      -
      -
      - 292
-   * - Total listed above
+   * - Total
      -
      -
-     - 129,444
+     - 130,188
 
-The limit is 131,072 bits. Every register that holds a message, posterior, channel term or
-prior counts, pipeline registers included. The figures of the shipped build, with the
-pipeline registers of each processor, are given by ``make synth`` and in the README.
-Syndrome bits (24 x 80, 1,920 bits) are listed separately and do not count.
+The synthesis summary (``make synth``) counts the arrays of the RAM wrappers, which are the
+first four rows (125,312 bits). The pipeline registers and the tables were counted from the
+RTL. Syndrome bits (24 x 80, 1,920 bits) are listed separately and do not count.

@@ -59,22 +59,23 @@ names are those of ``dv/tests.list``.
      - High
      - The commit unit reads all 240 sign bits of a side in one cycle on a drain signal,
        and reads of the reused bank wait only for that capture.
-     - ``top_continuous`` with a backlog, and the store checker's assertion that no write
-       lands in a bank whose capture is pending
+     - ``top_backlog`` (a round always waits at the barrier), ``top_first_round``, and the
+       store checker's assertion that no write lands in a bank whose capture is pending
    * - R7
      - The crossbar steers by phase, so writes that drain past the barrier are lost or
        collide with the next phase's writes.
      - High
      - Every access carries its bank tag, and each posterior bank has a write port for even
        and one for odd processors.
-     - ``store`` unit test (overlapping drains), and the store checker's assertions on
-       colliding and unmatched writes
+     - ``store`` unit test (overlapping drains), ``top_short_first_layer``, and the store
+       checker's assertions on colliding and unmatched writes
    * - R8
      - One 32-byte record cannot hold 480 fault bits, and the room check counts too few
        records.
      - Medium
      - Three fault records per round, and five records reserved per round.
-     - ``top_continuous`` (record monitor on the internal record port)
+     - ``top_continuous`` and ``top_ff_bursts`` compare every record on the internal record
+       port with the model, fault records included. The ring itself is not built yet.
    * - R9
      - Edge buffers carrying the channel term put storage over the limit, and the
        accumulators were not counted.
@@ -87,7 +88,8 @@ names are those of ``dv/tests.list``.
        12th, too late for the end record.
      - Medium
      - The round at position 11 commits as soon as its last iteration drains.
-     - ``top_back_to_back`` measures the final round's latency with idle input
+     - ``top_back_to_back`` measures the final round's feed-forward latency with idle input
+       (3,702 cycles from its last beat). The end record's write is not built yet.
    * - S1
      - A column block that nothing reads in its first slot turns STALE at the next shift
        and is then used with another round's posteriors, and the commit reads old signs of
@@ -95,22 +97,24 @@ names are those of ``dv/tests.list``.
      - High
      - A block stays FRESH until its first read, and the commit reports no fault for a
        FRESH block.
-     - ``store`` unit test, ``window_proc`` unit test, ``top_continuous`` (bit-exact)
+     - ``top_h1_only_block`` (a column block that only H1 reaches), ``store`` and
+       ``window_proc`` unit tests
    * - S2
      - With short phases during a flush, the fold into the next rounds lands after the
        oldest processor has read their syndromes.
      - High
      - The commit unit marks the target rows fold-busy, and a processor does not start a
        layer on a busy check round.
-     - ``top_back_to_back`` (flush with a following experiment), and the processor
-       checker's fold-busy assertion
+     - ``top_back_to_back`` (flush with a following experiment), ``top_errors``, the
+       processor checker's fold-busy assertion, and the commit checker's assertion that no
+       syndrome read meets a pending fold
    * - S3
      - The room check at the shift does not cover the round that commits next, so the
        record queue overflows.
      - High
      - Output room is reserved at the shift that moves a round into the oldest position.
-     - ``top_continuous`` with feed-forward backpressure, and the chain checker's credit
-       assertions
+     - ``top_ff_bursts`` and ``top_backlog`` (feed-forward held while rounds wait), and the
+       chain checker's credit assertions
    * - S4
      - Clearing a DMA error with bursts outstanding lets a late OKAY move the tail over
        unwritten records.
@@ -123,7 +127,7 @@ names are those of ``dv/tests.list``.
        a permutation, hangs the scoreboard.
      - High
      - The table check refuses both.
-     - ``top_swap`` (refused tables)
+     - ``top_swap`` (six kinds of refused table)
    * - S6
      - In the reduced build side Z is committed before its last update, because the span
        does not exceed the coupling memory.

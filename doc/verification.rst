@@ -83,6 +83,31 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
      - ``rst_n`` in mid-traffic, then an access in the first cycle after reset
      - port behaviour in reset, bit-exact outputs after it
 
+   * - ``top_stim_largest``, ``top_stim_zero``, ``top_stim_pheno``, ``top_stim_small_b2b``
+     - the committed stimulus files
+     - bit-exact outputs, and every commit also against the NumPy model's expected file
+   * - ``top_backlog``
+     - rounds sent as fast as they are accepted, feed-forward held half the time
+     - bit-exact outputs with a round waiting at every barrier
+   * - ``top_continuous_errors``, ``top_ff_bursts``
+     - random input errors, long feed-forward holds
+     - bit-exact outputs, abort handling under load
+   * - ``top_saturation``
+     - extreme normalization, strength and prior settings
+     - bit-exact outputs at the saturation limits
+   * - ``top_continuous_small``, ``top_continuous_nomem``
+     - the small code and the largest code without the memory term
+     - bit-exact outputs
+   * - ``top_short_first_layer``
+     - a first layer after each barrier that drains quickly
+     - bit-exact outputs, no dropped or colliding write
+   * - ``top_h1_only_block``
+     - a column block that only H1 reaches
+     - bit-exact outputs, FRESH blocks committed as no fault
+   * - ``top_enable_toggle``
+     - ``CTRL.enable`` switched off and on, registers polled under traffic
+     - bit-exact outputs, counters
+
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``).
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
 NumPy models on 2,000 experiments of 16 rounds.
@@ -94,3 +119,16 @@ Thirty one-line faults are drawn once from the RTL by ``dv/scripts/draw_mutants.
 kept in ``dv/mutants/mutants.tsv`` with the test that must catch each. They are deliberate
 test bugs, applied only to copies of the RTL. ``make mutants`` runs them all, and CI runs
 the rows of the units that have their own testbench.
+
+Not covered yet
+---------------
+
+The result DMA, the record ring and the soft clear are not built, so the review cases R4,
+R5 and S4 have no test, and the end record's write after a final round is not timed. The
+testbench's ring memory model and burst checks exist but have never run. A swap request that
+meets a first round already at the head of the round queue is not tested, because the model
+cannot see when a round reaches the head. The testbench therefore waits for the window to
+empty after a swap before it requests the next one. When a bound assertion fails, the
+testbench still prints its own verdict, and only the simulator's exit status marks the
+failure, which the test runner reads. Line, branch and cover-point coverage are not
+measured yet, and no formal proof has been written.
