@@ -210,6 +210,34 @@ set. An aborted experiment gets one error record when its marker leaves the wind
 carries the experiment number, the sequence number of the last good round (0 if there is
 none), the abort flag and the cause. All other header and body bits are 0.
 
+Record ring
+-----------
+
+The result DMA is not built yet. This section gives the rules that it must follow, so that
+software and tests can be written against them.
+
+Records are written into a ring in host memory. The ring starts at ``RING_BASE`` and holds
+``2^RING_SIZE`` records. The host owns ``RING_HEAD``, the index of the next record it will
+read, and the block owns ``RING_TAIL``, the index after the last record it has written. The
+ring is empty when they are equal.
+
+Records leave in commit order, in bursts of up to four records (16 beats of 64 bits,
+``awsize`` 3, INCR). A burst never crosses a 4 KiB boundary or the end of the ring. Its
+address is issued only when all its records are in the block's record queue, so the write
+data never waits for a record. At most four bursts are in flight, counted from the address
+handshake to the write response.
+
+The block keeps an issue pointer that advances when a burst's address is issued. The ring
+is full when the issue pointer plus the next burst would reach ``RING_HEAD``, and the DMA
+then waits. An OKAY write response advances ``RING_TAIL`` past the burst's records, in
+issue order.
+
+A write response other than OKAY sets ``ERR_STATUS.DMA response error``, freezes
+``RING_TAIL``, and counts the records of every burst in flight as dropped. New records are
+then dropped and counted until software clears the error bit. The DMA restarts issuing at
+``RING_TAIL`` only after every burst issued before the error has returned its response, and
+none of those responses moves the tail. A bus error never stops the decoder.
+
 Registers
 ---------
 
@@ -342,7 +370,8 @@ Table swap
 ~~~~~~~~~~
 
 Software writes the shadow bank and then writes ``CTRL.swap_req``. The block checks the
-shadow bank while ``STATUS.table check busy`` is set. It refuses the bank and sets
+shadow bank while ``STATUS.table check busy`` is set, which is from the cycle after the
+write until the outcome is known, so the first STATUS read after the request shows it. It refuses the bank and sets
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
 48 valid entries on one side, a coupling index above 2, a column block outside
 ``CODE_DIM``, two entries with the same coupling index and column block, or write-back

@@ -749,6 +749,9 @@ class cq_env;
       read(REG_STATUS, status);
       polls++;
       if (cfg.verbose > 0) $display("[tb] %0d: STATUS %h", cycle, status);
+
+      // The check walks the whole bank, so the first read after the request must see it busy
+      if (polls == 1 && !status[3]) fail("STATUS.table check busy is 0 right after the swap request");
       if (!status[3]) begin
         if (status[0]) begin
           accepted = 1;
