@@ -14,14 +14,30 @@ module cq_proc_check
     output cq_cmsg_word_t check_writeback_word
 );
 
-  cq_cmsg_word_t [NUM_ACC-1:0] acc_q;
-  cq_cmsg_word_t               updated;
+  cq_cmsg_word_t [NUM_ACC-1:0]            acc_q;
+  cq_cmsg_word_t                          updated;
+  logic          [  MAG_MAX:0][MAG_W-1:0] scaled_table;
+
+  // Scale every magnitude ahead, so that the late magnitude only selects its scaled value
+  always_comb begin
+    for (int m = 0; m <= MAG_MAX; m++) begin
+      scaled_table[m] = normalize(MAG_W'(m), cfg_check_norm);
+    end
+  end
 
   // Update the two minima, index, signs and parity. Entries may arrive out of table order, so a
-  // tie with the first minimum goes to the lower entry, as in-order arrival would give.
+  // tie with the first minimum goes to the lower entry, as in-order arrival would give. With the
+  // last entry the minima are also scaled, each candidate apart, so that the scaling runs beside
+  // the compare.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       cq_cmsg_t base;
+      logic [MAG_W-1:0] magnitude;
+      logic take_first;
+      logic take_second;
+      logic [MAG_W-1:0] magnitude_scaled;
+      logic [MAG_W-1:0] min1_scaled;
+      logic [MAG_W-1:0] min2_scaled;
       if (read_check_update.first) begin
         base = '0;
         base.min1 = MAG_W'(MAG_MAX);
@@ -29,24 +45,28 @@ module cq_proc_check
       end else begin
         base = acc_q[read_check_update.acc][k];
       end
+      magnitude = read_check_update.mag[k];
+      take_first = (magnitude < base.min1) ||
+          ((magnitude == base.min1) && (read_check_update.entry < base.index));
+      take_second = !take_first && (magnitude < base.min2);
+      magnitude_scaled = scaled_table[magnitude];
+      min1_scaled = normalize(base.min1, cfg_check_norm);
+      min2_scaled = normalize(base.min2, cfg_check_norm);
+
       updated[k] = base;
-      if ((read_check_update.mag[k] < base.min1) ||
-          ((read_check_update.mag[k] == base.min1) && (read_check_update.entry < base.index))) begin
-        updated[k].min2  = base.min1;
-        updated[k].min1  = read_check_update.mag[k];
+      if (read_check_update.last) begin
+        updated[k].min1 = take_first ? magnitude_scaled : min1_scaled;
+        updated[k].min2 = take_first ? min1_scaled : take_second ? magnitude_scaled : min2_scaled;
+      end else begin
+        updated[k].min1 = take_first ? magnitude : base.min1;
+        updated[k].min2 = take_first ? base.min1 : take_second ? magnitude : base.min2;
+      end
+      if (take_first) begin
         updated[k].index = read_check_update.entry;
-      end else if (read_check_update.mag[k] < base.min2) begin
-        updated[k].min2 = read_check_update.mag[k];
       end
       updated[k].signs[read_check_update.entry] = read_check_update.sign[k];
-      updated[k].parity = base.parity ^ read_check_update.sign[k];
-
-      // Scale the minima and add the syndrome with the last entry of the layer
-      if (read_check_update.last) begin
-        updated[k].min1 = normalize(updated[k].min1, cfg_check_norm);
-        updated[k].min2 = normalize(updated[k].min2, cfg_check_norm);
-        updated[k].parity = base.parity ^ read_check_update.sign[k] ^ read_check_update.syndrome[k];
-      end
+      updated[k].parity = base.parity ^ read_check_update.sign[k] ^
+          (read_check_update.last && read_check_update.syndrome[k]);
     end
   end
 

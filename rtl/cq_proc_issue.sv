@@ -31,13 +31,9 @@ module cq_proc_issue
     output cq_var_read_req_t issue_store_var_req,
     input  logic             store_issue_var_ready,
 
-    output cq_row_req_t        issue_store_cmsg_req,
-    input  cq_cmsg_read_data_t store_issue_cmsg_data,
-
     output logic         issue_read_accept,
     output cq_edge_tag_t issue_read_tag,
     output cq_strength_t issue_read_strength,
-    output cq_msg_word_t issue_read_message,
     output logic         issue_top_busy,
     output logic         issue_top_open
 );
@@ -62,6 +58,9 @@ module cq_proc_issue
   logic       [  LAYER_MAX-1:0] issued_q;
   logic       [ EDGE_DEPTH-1:0] edge_free_q;
   logic                         acc_q;
+  cq_choice_t                   choice_stay_q;
+  cq_choice_t                   choice_after_q;
+  logic                         accepted_q;
   cq_choice_t                   choice_q;
 
   logic       [  LAYER_MAX-1:0] written;
@@ -128,9 +127,11 @@ module cq_proc_issue
     end
   end
 
-  // Prepare the next choice both for an accepted and for a refused read, so that the store's
-  // ready only selects between them. The request then leaves from a register, because the
-  // store's read data arrives late in the cycle.
+  // Prepare the next choice both for an accepted and for a refused read, and keep both, so that
+  // the store's late ready loads a single flag that selects between them in the next cycle. The
+  // request then leaves from registers, because the store's read data also arrives late.
+  assign choice_q = accepted_q ? choice_after_q : choice_stay_q;
+
   always_comb begin
     issued_after = issued_q | (LAYER_MAX'(1) << choice_q.entry);
     choice_stay  = choose(walk_issue_layer, walk_issue_valid, issued_q, written);
@@ -157,26 +158,25 @@ module cq_proc_issue
       !commit_issue_fold_busy[choice_q.check_bank.side][choice_q.check_bank.slot];
   assign acc_clear = !choice_q.first || writeback_issue_acc_free[acc_q];
 
-  // Request the column block and the check row
+  // Request the column block
   always_comb begin
     issue_store_var_req = '0;
     issue_store_var_req.valid = choice_q.valid && edge_room && fold_clear && acc_clear;
     issue_store_var_req.bank = choice_q.var_bank;
     issue_store_var_req.col_block = choice_q.col_block;
-
-    issue_store_cmsg_req = '0;
-    issue_store_cmsg_req.valid = choice_q.valid;
-    issue_store_cmsg_req.bank = choice_q.check_bank;
-    issue_store_cmsg_req.row = choice_q.row;
   end
 
   assign accept = issue_store_var_req.valid && store_issue_var_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      choice_q <= '0;
+      choice_stay_q <= '0;
+      choice_after_q <= '0;
+      accepted_q <= 1'b0;
     end else begin
-      choice_q <= accept ? choice_after : choice_stay;
+      choice_stay_q <= choice_stay;
+      choice_after_q <= choice_after;
+      accepted_q <= accept;
     end
   end
 
@@ -207,19 +207,6 @@ module cq_proc_issue
       end else begin
         issued_q <= issued_after;
       end
-    end
-  end
-
-  // Select the old message of each check lane for the chosen entry, left in sign and magnitude
-  // because the row arrives late in the cycle
-  always_comb begin
-    for (int k = 0; k < CIRC; k++) begin
-      cq_cmsg_t message;
-      message = store_issue_cmsg_data.word[k];
-      issue_read_message[k].magnitude = store_issue_cmsg_data.fresh ? '0 :
-          (choice_q.entry == message.index) ? message.min2 : message.min1;
-      issue_read_message[k].negative = !store_issue_cmsg_data.fresh &&
-          (message.parity ^ message.signs[choice_q.entry]);
     end
   end
 

@@ -11,12 +11,14 @@ module cq_proc_read
     input logic         issue_read_accept,
     input cq_edge_tag_t issue_read_tag,
     input cq_strength_t issue_read_strength,
-    input cq_msg_word_t issue_read_message,
 
     input cq_var_read_data_t store_read_var_data,
     input cq_prior_t         prior_read_value,
 
     output cq_chan_write_t read_store_chan_write,
+
+    output cq_row_req_t        read_store_cmsg_req,
+    input  cq_cmsg_read_data_t store_read_cmsg_data,
 
     output cq_row_req_t            read_store_syn_req,
     input  logic        [CIRC-1:0] store_read_syn_data,
@@ -47,22 +49,21 @@ module cq_proc_read
   cq_post_word_t                                   post_r1_q;
   cq_chan_word_t                                   chan_r1_q;
   logic signed     [PRIOR_SCALED_W-1:0]            prior_scaled_r1_q;
-  cq_msg_word_t                                    message_r1_q;
   // Keep one copy of the strength per lane, because a single register fanning out to every
   // lane's product was the longest part of the refresh path
   (* keep *)cq_strength_t    [          CIRC-1:0]            strength_r1_q;
-
-  logic signed     [          CIRC-1:0][SUM_W-1:0] message_r1;
-  // Keep the posterior less the old message as its own sum, so that the refreshed posterior and
-  // the difference are built as two trees side by side
-  (* keep *)logic signed     [          CIRC-1:0][SUM_W-1:0] post_less_message;
+  cq_msg_word_t                                    message_r1;
   cq_chan_word_t                                   chan_r1;
   cq_chan_word_t                                   chan_back_r1;
-  cq_post_word_t                                   v2c_r1;
+  logic signed     [          CIRC-1:0][ POST_W:0] base_r1;
+  cq_chan_word_t                                   chan_new_r1;
 
   logic                                            valid_r2_q;
   cq_edge_tag_t                                    tag_r2_q;
-  cq_post_word_t                                   v2c_r2_q;
+  logic signed     [          CIRC-1:0][ POST_W:0] base_r2_q;
+  cq_chan_word_t                                   chan_new_r2_q;
+  cq_msg_word_t                                    message_r2_q;
+  cq_post_word_t                                   v2c_r2;
 
   logic            [          CIRC-1:0][MAG_W-1:0] mag_r2;
   logic            [          CIRC-1:0]            sign_r2;
@@ -110,21 +111,12 @@ module cq_proc_read
       post_r1_q <= post_first;
       chan_r1_q <= chan_first;
       prior_scaled_r1_q <= prior_scaled;
-      message_r1_q <= issue_read_message;
     end
   end
 
-  // Subtract the old message from the stored posterior
-  always_comb begin
-    for (int k = 0; k < CIRC; k++) begin
-      message_r1[k] = message_r1_q[k].negative ?
-          -SUM_W'(message_r1_q[k].magnitude) : SUM_W'(message_r1_q[k].magnitude);
-      post_less_message[k] = SUM_W'(cq_post_t'(post_r1_q[k])) - message_r1[k];
-    end
-  end
-
-  // Refresh the memory term of a STALE block, choosing the difference by the range of the
-  // refreshed posterior
+  // Refresh the memory term of a STALE block. The posterior less the old channel term and the
+  // new channel term go to the next stage apart, because adding them here as well made the
+  // stage too long.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       cq_post_t post;
@@ -132,28 +124,37 @@ module cq_proc_read
       cq_prior_t clipped;
       cq_prior_t chan_new;
       logic signed [SCALED_W-1:0] scaled;
-      logic signed [SUM_W-1:0] refreshed;
-      cq_post_t v2c_stale;
       post = cq_post_t'(post_r1_q[k]);
       chan = cq_prior_t'(chan_r1_q[k]);
       clipped = sat_prior(SUM_W'(post));
       scaled = strength_r1_q[k] * clipped + SCALED_W'(prior_scaled_r1_q);
       chan_new = sat_prior(SUM_W'(scaled >>> STRENGTH_SHIFT));
-      refreshed = SUM_W'(post) - SUM_W'(chan) + SUM_W'(chan_new);
-      if (refreshed > $signed(SUM_W'(POST_MAX))) begin
-        v2c_stale = sat_post($signed(SUM_W'(POST_MAX)) - message_r1[k]);
-      end else if (refreshed < -$signed(SUM_W'(POST_MAX))) begin
-        v2c_stale = sat_post(-$signed(SUM_W'(POST_MAX)) - message_r1[k]);
-      end else begin
-        v2c_stale = sat_post(post_less_message[k] - SUM_W'(chan) + SUM_W'(chan_new));
-      end
       if (state_r1_q == BLOCK_STALE) begin
         chan_r1[k] = chan_new;
-        v2c_r1[k]  = v2c_stale;
+        chan_new_r1[k] = chan_new;
+        base_r1[k] = (POST_W + 1)'(post) - (POST_W + 1)'(chan);
       end else begin
         chan_r1[k] = chan;
-        v2c_r1[k]  = sat_post(post_less_message[k]);
+        chan_new_r1[k] = '0;
+        base_r1[k] = (POST_W + 1)'(post);
       end
+    end
+  end
+
+  // Read the stored check message and select each lane's old message, left in sign and
+  // magnitude because the row arrives late in the cycle
+  always_comb begin
+    read_store_cmsg_req = '0;
+    read_store_cmsg_req.valid = valid_r1_q;
+    read_store_cmsg_req.bank = tag_r1_q.check_bank;
+    read_store_cmsg_req.row = tag_r1_q.row;
+    for (int k = 0; k < CIRC; k++) begin
+      cq_cmsg_t message;
+      message = store_read_cmsg_data.word[k];
+      message_r1[k].magnitude = store_read_cmsg_data.fresh ? '0 :
+          (tag_r1_q.entry == message.index) ? message.min2 : message.min1;
+      message_r1[k].negative = !store_read_cmsg_data.fresh &&
+          (message.parity ^ message.signs[tag_r1_q.entry]);
     end
   end
 
@@ -183,21 +184,41 @@ module cq_proc_read
 
   always_ff @(posedge clk) begin
     if (valid_r1_q) begin
-      v2c_r2_q <= v2c_r1;
+      base_r2_q <= base_r1;
+      chan_new_r2_q <= chan_new_r1;
+      message_r2_q <= message_r1;
     end
   end
 
-  // Take the magnitude and sign for the check node
+  // Add the new channel term and subtract the old message, and take the magnitude and sign for
+  // the check node. The refreshed posterior clamps at +-63 before the subtraction, so the sums
+  // are formed side by side and chosen by the range of the posterior, and the magnitude comes
+  // from the negated sum rather than from a negation after it.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
-      cq_post_t v2c;
-      v2c = cq_post_t'(v2c_r2_q[k]);
-      sign_r2[k] = v2c[POST_W-1];
-      if (v2c[POST_W-1]) begin
-        mag_r2[k] = (-v2c > cq_post_t'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(-v2c);
+      logic signed [SUM_W-1:0] message;
+      logic signed [SUM_W-1:0] total;
+      logic signed [SUM_W-1:0] difference;
+      logic signed [SUM_W-1:0] negated;
+      logic signed [SUM_W-1:0] size;
+      message = message_r2_q[k].negative ?
+          -SUM_W'(message_r2_q[k].magnitude) : SUM_W'(message_r2_q[k].magnitude);
+      total = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
+      if (total > $signed(SUM_W'(POST_MAX))) begin
+        difference = $signed(SUM_W'(POST_MAX)) - message;
+        negated = message - $signed(SUM_W'(POST_MAX));
+      end else if (total < -$signed(SUM_W'(POST_MAX))) begin
+        difference = -$signed(SUM_W'(POST_MAX)) - message;
+        negated = message + $signed(SUM_W'(POST_MAX));
       end else begin
-        mag_r2[k] = (v2c > cq_post_t'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(v2c);
+        difference = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k])) -
+            message;
+        negated = message - SUM_W'($signed(base_r2_q[k])) - SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
       end
+      sign_r2[k] = difference[SUM_W-1];
+      size = sign_r2[k] ? negated : difference;
+      mag_r2[k] = (size > $signed(SUM_W'(MAG_MAX))) ? MAG_W'(MAG_MAX) : MAG_W'(size);
+      v2c_r2[k] = sat_post(difference);
     end
   end
 
@@ -212,7 +233,7 @@ module cq_proc_read
   // Store the edge and feed the check node
   assign read_edge_write = valid_r2_q;
   assign read_edge_addr  = tag_r2_q.edge_slot;
-  assign read_edge_v2c   = v2c_r2_q;
+  assign read_edge_v2c   = v2c_r2;
 
   always_comb begin
     read_edge_side = '0;

@@ -13,7 +13,12 @@ module cq_proc_writeback
     input cq_slot_map_t    read_writeback_slot,
     input cq_layer_ready_t read_writeback_ready,
 
+    input logic                            read_edge_write,
+    input logic          [EDGE_ADDR_W-1:0] read_edge_addr,
+    input cq_edge_side_t                   read_edge_side,
+
     output logic          [EDGE_ADDR_W-1:0] writeback_edge_addr,
+    output logic          [EDGE_ADDR_W-1:0] writeback_side_addr,
     input  cq_post_word_t                   edge_writeback_v2c,
     input  cq_edge_side_t                   edge_writeback_side,
 
@@ -34,25 +39,31 @@ module cq_proc_writeback
     output logic                   writeback_top_done
 );
 
-  logic            [NUM_ACC-1:0][          1:0]                  busy_q;
-  logic            [NUM_ACC-1:0]                                 ready_q;
-  logic            [NUM_ACC-1:0]                                 opened;
-  logic            [NUM_ACC-1:0]                                 closed;
-  cq_layer_ready_t [NUM_ACC-1:0]                                 layer_q;
-  logic                                                          select_q;
-  logic            [COUNT_W-1:0]                                 index_q;
-  logic            [NUM_ACC-1:0][LAYER_MAX-1:0][EDGE_ADDR_W-1:0] slot_q;
+  logic            [    NUM_ACC-1:0][          1:0]                  busy_q;
+  logic            [    NUM_ACC-1:0]                                 ready_q;
+  logic            [    NUM_ACC-1:0]                                 opened;
+  logic            [    NUM_ACC-1:0]                                 closed;
+  cq_layer_ready_t [    NUM_ACC-1:0]                                 layer_q;
+  logic                                                              select_q;
+  logic            [    COUNT_W-1:0]                                 index_q;
+  logic            [    NUM_ACC-1:0][LAYER_MAX-1:0][EDGE_ADDR_W-1:0] slot_q;
+  logic                                                              select_next;
+  logic            [    COUNT_W-1:0]                                 index_next;
+  logic            [EDGE_ADDR_W-1:0]                                 slot_next;
+  cq_edge_side_t                                                     side_next;
+  logic            [EDGE_ADDR_W-1:0]                                 slot_now_q;
+  cq_edge_side_t                                                     side_now_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // The stored copy keeps its valid and accumulator fields, which the selection already implies
-  cq_layer_ready_t                                               layer;
+  cq_layer_ready_t                                                   layer;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                          active;
-  logic                                                          finalize;
-  logic                                                          layer_last;
-  logic            [COUNT_W-1:0]                                 remaining;
-  cq_post_word_t                                                 post_lane;
-  cq_post_word_t                                                 post_var;
+  logic                                                              active;
+  logic                                                              finalize;
+  logic                                                              layer_last;
+  logic            [    COUNT_W-1:0]                                 remaining;
+  cq_post_word_t                                                     post_lane;
+  cq_post_word_t                                                     post_var;
 
   assign layer = layer_q[select_q];
   assign active = ready_q[select_q];
@@ -115,6 +126,40 @@ module cq_proc_writeback
     end
   end
 
+  // Look up the slot and sideband of the next write-back a cycle ahead, taking a rank or slot
+  // written in this cycle from the read stage, so that the write address leaves from flops
+  always_comb begin
+    if (active && layer_last) begin
+      select_next = !select_q;
+      index_next  = '0;
+    end else if (active) begin
+      select_next = select_q;
+      index_next  = index_q + 1'b1;
+    end else begin
+      select_next = select_q;
+      index_next  = index_q;
+    end
+    slot_next = slot_q[select_next][index_next[ENTRY_W-1:0]];
+    if (read_writeback_slot.valid && (read_writeback_slot.acc == select_next) &&
+        (COUNT_W'(read_writeback_slot.rank) == index_next)) begin
+      slot_next = read_writeback_slot.edge_slot;
+    end
+    side_next = edge_writeback_side;
+    if (read_edge_write && (read_edge_addr == slot_next)) begin
+      side_next = read_edge_side;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_now_q <= '0;
+      side_now_q <= '0;
+    end else begin
+      slot_now_q <= slot_next;
+      side_now_q <= side_next;
+    end
+  end
+
   // Release an accumulator two cycles before its last write-back
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
@@ -127,12 +172,12 @@ module cq_proc_writeback
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       cq_msg_t message;
-      message = edge_message(check_writeback_word[k], edge_writeback_side.entry);
+      message = edge_message(check_writeback_word[k], side_now_q.entry);
       post_lane[k] =
           sat_post((POST_W + 3)'(cq_post_t'(edge_writeback_v2c[k])) + (POST_W + 3)'(message));
     end
     for (int v = 0; v < CIRC; v++) begin
-      post_var[v] = post_lane[SHIFT_W'(v)-edge_writeback_side.shift];
+      post_var[v] = post_lane[SHIFT_W'(v)-side_now_q.shift];
     end
   end
 
@@ -146,8 +191,8 @@ module cq_proc_writeback
 
     writeback_store_post_write = '0;
     writeback_store_post_write.valid = active;
-    writeback_store_post_write.bank = edge_writeback_side.var_bank;
-    writeback_store_post_write.col_block = edge_writeback_side.col_block;
+    writeback_store_post_write.bank = side_now_q.var_bank;
+    writeback_store_post_write.col_block = side_now_q.col_block;
     writeback_store_post_write.post = post_var;
   end
 
@@ -161,7 +206,8 @@ module cq_proc_writeback
   assign writeback_issue_active = active;
   assign writeback_issue_select = select_q;
   assign writeback_issue_index = index_q;
-  assign writeback_edge_addr = slot_q[select_q][index_q[ENTRY_W-1:0]];
+  assign writeback_edge_addr = slot_now_q;
+  assign writeback_side_addr = slot_next;
   assign writeback_issue_free = active;
   assign writeback_issue_free_slot = writeback_edge_addr;
   assign writeback_top_retire_final = finalize && layer.retiring;

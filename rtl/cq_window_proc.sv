@@ -39,7 +39,6 @@ module cq_window_proc
   logic                                walk_top_busy;
   cq_layer_t                           walk_issue_next_layer;
   logic                                walk_issue_next_valid;
-  cq_msg_word_t                        issue_read_message;
   logic                                issue_top_busy;
 
   logic                                issue_read_accept;
@@ -56,6 +55,7 @@ module cq_window_proc
   logic                                read_top_busy;
 
   logic            [  EDGE_ADDR_W-1:0] writeback_edge_addr;
+  logic            [  EDGE_ADDR_W-1:0] writeback_side_addr;
   cq_post_word_t                       edge_writeback_v2c;
   cq_edge_side_t                       edge_writeback_side;
   logic                                writeback_check_acc;
@@ -125,9 +125,6 @@ module cq_window_proc
       .issue_read_accept         (issue_read_accept),
       .issue_read_tag            (issue_read_tag),
       .issue_read_strength       (issue_read_strength),
-      .issue_read_message        (issue_read_message),
-      .issue_store_cmsg_req      (proc_store_cmsg_req),
-      .store_issue_cmsg_data     (store_proc_cmsg_data),
       .issue_top_busy            (issue_top_busy),
       .issue_top_open            (issue_top_open)
   );
@@ -140,10 +137,11 @@ module cq_window_proc
       .issue_read_accept    (issue_read_accept),
       .issue_read_tag       (issue_read_tag),
       .issue_read_strength  (issue_read_strength),
-      .issue_read_message   (issue_read_message),
       .store_read_var_data  (store_proc_var_data),
       .prior_read_value     (prior_proc_value),
       .read_store_chan_write(proc_store_chan_write),
+      .read_store_cmsg_req  (proc_store_cmsg_req),
+      .store_read_cmsg_data (store_proc_cmsg_data),
       .read_store_syn_req   (proc_store_syn_req),
       .store_read_syn_data  (store_proc_syn_data),
       .read_edge_write      (read_edge_write),
@@ -177,7 +175,7 @@ module cq_window_proc
       .we   (read_edge_write),
       .waddr(read_edge_addr),
       .wdata(read_edge_side),
-      .raddr(writeback_edge_addr),
+      .raddr(writeback_side_addr),
       .rdata(edge_writeback_side)
   );
 
@@ -198,7 +196,11 @@ module cq_window_proc
       .issue_writeback_open_acc  (issue_read_tag.acc),
       .read_writeback_slot       (read_writeback_slot),
       .read_writeback_ready      (read_writeback_ready),
+      .read_edge_write           (read_edge_write),
+      .read_edge_addr            (read_edge_addr),
+      .read_edge_side            (read_edge_side),
       .writeback_edge_addr       (writeback_edge_addr),
+      .writeback_side_addr       (writeback_side_addr),
       .edge_writeback_v2c        (edge_writeback_v2c),
       .edge_writeback_side       (edge_writeback_side),
       .writeback_check_acc       (writeback_check_acc),
