@@ -33,13 +33,13 @@ module cq_obs_frame
   localparam int unsigned FF_LEVEL_W = $clog2(FF_DEPTH + 1);
   localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_QUEUE_DEPTH + 1);
 
-  // Body field offsets
+  // Body field offsets, the same in every build
   localparam int unsigned BODY_RESIDUAL_X = 0;
-  localparam int unsigned BODY_RESIDUAL_Z = CHECKS;
-  localparam int unsigned BODY_FLIPS_X = 2 * CHECKS;
-  localparam int unsigned BODY_FLIPS_Z = 2 * CHECKS + NUM_OBS;
+  localparam int unsigned BODY_RESIDUAL_Z = 80;
+  localparam int unsigned BODY_FLIPS_X = 160;
+  localparam int unsigned BODY_FLIPS_Z = 176;
   localparam int unsigned BODY_MEAS_X = 0;
-  localparam int unsigned BODY_MEAS_Z = CHECKS;
+  localparam int unsigned BODY_MEAS_Z = 80;
   localparam int unsigned BODY_FRAME_X = 0;
   localparam int unsigned BODY_FRAME_Z = 16;
   localparam int unsigned BODY_ROUNDS = 32;
