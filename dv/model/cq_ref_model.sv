@@ -21,6 +21,14 @@ class cq_ref_model;
   localparam bit [31:0] CodeDimMask = 32'h1F07_0F07;
   localparam bit [31:0] PriorValueMask = 32'h3F3F_3F3F;
 
+  // Record body fields sit at the shipped offsets in every build
+  localparam int BodyResidualZ = 80;
+  localparam int BodyFlipsX = 160;
+  localparam int BodyFlipsZ = 176;
+  localparam int BodyMeasZ = 80;
+  localparam int BodyFrameZ = 16;
+  localparam int BodyRounds = 32;
+
   // Expected outputs
   cq_pkg::cq_ff_payload_t ff_expected[$];
   cq_pkg::cq_commit_t commit_expected[$];
@@ -464,7 +472,7 @@ class cq_ref_model;
         end
         tab_count[side][row] = count;
         for (int entry = 0; entry < count; entry++) begin
-          tab_writeback[side][row][circ_word[bank][side][row][entry][19:16]] = entry;
+          tab_writeback[side][row][int'(circ_word[bank][side][row][entry][19:16])] = entry;
         end
       end
       for (int obs = 0; obs < NUM_OBS; obs++) begin
@@ -1057,9 +1065,9 @@ class cq_ref_model;
     record.header.experiment = result.experiment;
     record.header.seq = result.seq;
     record.body[0+:CHECKS] = result.residual[SIDE_X];
-    record.body[CHECKS+:CHECKS] = result.residual[SIDE_Z];
-    record.body[2*CHECKS+:NUM_OBS] = flips[SIDE_X];
-    record.body[2*CHECKS+NUM_OBS+:NUM_OBS] = flips[SIDE_Z];
+    record.body[BodyResidualZ+:CHECKS] = result.residual[SIDE_Z];
+    record.body[BodyFlipsX+:NUM_OBS] = flips[SIDE_X];
+    record.body[BodyFlipsZ+:NUM_OBS] = flips[SIDE_Z];
     record_expected.push_back(record);
     if (!ctrl_fault_record_enable) begin
       return;
@@ -1074,7 +1082,7 @@ class cq_ref_model;
         record.body[0+:DATA_VARS] = result.faults[part][DATA_VARS-1:0];
       end else begin
         record.body[0+:MEAS_VARS] = result.faults[SIDE_X][DATA_VARS+:MEAS_VARS];
-        record.body[CHECKS+:MEAS_VARS] = result.faults[SIDE_Z][DATA_VARS+:MEAS_VARS];
+        record.body[BodyMeasZ+:MEAS_VARS] = result.faults[SIDE_Z][DATA_VARS+:MEAS_VARS];
       end
       record_expected.push_back(record);
     end
@@ -1090,8 +1098,8 @@ class cq_ref_model;
     record.header.seq = seq;
     record.header.cause = cause;
     record.body[0+:NUM_OBS] = frame[SIDE_X];
-    record.body[16+:NUM_OBS] = frame[SIDE_Z];
-    record.body[32+:16] = frame_rounds[15:0];
+    record.body[BodyFrameZ+:NUM_OBS] = frame[SIDE_Z];
+    record.body[BodyRounds+:16] = frame_rounds[15:0];
     record_expected.push_back(record);
   endfunction
 
