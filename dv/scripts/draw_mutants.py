@@ -414,8 +414,10 @@ HEADER = """\
 #
 # The test column names the unit testbench for store and window_proc rows and a top-level test
 # for the others. A row leaves the table only when its mutant does not build or its line is
-# gone, and later draws (--add) only add rows. A note that starts with "waived:" gives the reason
-# a survivor is accepted, and at most two rows may carry one.
+# gone, and later draws (--add) only add rows. A note that starts with "equivalent:" marks a
+# survivor that dv/mutants/<id>.eqy proves equal to the unmutated RTL, and the runner repeats
+# that proof on every run. A note that starts with "waived:" gives the reason a survivor is
+# accepted, and at most two rows may carry one.
 """
 
 
