@@ -399,18 +399,18 @@ limit of 131,072 bits, pipeline registers included. The shipped build holds:
      - 23
      - 4 x 2 x 16
      - 2,944
-   * - Read stage 1 posterior, channel term and old message
-     - 7 + 6 + 5
+   * - Read stage 1 posterior and channel term
+     - 7 + 6
      - 4 x 16
-     - 1,152
+     - 832
    * - Read stage 1 scaled prior
      - 10
      - 4
      - 40
-   * - Read stage 2 ``v2c``
-     - 7
+   * - Read stage 2 posterior less channel term, new channel term and old message
+     - 8 + 6 + 5
      - 4 x 16
-     - 448
+     - 1,216
    * - Prior, strength and normalization tables (two banks)
      -
      -
@@ -418,7 +418,7 @@ limit of 131,072 bits, pipeline registers included. The shipped build holds:
    * - Total
      -
      -
-     - 130,188
+     - 130,636
 
 The synthesis summary (``make synth``) counts the arrays of the RAM wrappers, which are the
 first four rows (125,312 bits). The pipeline registers and the tables were counted from the
