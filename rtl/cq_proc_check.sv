@@ -10,8 +10,8 @@ module cq_proc_check
 
     input cq_cn_update_t read_check_update,
 
-    input  logic          writeback_check_acc,
-    output cq_cmsg_word_t check_writeback_word
+    input  logic          [CIRC-1:0] writeback_check_acc,
+    output cq_cmsg_word_t            check_writeback_word
 );
 
   cq_cmsg_word_t [NUM_ACC-1:0]            acc_q;
@@ -79,6 +79,10 @@ module cq_proc_check
     end
   end
 
-  assign check_writeback_word = acc_q[writeback_check_acc];
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      check_writeback_word[k] = acc_q[writeback_check_acc[k]][k];
+    end
+  end
 
 endmodule

@@ -53,8 +53,8 @@ module cq_proc_read
   // lane's product was the longest part of the refresh path
   (* keep *)cq_strength_t    [          CIRC-1:0]            strength_r1_q;
   cq_msg_word_t                                    message_r1;
-  cq_chan_word_t                                   chan_r1;
-  cq_chan_word_t                                   chan_back_r1;
+  cq_chan_word_t                                   chan_back_r2;
+  logic                                            chan_write_r2_q;
   logic signed     [          CIRC-1:0][ POST_W:0] base_r1;
   cq_chan_word_t                                   chan_new_r1;
 
@@ -116,7 +116,8 @@ module cq_proc_read
 
   // Refresh the memory term of a STALE block. The posterior less the old channel term and the
   // new channel term go to the next stage apart, because adding them here as well made the
-  // stage too long.
+  // stage too long. A FRESH block passes its prior the same way, and a CURRENT block passes its
+  // posterior with no channel term.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       cq_post_t post;
@@ -129,15 +130,20 @@ module cq_proc_read
       clipped = sat_prior(SUM_W'(post));
       scaled = strength_r1_q[k] * clipped + SCALED_W'(prior_scaled_r1_q);
       chan_new = sat_prior(SUM_W'(scaled >>> STRENGTH_SHIFT));
-      if (state_r1_q == BLOCK_STALE) begin
-        chan_r1[k] = chan_new;
-        chan_new_r1[k] = chan_new;
-        base_r1[k] = (POST_W + 1)'(post) - (POST_W + 1)'(chan);
-      end else begin
-        chan_r1[k] = chan;
-        chan_new_r1[k] = '0;
-        base_r1[k] = (POST_W + 1)'(post);
-      end
+      case (state_r1_q)
+        BLOCK_STALE: begin
+          chan_new_r1[k] = chan_new;
+          base_r1[k] = (POST_W + 1)'(post) - (POST_W + 1)'(chan);
+        end
+        BLOCK_FRESH: begin
+          chan_new_r1[k] = chan;
+          base_r1[k] = (POST_W + 1)'(post) - (POST_W + 1)'(chan);
+        end
+        default: begin
+          chan_new_r1[k] = '0;
+          base_r1[k] = (POST_W + 1)'(post);
+        end
+      endcase
     end
   end
 
@@ -158,26 +164,16 @@ module cq_proc_read
     end
   end
 
-  // Write the channel term back in variable order on a first read
-  always_comb begin
-    for (int v = 0; v < CIRC; v++) begin
-      chan_back_r1[v] = chan_r1[SHIFT_W'(v)-tag_r1_q.shift];
-    end
-    read_store_chan_write = '0;
-    read_store_chan_write.valid = valid_r1_q && (state_r1_q != BLOCK_CURRENT);
-    read_store_chan_write.bank = tag_r1_q.var_bank;
-    read_store_chan_write.col_block = tag_r1_q.col_block;
-    read_store_chan_write.chan = chan_back_r1;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_r2_q <= 1'b0;
-      tag_r2_q   <= '0;
+      tag_r2_q <= '0;
+      chan_write_r2_q <= 1'b0;
     end else begin
       valid_r2_q <= valid_r1_q;
       if (valid_r1_q) begin
         tag_r2_q <= tag_r1_q;
+        chan_write_r2_q <= (state_r1_q != BLOCK_CURRENT);
       end
     end
   end
@@ -220,6 +216,19 @@ module cq_proc_read
       mag_r2[k] = (size > $signed(SUM_W'(MAG_MAX))) ? MAG_W'(MAG_MAX) : MAG_W'(size);
       v2c_r2[k] = sat_post(difference);
     end
+  end
+
+  // Write the channel term back in variable order on a first read. The write leaves from the
+  // second stage, so that it starts at a register.
+  always_comb begin
+    for (int v = 0; v < CIRC; v++) begin
+      chan_back_r2[v] = chan_new_r2_q[SHIFT_W'(v)-tag_r2_q.shift];
+    end
+    read_store_chan_write = '0;
+    read_store_chan_write.valid = valid_r2_q && chan_write_r2_q;
+    read_store_chan_write.bank = tag_r2_q.var_bank;
+    read_store_chan_write.col_block = tag_r2_q.col_block;
+    read_store_chan_write.chan = chan_back_r2;
   end
 
   // Read the syndrome with the last entry of the layer
@@ -267,6 +276,6 @@ module cq_proc_read
     read_writeback_ready.row = tag_r2_q.row;
   end
 
-  assign read_top_busy = valid_r1_q;
+  assign read_top_busy = valid_r1_q || valid_r2_q;
 
 endmodule

@@ -22,8 +22,8 @@ module cq_proc_writeback
     input  cq_post_word_t                   edge_writeback_v2c,
     input  cq_edge_side_t                   edge_writeback_side,
 
-    output logic           writeback_check_acc,
-    input  cq_cmsg_word_t  check_writeback_word,
+    output logic [CIRC-1:0] writeback_check_acc,
+    input cq_cmsg_word_t check_writeback_word,
     output cq_cmsg_write_t writeback_store_cmsg_write,
     output cq_post_write_t writeback_store_post_write,
 
@@ -45,6 +45,9 @@ module cq_proc_writeback
   logic            [    NUM_ACC-1:0]                                 closed;
   cq_layer_ready_t [    NUM_ACC-1:0]                                 layer_q;
   logic                                                              select_q;
+  // Keep a copy of the select per check lane, because one register choosing the accumulator for
+  // every lane was the start of the longest forwarding path
+  (* keep *)logic            [       CIRC-1:0]                                 select_lane_q;
   logic            [    COUNT_W-1:0]                                 index_q;
   logic            [    NUM_ACC-1:0][LAYER_MAX-1:0][EDGE_ADDR_W-1:0] slot_q;
   logic                                                              select_next;
@@ -115,11 +118,13 @@ module cq_proc_writeback
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       select_q <= 1'b0;
-      index_q  <= '0;
+      select_lane_q <= '0;
+      index_q <= '0;
     end else if (active) begin
       if (layer_last) begin
         select_q <= !select_q;
-        index_q  <= '0;
+        select_lane_q <= {CIRC{!select_q}};
+        index_q <= '0;
       end else begin
         index_q <= index_q + 1'b1;
       end
@@ -211,7 +216,7 @@ module cq_proc_writeback
   assign writeback_issue_free = active;
   assign writeback_issue_free_slot = writeback_edge_addr;
   assign writeback_top_retire_final = finalize && layer.retiring;
-  assign writeback_check_acc = select_q;
+  assign writeback_check_acc = select_lane_q;
   assign writeback_top_done = layer_last;
 
 endmodule

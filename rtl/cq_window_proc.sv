@@ -58,7 +58,7 @@ module cq_window_proc
   logic            [  EDGE_ADDR_W-1:0] writeback_side_addr;
   cq_post_word_t                       edge_writeback_v2c;
   cq_edge_side_t                       edge_writeback_side;
-  logic                                writeback_check_acc;
+  logic            [         CIRC-1:0] writeback_check_acc;
   cq_cmsg_word_t                       check_writeback_word;
   logic            [      NUM_ACC-1:0] writeback_issue_acc_free;
   logic            [      NUM_ACC-1:0] writeback_issue_acc_idle;

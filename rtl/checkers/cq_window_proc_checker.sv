@@ -29,7 +29,7 @@ module cq_window_proc_checker
     input logic          [EDGE_ADDR_W-1:0] read_edge_addr,
     input cq_cn_update_t                   read_check_update,
     input logic          [EDGE_ADDR_W-1:0] writeback_edge_addr,
-    input logic                            writeback_check_acc,
+    input logic          [       CIRC-1:0] writeback_check_acc,
     input logic                            writeback_top_done,
 
     input logic [              1:0] drain_count_q,
@@ -142,10 +142,11 @@ module cq_window_proc_checker
   // Reads
   a_read_into_r1 :
   assert property (@(posedge clk) disable iff (!checking) read_accept |=> read_top_busy)
-  else $error("window_proc: accepted read did not enter the refresh stage");
-  a_no_orphan_r1 :
-  assert property (@(posedge clk) disable iff (!checking) !read_accept |=> !read_top_busy)
-  else $error("window_proc: refresh stage holds an edge that no read accepted");
+  else $error("window_proc: accepted read did not enter the read stages");
+  a_no_orphan_edge :
+  assert property (@(posedge clk) disable iff (!checking)
+      (!read_accept ##1 !read_accept) |=> !read_top_busy)
+  else $error("window_proc: read stages hold an edge that no read accepted");
   a_read_word_range :
   assert property (@(posedge clk) disable iff (!checking) read_accept |-> (read_word < WORDS))
   else $error("window_proc: read of a bank or column block out of range");
@@ -210,7 +211,7 @@ module cq_window_proc_checker
   a_acc_not_shared :
   assert property (@(posedge clk) disable iff (!checking)
       (read_check_update.valid && proc_store_post_write.valid) |->
-      (read_check_update.acc != writeback_check_acc))
+      (read_check_update.acc != writeback_check_acc[0]))
   else $error("window_proc: accumulator updated while its layer is written back");
 
   // Bookkeeping bounds of the processor. A layer may open while the layer two back finishes its
