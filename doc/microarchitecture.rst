@@ -321,20 +321,23 @@ Pipeline
        found-layer register
    * - issue
      - I
-     - ``choice_q`` drives the block request and the check-row request. The store answers
-       in the same cycle. The block is rotated onto the check lanes, or replaced by the
-       prior when FRESH, the prior is scaled by ``8 - g`` for the refresh, and ``c2v_old``
-       is selected from the row as sign and magnitude (0 when the row is FRESH). The r1
-       registers load on every request, and ``valid_r1_q`` only on acceptance.
+     - ``choice_q`` drives the block request. The store answers in the same cycle. The
+       block is rotated onto the check lanes, or replaced by the prior when FRESH, and the
+       prior is scaled by ``8 - g`` for the refresh. The r1 registers load on every request,
+       and ``valid_r1_q`` only on acceptance.
    * - r1
      - I + 1
-     - STALE refreshes the memory term, FRESH and CURRENT keep P and L as loaded. Forms
-       ``v2c`` and writes L back for FRESH and STALE blocks.
+     - Requests the check-message row from the r1 tag. A STALE block forms the new channel
+       term and ``P - L`` apart, a FRESH block passes its prior the same way, and a CURRENT
+       block passes ``P``. The old message of each lane is selected as sign and magnitude
+       (0 when the row is FRESH) and registered.
    * - r2
      - I + 2
-     - Magnitude and sign, check-node update of the layer's accumulator, edge buffer write,
-       write-back slot map. With the last entry the syndrome row is read, the parity
-       completed and the minima normalized.
+     - Adds ``P - L``, the new channel term and ``-c2v_old`` with one saturation, writes L
+       back for FRESH and STALE blocks, forms magnitude and sign, updates the layer's
+       accumulator and writes the edge buffer. With the last entry the syndrome row is
+       read, the parity completed and the minima scaled through a 16-entry table built
+       from the normalization factor.
    * - write-back
      - I + 3 on
      - The message row is written with the first posterior. One posterior per cycle in
@@ -367,17 +370,17 @@ Storage
      - 2 x 16 x 23
      - 736
      - no
-   * - R1 data (P, L, scaled prior, ``c2v_old``)
-     - 112 + 96 + 10 + 80
-     - 298
+   * - R1 data (P, L, scaled prior)
+     - 112 + 96 + 10
+     - 218
      - no
    * - R1 strength, one copy per lane
      - 16 x 4
      - 64
      - yes
-   * - R2 ``v2c``
-     - 112
-     - 112
+   * - R2 data (``P - L``, new channel term, ``c2v_old``)
+     - 128 + 96 + 80
+     - 304
      - no
    * - Write-back slot map
      - 2 x 10 x 4
@@ -655,62 +658,15 @@ and its pop returns five record credits.
 Storage count
 -------------
 
-The shipped build holds the following registers with a message, posterior, channel term or
-prior, pipeline registers included. The tables are counted as in the storage table of
-:doc:`decoder`.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 48 36 16
-
-   * - Item
-     - Arithmetic
-     - Bits
-   * - Posterior P
-     - 24 banks x 15 words x 16 lanes x 7
-     - 40,320
-   * - Channel term L
-     - 24 x 15 x 16 x 6
-     - 34,560
-   * - Compressed check messages
-     - 24 x 5 x 16 x 23
-     - 44,160
-   * - Edge buffers (``v2c``)
-     - 4 processors x 14 x 16 x 7
-     - 6,272
-   * - Check-node accumulators
-     - 4 x 2 x 16 x 23
-     - 2,944
-   * - R1 posterior
-     - 4 x 16 x 7
-     - 448
-   * - R1 channel term
-     - 4 x 16 x 6
-     - 384
-   * - R1 scaled prior, ``(8 - g) x prior``
-     - 4 x 10
-     - 40
-   * - R1 old message ``c2v_old``
-     - 4 x 16 x 5
-     - 320
-   * - R2 ``v2c``
-     - 4 x 16 x 7
-     - 448
-   * - Priors, classes, strengths and normalization, two banks
-     - 2 x (2 x 4 x 6 + 15 x 2 + 16 x 4 + 4)
-     - 292
-   * - Total
-     -
-     - 130,188
-
-The total is within the specification's limit of 131,072 bits by 884 bits. It differs from
-the storage table of :doc:`decoder` in two items. The edge buffers hold 14 entries, not 16
-(896 bits fewer), and the five R1 and R2 items (1,640 bits) are not in that table. Note that
-the R1 stage also keeps a copy of the strength for each lane (4 x 16 x 4 = 256 bits) and the
-issue register one strength (4 x 4 = 16 bits). They hold no message or prior and are not
-counted. Counted with the table strengths, they would bring the total to 130,460, still
-within the limit. Bus staging registers that carry a table word only in passing, the
-syndromes, the faults and the residuals are not counted.
+The storage table of :doc:`decoder` gives every register of the shipped build that holds a
+message, posterior, channel term or prior, with a total of 130,636 bits against the limit of
+131,072. It was counted from the RTL. The synthesis summary of ``make synth`` counts the
+arrays of the RAM wrappers among them (125,312 bits). Note that the r1 stage also keeps a
+copy of the strength for each lane (4 x 16 x 4 = 256 bits) and the issue register one
+strength (4 x 4 = 16 bits). They hold no message or prior and are not counted. Counted,
+they would bring the total to 130,908 bits, still within the limit. Bus staging registers
+that carry a table word only in passing, the syndromes, the faults and the residuals are not
+counted.
 
 Checkers
 --------

@@ -61,10 +61,10 @@ rounds of its arrival.
 
 ## Building and testing
 
-The test command is:
+The test command, which CI runs, is:
 
 ```
-make lint test elab
+make lint test elab mutants-ci
 ```
 
 | Target | What it runs |
@@ -77,6 +77,10 @@ make lint test elab
 | `make synth` | synthesis at the ASAP7 slow corner, with the report in `build/synth/summary.rpt` |
 | `make pnr` | synthesis, then layout with the stock OpenROAD flow in `build/pnr/`, with both the slow and the fast corner |
 | `make synth SYNTH_BUILD=reduced` | the same for the reduced build, and likewise for `make pnr` |
+| `make test-long` | the 20,000-round continuous test of `dv/tests_long.list` |
+| `make accuracy` | use case 3: fixed-point against floating-point NumPy models on 2,000 experiments |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
+| `make mutants-ci` | the mutants of the units that have their own testbench (store and window processor) |
 | `make tool-versions` | the versions of the tools in use |
 
 The shipped build is far past 40,000 cells, so the layout is run on the reduced
@@ -99,20 +103,60 @@ The tools, their versions and the step that each one runs are listed in
 
 ## Measured results
 
+Each figure was measured on the shipped build unless a reduced build is named, by the
+make target in the last column. Targets are those of the requirements.
+
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Cell area | reported | not yet measured | `make synth` |
-| Macro area | reported | not yet measured | `make synth` |
-| Message, posterior and prior storage | at most 128 kbit | not yet measured | `make synth` |
-| Worst setup slack at the slow corner | no negative slack at 2,083 ps | not yet measured | `make synth` |
-| Round acceptance | within 480 cycles | not yet measured | `make test` |
-| Observable latency after the last beat | at most 12 x 480 + 320 cycles | not yet measured | `make test` |
-| Record after a final round with idle input | within 11 flush slots | not yet measured | `make test` |
-| Fixed-point logical failure rate | at most 1.25 times the model's | not yet measured | `make test` |
+| Processor slot time, largest code, reference table order | at most 320 cycles | 309 cycles worst (counter register) | `make test-long` (`top_continuous_long`) |
+| Processor slot time, largest code, reversed table order | | 326 cycles | `make test` (`top_shared_columns`) |
+| Round acceptance, 20,000 rounds | within 480 cycles | 7 cycles worst, mean 3 | `make test-long` |
+| Observable latency after the last beat, 20,000 rounds | at most 12 x 480 + 320 = 6,080 cycles | 5,774 cycles worst, mean 5,468 | `make test-long` |
+| Final round with idle input, last beat to its feed-forward transfer (the end record's write is not built) | record within 11 flush slots after its own (12 x 320 = 3,840 cycles from its entry) | 3,702 cycles | `make test` (`top_back_to_back`) |
+| Fixed-point against floating-point failure rate, 2,000 experiments of 16 rounds at p = 0.003 | at most 1.25 | 1.031 (3.35 % against 3.25 %) | `make accuracy` |
+| Same, memory term off (`largest_nomem`) | at most 1.25 | 1.43 | `python3 dv/scripts/cq_accuracy.py --code dv/tests/cases/largest_nomem.json` |
+| Message, posterior and prior storage | at most 131,072 bits | 130,636 bits (arrays 125,312 from the synthesis summary, pipeline registers and tables counted from the RTL) | `make synth` and the storage table in `doc/decoder.rst` |
+| Cell area | reported | 105,902 µm² (719,027 cells, no macros) | `make synth` |
+| Macro area | reported | 0 (every array is flops) | `make synth` |
+| Setup slack at the slow corner, ideal clock, 2,083 ps | no negative slack | −35.8 ps before repair; the synthesis estimate of the layout meets the clock with 43 ps to spare | `make synth` |
+| Reduced build layout: routed, router DRC, setup and hold slack at the slow and fast corners | all routed, no DRC, no negative slack | 0 DRC, setup +138.7 ps, hold +8.5 ps | `make pnr SYNTH_BUILD=reduced` |
+
+The latency and acceptance figures were taken with random feed-forward backpressure up to
+50 % and arrival jitter around the nominal round period.
 
 ## Known issues
 
-Tests that fail for a known reason are listed in `dv/known_issues.list`, one a
-line with the reason. Other known issues:
+Tests that fail for a known reason are listed in `dv/known_issues.list`, one a line with
+the reason. The list is empty. Other known issues:
 
-- Result DMA not built: master ports driven idle.
+- The result DMA is not built. The AXI4 master ports are driven idle, records are formed
+  and dropped at the internal record port, the ring registers only hold their values, and
+  `CTRL.soft_clear` has no effect. Review cases R4, R5 and S4 have no test yet.
+- The synthesized shipped build has negative setup slack with an ideal clock at the slow
+  corner (−35.8 ps), on a path from the processor's write-back counters through the posterior write address and the store's forwarding into the read stage. The synthesis
+  tool's own estimate after repair meets the clock, but no layout of the full design has
+  been run. The layout was run on the reduced build only, because the shipped build is far
+  past 40,000 cells.
+- Equivalence of the routed netlist with the RTL, and a gate-level run from unknown
+  values, have not been run.
+- Line, branch and cover-point coverage and the formal proofs are not built.
+- With a table whose order ignores the ordering rule of `doc/decoder.rst`, the slot time
+  can exceed 320 cycles (326 with the reversed order). Results stay bit-exact, but the
+  flush interval and the nominal rate assume the reference order.
+- With the memory term off, the largest reference code misses the accuracy limit (ratio
+  1.43). Its weight-2 columns meet a single check in the final round, and a check message
+  is limited to 11 after normalization, so the variable cannot flip without the memory
+  term. The code set has no construction at the largest limits with every column of
+  weight 3 or more.
+- A swap request that meets a first round already at the head of the round queue is
+  specified but not tested.
+- Mutant M34 of `dv/mutants/mutants.tsv` survives `make mutants`. It changes the default
+  class of the prior lookup, which only a column block index of 15 reaches, and the table
+  check never lets such an entry reach the processors. No test can observe it, both waivers
+  are taken (M26 and M27), and no equivalence proof under that input constraint has been
+  written yet. Of the other rows, 24 are killed, M21, M30 and M33 are proved equivalent,
+  and M26 and M27 are waived with their reasons in the table. `make mutants-ci` (store and
+  window processor rows) passes and runs in CI.
+- Only the store unit test runs on the reduced build. The top-level tests use the shipped
+  code tables and are not run on the reduced build.
+- `make test-long` (20,000 rounds, about 3 minutes alone on this machine) is not part of CI.
