@@ -44,8 +44,8 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
    * - ``model_selftest``
      - committed stimulus files on the largest, phenomenological and small codes
      - model against the NumPy model, round by round
-   * - ``store``
-     - random reads and write-backs from four processor ports, overlapping drains, shifts,
+   * - ``store``, ``store_reduced``
+     - shipped and reduced builds: random reads and write-backs from four processor ports, overlapping drains, shifts,
        captures, folds and read blocks
      - every read value and capture against the store model
    * - ``window_proc``
@@ -118,7 +118,10 @@ Mutants
 Thirty one-line faults are drawn once from the RTL by ``dv/scripts/draw_mutants.py`` and
 kept in ``dv/mutants/mutants.tsv`` with the test that must catch each. They are deliberate
 test bugs, applied only to copies of the RTL. ``make mutants`` runs them all, and CI runs
-the rows of the units that have their own testbench.
+the rows of the units that have their own testbench (``make mutants-ci``). A row whose line
+has gone from the RTL leaves the table, and a later draw adds a row in its place. Survivors
+that cannot change any output are proved equivalent with a proof file beside the table
+(``dv/mutants/<id>.eqy``), which the runner repeats on every run.
 
 Not covered yet
 ---------------
