@@ -159,7 +159,7 @@ round queue fills, ``tready`` falls.
      - ``final_round``
      - this is the final round of the experiment
    * - 97
-     - ``abort``
+     - ``aborted``
      - the experiment was aborted, the flips are 0 and ``final_round`` is 0
 
 Records
@@ -178,7 +178,7 @@ Word 0 is the header and words 1 to 3 form a 192-bit body ``B``.
    * - 7:4
      - part of a fault record: 0 X data, 1 Z data, 2 measurement
    * - 8, 9, 10
-     - first, final, abort
+     - first, final, aborted
    * - 31:16
      - experiment number
    * - 47:32

@@ -223,7 +223,7 @@ module cq_obs_frame
 
   // Feed-forward transfer
   always_comb begin
-    ff_push_data.abort = result_q.abort_marker;
+    ff_push_data.aborted = result_q.abort_marker;
     ff_push_data.final_round = result_q.round_valid && result_q.final_round;
     ff_push_data.frame = report_frame;
     ff_push_data.flips = flips;
@@ -290,7 +290,7 @@ module cq_obs_frame
     record_push_data.header.seq = result_q.seq;
     record_push_data.header.first_round = result_q.round_valid && result_q.first_round;
     record_push_data.header.final_round = result_q.round_valid && result_q.final_round;
-    record_push_data.header.abort = result_q.abort_marker;
+    record_push_data.header.aborted = result_q.abort_marker;
     case (step)
       STEP_FIRST: begin
         if (result_q.round_valid) begin

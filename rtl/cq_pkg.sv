@@ -363,7 +363,7 @@ package cq_pkg;
 
   // Feed-forward payload
   typedef struct packed {
-    logic abort;
+    logic aborted;
     logic final_round;
     logic [NUM_SIDES-1:0][NUM_OBS-1:0] frame;
     logic [NUM_SIDES-1:0][NUM_OBS-1:0] flips;
@@ -380,7 +380,7 @@ package cq_pkg;
     logic [SEQ_W-1:0] seq;
     logic [EXP_W-1:0] experiment;
     logic [4:0] reserved_lo;
-    logic abort;
+    logic aborted;
     logic final_round;
     logic first_round;
     logic [3:0] part;

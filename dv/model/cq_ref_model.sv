@@ -1041,7 +1041,7 @@ class cq_ref_model;
     result.seq = pos_seq[oldest];
     commit_expected.push_back(result);
 
-    transfer.abort = 1;
+    transfer.aborted = 1;
     transfer.experiment = pos_exp[oldest];
     transfer.seq = pos_seq[oldest];
     for (int side = 0; side < NUM_SIDES; side++) begin
@@ -1093,7 +1093,7 @@ class cq_ref_model;
     cq_record_t record = '0;
     record.header.record_type = record_type;
     record.header.final_round = (record_type == RECORD_END);
-    record.header.abort = (record_type == RECORD_ERROR);
+    record.header.aborted = (record_type == RECORD_ERROR);
     record.header.experiment = experiment;
     record.header.seq = seq;
     record.header.cause = cause;

@@ -404,7 +404,7 @@ module tb_model;
     expect_equal("gap: marker", {result.round_valid, result.abort_marker}, 2'b01);
     expect_equal("gap: marker cause", result.cause, CAUSE_GAP);
     expect_equal("gap: marker seq", result.seq, 16'h20 + 14);
-    expect_equal("gap: abort transfer", {transfer.abort, transfer.final_round}, 2'b10);
+    expect_equal("gap: abort transfer", {transfer.aborted, transfer.final_round}, 2'b10);
     expect_equal("gap: abort frame", transfer.frame, model.ff_expected[3].frame);
     record = model.record_expected[$];
     expect_equal("gap: error record", record.header.record_type, RECORD_ERROR);

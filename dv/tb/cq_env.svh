@@ -296,7 +296,7 @@ class cq_env;
     bit [31:0] key = {p.experiment, p.seq};
     progress();
     rtl_ff.push_back(p);
-    if (!p.abort && round_by_key.exists(key)) begin
+    if (!p.aborted && round_by_key.exists(key)) begin
       cq_round r = round_by_key[key];
       latency.add(present_cycle - r.accept_cycle);
       if (enforce_latency && present_cycle - r.accept_cycle > 12 * 480 + 320) begin
@@ -309,7 +309,7 @@ class cq_env;
       fail($sformatf("feed-forward transfer exp %0d seq %0d with no commit before it", p.experiment, p.seq));
     end else begin
       cq_ff_payload_t expected = ff_from_commit.pop_front();
-      if (p.abort) expected.final_round = p.final_round;
+      if (p.aborted) expected.final_round = p.final_round;
       if (p !== expected) begin
         fail($sformatf("feed-forward %s does not follow its commit, expected %s", ff_text(p), ff_text(expected)));
       end
@@ -399,7 +399,7 @@ class cq_env;
     expected_ff.seq = c.seq;
     if (c.abort_marker) begin
       aborts_seen++;
-      expected_ff.abort = 1;
+      expected_ff.aborted = 1;
       if (frame_of_experiment.exists(c.experiment)) begin
         expected_ff.frame[SIDE_X] = frame_of_experiment[c.experiment][SIDE_X];
         expected_ff.frame[SIDE_Z] = frame_of_experiment[c.experiment][SIDE_Z];
@@ -553,7 +553,7 @@ class cq_env;
     if (!flags_checked) begin
       expected.header.first_round = record.header.first_round;
       expected.header.final_round = record.header.final_round;
-      expected.header.abort = record.header.abort;
+      expected.header.aborted = record.header.aborted;
     end
     if (record !== expected) begin
       fail($sformatf("record %s does not follow its commit, expected %s", record_text(record), record_text(expected)));
@@ -609,13 +609,13 @@ class cq_env;
 
   static function string ff_text(cq_ff_payload_t p);
     return $sformatf("{exp %0d seq %0d flips %h/%h frame %h/%h final %0d abort %0d}", p.experiment, p.seq,
-                     p.flips[SIDE_X], p.flips[SIDE_Z], p.frame[SIDE_X], p.frame[SIDE_Z], p.final_round, p.abort);
+                     p.flips[SIDE_X], p.flips[SIDE_Z], p.frame[SIDE_X], p.frame[SIDE_Z], p.final_round, p.aborted);
   endfunction
 
   static function string record_text(cq_record_t r);
     return $sformatf("{type %0d part %0d exp %0d seq %0d cause %0d flags %b body %h}", r.header.record_type,
                      r.header.part, r.header.experiment, r.header.seq, r.header.cause,
-                     {r.header.first_round, r.header.final_round, r.header.abort}, r.body);
+                     {r.header.first_round, r.header.final_round, r.header.aborted}, r.body);
   endfunction
 
   static function string commit_diff(cq_commit_t seen, cq_commit_t expected);

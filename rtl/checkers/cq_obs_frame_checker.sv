@@ -126,7 +126,7 @@ module cq_obs_frame_checker
 
   a_abort_payload :
   assert property (@(posedge clk) disable iff (!checking)
-      ff_valid && ff_payload.abort |-> (ff_payload.flips == '0) && !ff_payload.final_round)
+      ff_valid && ff_payload.aborted |-> (ff_payload.flips == '0) && !ff_payload.final_round)
   else $error("obs_frame: abort transfer carries flips or a final flag");
 
   a_ff_taken :

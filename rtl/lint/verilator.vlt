@@ -10,9 +10,6 @@ lint_off -rule SYNCASYNCNET -file "*/cq_reset_sync.sv"
 lint_off -rule UNUSEDPARAM -file "*/cq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/cq_proc_pkg.sv"
 
-// The struct field abort only shares its name with a C library call in Verilator's own output
-lint_off -rule SYMRSVDWORD -file "*/cq_pkg.sv" -match "*'abort'"
-
 // Result DMA not built: its master inputs and the record feed stay unread until it lands
 lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'m_axi_*"
 lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'obs_dma_record*"
