@@ -22,6 +22,7 @@ module cq_obs_frame
     output logic       obs_dma_record_valid,
     input  logic       dma_obs_record_ready,
     output cq_record_t obs_dma_record,
+    output logic       obs_dma_record_last,
 
     output logic      obs_seq_ff_taken,
     output logic      obs_seq_records_taken,
@@ -367,6 +368,7 @@ module cq_obs_frame
   );
 
   assign obs_dma_record_valid = record_not_empty;
+  assign obs_dma_record_last = tag_head;
   assign record_pop = obs_dma_record_valid && dma_obs_record_ready;
 
   // Credit returns and events

@@ -96,6 +96,23 @@ package cq_pkg;
   localparam int unsigned RECORD_W = 256;
   localparam int unsigned RECORD_BEATS = RECORD_W / AXI_DATA_W;
 
+  // Record ring and result DMA
+  localparam int unsigned RING_INDEX_W = 20;
+  localparam int unsigned RING_SIZE_W = 5;
+  localparam int unsigned RING_SIZE_MIN = 2;
+  localparam int unsigned RING_SIZE_MAX = 20;
+  localparam int unsigned RECORD_BYTES = RECORD_W / 8;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned BURST_RECORDS = 4;
+  localparam int unsigned DMA_BUFFER_RECORDS = 16;
+  localparam int unsigned DMA_MAX_BURSTS = 4;
+  localparam int unsigned DMA_COUNT_W = 5;
+  localparam logic [AXI_ID_W-1:0] DMA_AWID = '0;
+  localparam logic [3:0] DMA_AWCACHE = 4'b0011;
+  localparam logic [2:0] DMA_AWPROT = 3'b000;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+
   // Register addresses
   localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
   localparam logic [APB_ADDR_W-1:0] REG_CTRL = 16'h0004;
@@ -398,6 +415,31 @@ package cq_pkg;
     logic fault_record_enable;
     logic soft_clear;
   } cq_ctrl_t;
+
+  // Soft clear from the sequencer: active from the request to completion, flush for one
+  // cycle once the processors have stopped
+  typedef struct packed {
+    logic active;
+    logic flush;
+  } cq_clear_t;
+
+  // Ring settings from the registers; restart and error_clear are one-cycle pulses
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:5] base;
+    logic [RING_SIZE_W-1:0] size;
+    logic [RING_INDEX_W-1:0] head;
+    logic restart;
+    logic error_clear;
+  } cq_ring_ctrl_t;
+
+  // Result DMA state and event counts to the registers
+  typedef struct packed {
+    logic [RING_INDEX_W-1:0] tail;
+    logic idle;
+    logic response_error;
+    logic [DMA_COUNT_W-1:0] records_written;
+    logic [DMA_COUNT_W-1:0] records_dropped;
+  } cq_dma_status_t;
 
   // Events counted by the registers
   typedef struct packed {

@@ -45,9 +45,6 @@ module cq_regs
   localparam int unsigned MAX_SLOT_COUNTER = NUM_COUNTERS - 1;
   localparam int unsigned COUNTER_INDEX_W = 4;
   localparam int unsigned HALF_W = APB_DATA_W / 2;
-  localparam int unsigned RING_INDEX_W = 20;
-  localparam int unsigned RING_SIZE_W = 5;
-  localparam int unsigned RING_SIZE_MAX = 20;
   localparam int unsigned IRQ_W = 2;
   localparam int unsigned IRQ_ERROR = 0;
   localparam int unsigned IRQ_RECORD = 1;

@@ -39,5 +39,8 @@ cq_commit.sv
 cq_obs_flips.sv
 cq_obs_frame.sv
 
+// Result DMA
+cq_result_dma.sv
+
 // Top
 cq_top.sv

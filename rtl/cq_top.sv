@@ -116,6 +116,12 @@ module cq_top
   logic obs_dma_record_valid;
   logic dma_obs_record_ready;
   cq_record_t obs_dma_record;
+  logic obs_dma_record_last;
+
+  cq_clear_t seq_core_clear;
+  cq_ring_ctrl_t regs_dma_ring;
+  cq_dma_status_t dma_regs_status;
+  logic dma_seq_busy;
 
   // Reset release
   cq_reset_sync u_reset_sync (
@@ -304,26 +310,47 @@ module cq_top
       .obs_dma_record_valid (obs_dma_record_valid),
       .dma_obs_record_ready (dma_obs_record_ready),
       .obs_dma_record       (obs_dma_record),
+      .obs_dma_record_last  (obs_dma_record_last),
       .obs_seq_ff_taken     (obs_seq_ff_taken),
       .obs_seq_records_taken(obs_seq_records_taken),
       .obs_seq_idle         (obs_seq_idle),
       .obs_regs_event       (obs_regs_event)
   );
 
-  // Result DMA is not built yet; records are taken and dropped
-  assign dma_obs_record_ready = 1'b1;
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = 3'd3;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b0;
+  // Soft clear and ring settings, until the sequencer and registers drive them
+  assign seq_core_clear = '0;
+  assign regs_dma_ring = '0;
+
+  // Result DMA
+  cq_result_dma u_result_dma (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .regs_dma_ring       (regs_dma_ring),
+      .dma_regs_status     (dma_regs_status),
+      .seq_dma_clear       (seq_core_clear),
+      .dma_seq_busy        (dma_seq_busy),
+      .obs_dma_record_valid(obs_dma_record_valid),
+      .dma_obs_record_ready(dma_obs_record_ready),
+      .obs_dma_record      (obs_dma_record),
+      .obs_dma_record_last (obs_dma_record_last),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_awcache       (m_axi_awcache),
+      .m_axi_awprot        (m_axi_awprot),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready)
+  );
 
 endmodule

@@ -10,6 +10,6 @@ lint_off -rule SYNCASYNCNET -file "*/cq_reset_sync.sv"
 lint_off -rule UNUSEDPARAM -file "*/cq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/cq_proc_pkg.sv"
 
-// Result DMA not built: its master inputs and the record feed stay unread until it lands
-lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'m_axi_*"
-lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'obs_dma_record*"
+// Soft clear and ring settings are tied off in the top until the sequencer and registers drive them
+lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'dma_regs_status'"
+lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'dma_seq_busy'"
