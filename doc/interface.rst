@@ -85,9 +85,6 @@ Ports
      - 1
      - interrupt, level, active high
 
-The result DMA is not built yet. Until it is, the AXI4 master keeps ``awvalid`` and
-``wvalid`` low and ``bready`` low, and records are formed but not written.
-
 Syndrome stream
 ---------------
 
@@ -213,30 +210,84 @@ none), the abort flag and the cause. All other header and body bits are 0.
 Record ring
 -----------
 
-The result DMA is not built yet. This section gives the rules that it must follow, so that
-software and tests can be written against them.
+Records are written into a ring in host memory. The ring starts at ``RING_BASE``, which is
+aligned to 32 bytes, and holds ``2^RING_SIZE`` records, with ``RING_SIZE`` from 2 to 20.
+Record ``i`` of the ring is at ``RING_BASE + 32 * i``. The host owns ``RING_HEAD``, the index
+of the next record it will read, and the block owns ``RING_TAIL``, the index after the last
+record it has written. Both count modulo the ring size, and only their low ``RING_SIZE``
+bits are used. The ring is empty when they are equal. One record of the ring is always left
+unused, so a ring of ``2^RING_SIZE`` records holds at most ``2^RING_SIZE - 1`` unread
+records.
 
-Records are written into a ring in host memory. The ring starts at ``RING_BASE`` and holds
-``2^RING_SIZE`` records. The host owns ``RING_HEAD``, the index of the next record it will
-read, and the block owns ``RING_TAIL``, the index after the last record it has written. The
-ring is empty when they are equal.
+Write bursts
+~~~~~~~~~~~~
 
-Records leave in commit order, in bursts of up to four records (16 beats of 64 bits,
-``awsize`` 3, INCR). A burst never crosses a 4 KiB boundary or the end of the ring. Its
-address is issued only when all its records are in the block's record queue, so the write
-data never waits for a record. At most four bursts are in flight, counted from the address
-handshake to the write response.
+Records leave in commit order. A burst carries 1 to 4 whole records, so ``awlen`` is
+``4n - 1`` for ``n`` records. Every burst has ``awid`` 0, ``awsize`` 3 (8 bytes), ``awburst``
+INCR, ``awcache`` 0011, ``awprot`` 000 and every ``wstrb`` bit set. ``bready`` is high
+whenever the block is out of reset.
 
-The block keeps an issue pointer that advances when a burst's address is issued. The ring
-is full when the issue pointer plus the next burst would reach ``RING_HEAD``, and the DMA
-then waits. An OKAY write response advances ``RING_TAIL`` past the burst's records, in
-issue order.
+The block keeps an issue pointer beside ``RING_TAIL``. It advances past a burst's records
+when the burst's address is issued, so records in flight count as used. A burst starts at
+the issue pointer and takes the oldest buffered records, as many as all of these allow:
 
-A write response other than OKAY sets ``ERR_STATUS.DMA response error``, freezes
-``RING_TAIL``, and counts the records of every burst in flight as dropped. New records are
-then dropped and counted until software clears the error bit. The DMA restarts issuing at
-``RING_TAIL`` only after every burst issued before the error has returned its response, and
-none of those responses moves the tail. A bus error never stops the decoder.
+* four records,
+* the records left before the next 4 KiB boundary,
+* the records left before the end of the ring,
+* the free room, which is ``2^RING_SIZE - 1`` minus the records from ``RING_HEAD`` to the
+  issue pointer.
+
+The address is issued once all the burst's records are in the block's buffer and one of
+these holds: the burst has four records, one of the other limits stops it, or its last
+record is the last record of a committed round or aborted experiment. So a record never
+waits for a later round's commit. With no free room the DMA waits for the host to move
+``RING_HEAD``. At most four bursts are in flight, counted from the address handshake to the
+write response. The W beats of a burst follow its address handshake, one beat per cycle
+while ``wready`` is high, and they never wait for a record. Every valid stays high with a
+stable payload until its ready is seen.
+
+An OKAY write response advances ``RING_TAIL`` past the burst's records, in issue order,
+and sets ``IRQ_STATUS.record written``. The records written counter counts those records.
+
+The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
+16, and the sequencer lets a round move into the oldest window position only while five
+record places are free in that queue. The buffer takes records from the queue whenever it
+has room, and it drains whenever the ring has room and the bus takes the beats. A full
+ring therefore fills the buffer, then the queue, then stops the chain, and after the round
+queue fills, ``tready`` falls. Nothing is lost. The host must read records and advance
+``RING_HEAD``. Every write of ``RING_HEAD`` that frees room lets the DMA issue again, and
+the chain resumes once records have left the queue.
+
+Write errors
+~~~~~~~~~~~~
+
+A write response other than OKAY (SLVERR or DECERR) sets ``ERR_STATUS.DMA response error``
+and ``IRQ_STATUS.error``. ``RING_TAIL`` is frozen at the record of the failed burst. The
+records of every burst in flight at that moment, the failed one included, are counted as
+dropped, and so are the buffered records not yet in a burst, which are discarded. While the
+error bit is set, every new record is dropped and counted, and ``ERR_STATUS.records
+dropped`` is set with each drop. The later responses of bursts issued before the error
+do not move ``RING_TAIL``, and their records are not counted again.
+
+Software clears the error by writing 1 to ``ERR_STATUS`` bit 6. From then on new records
+are buffered again, but the DMA issues no address until every burst issued before the
+clear has returned its response, and none of those responses moves ``RING_TAIL``. Then the
+issue pointer is set to ``RING_TAIL`` and issuing restarts there, so no record that was not
+written is ever exposed to the host. A bus error never stops the decoder, because records
+are dropped rather than held.
+
+Ring settings
+~~~~~~~~~~~~~
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while
+``STATUS.ring idle`` is set, which means no record is buffered and no burst is in flight. A
+write at another time, or a ``RING_SIZE`` value outside 2 to 20, completes with ``pslverr``
+and changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
+pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. After reset
+``RING_SIZE`` is 0, which leaves no room, so software must set up the ring before it sets
+``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that frees room takes
+effect for the next burst, and a value that claims more records than were written gives
+undefined ring contents.
 
 Registers
 ---------
@@ -266,7 +317,7 @@ reads 0.
    * - 0x008
      - STATUS
      - RO
-     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy
+     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy, [4] ring idle
    * - 0x00C
      - CODE_DIM
      - RW, shadow
@@ -309,16 +360,16 @@ reads 0.
      - as IRQ_STATUS
    * - 0x040
      - RING_BASE_LO
-     - RW
+     - RW, ring idle
      - [31:5] ring base address bits 31:5
    * - 0x044
      - RING_BASE_HI
-     - RW
+     - RW, ring idle
      - [7:0] ring base address bits 39:32
    * - 0x048
      - RING_SIZE
-     - RW
-     - [4:0] log2 of the ring size in records
+     - RW, ring idle
+     - [4:0] log2 of the ring size in records, 2 to 20
    * - 0x04C
      - RING_HEAD
      - RW
@@ -395,7 +446,9 @@ Errors
    * - invalid table at a swap request
      - no swap, ``ERR_STATUS.table refused`` is set
    * - AXI write response other than OKAY
-     - ``ERR_STATUS.DMA response error`` is set (the DMA is not built yet)
+     - ``ERR_STATUS.DMA response error`` is set, records are dropped as Write errors describes
+   * - record dropped by the result DMA
+     - ``ERR_STATUS.records dropped`` is set and the records dropped counter counts it
 
 Every error event sets ``IRQ_STATUS.error``, even when its ERR_STATUS bit is already set,
 so clearing ``IRQ_STATUS.error`` alone is enough to be told of the next error.
@@ -411,13 +464,31 @@ cycle after the synchronized release every port works. Reset clears the control 
 the registers and both table banks. The message, posterior and syndrome arrays are not
 reset, and the column states make their contents unused.
 
-The soft clear (``CTRL.soft_clear``) empties the chain, the round queue and the record
-queue but keeps the tables and registers. It stops new AXI write bursts, drops records not
-yet bound to a burst, and completes the W beats and B responses of bursts already issued
-before it ends. A feed-forward transfer already presented is held until taken. While the
-clear runs ``STATUS.clear busy`` is set and ``tready`` is low. The soft clear is part of
-the result DMA work and is not built yet. Until it is, a write of ``CTRL.soft_clear`` has no
-effect and ``STATUS.clear busy`` reads 0.
+The soft clear (``CTRL.soft_clear``) empties the chain but keeps the tables, the registers
+and the counters. It runs in three steps:
+
+#. From the cycle after the write, ``STATUS.clear busy`` is set, ``tready`` is low, no
+   round enters the window, no new burst address is issued, and the processors finish the
+   phase that they are in. No new phase starts.
+#. Once the processors have stopped, the window, the round queue, the partly received
+   round in the ingest, the commit unit, the frame unit's record queue and the records in
+   the DMA buffer that no issued burst needs are emptied in one cycle. The open experiment
+   ends without a record or transfer, and the next round of the stream must carry the
+   first flag (the experiment counter keeps counting). The frame unit's feed-forward queue
+   is emptied too, apart from the transfer that ``ff_valid`` presents, which stays until
+   ``ff_ready`` takes it.
+#. The bursts already issued complete their W beats and B responses, because AXI4 does not
+   allow an issued address to be abandoned. Their OKAY responses move ``RING_TAIL`` as
+   usual. When the last response has arrived, ``STATUS.clear busy`` falls and ``tready``
+   may rise again in the next cycle.
+
+The records dropped by a soft clear are not counted and set no error bit. A pending table
+swap stays pending and binds to the next first round after the clear. A DMA response error
+that is set stays set, so new records are still dropped until software clears it. A write
+of ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
+most the time that the processors need to finish a phase, which the microarchitecture
+states in cycles. The third step lasts as long as the bus takes to accept the owed beats
+and return the owed responses.
 
 Where requests meet
 -------------------
@@ -438,6 +509,14 @@ Where requests meet
    * - CTRL.enable cleared with rounds in the window
      - the chain stops at the next shift, and nothing is lost
    * - host write of RING_HEAD in the cycle that the block advances RING_TAIL
-     - both take effect (the DMA is not built yet)
+     - both take effect
+   * - write of RING_BASE_LO, RING_BASE_HI or RING_SIZE while the ring is not idle
+     - refused with ``pslverr``, not written
+   * - write 1 to ERR_STATUS bit 6 in the cycle that another write response fails
+     - the bit stays set and the DMA stays in the error state
+   * - soft clear while a swap is pending, or while a DMA response error is set
+     - the swap stays pending, and the error stays set
+   * - soft clear while a feed-forward transfer is presented and not taken
+     - the transfer stays presented until taken, and the clear does not wait for it
    * - counter read in the cycle that it increments
      - the read returns the value before the increment
