@@ -241,6 +241,28 @@ class cq_ref_model;
     frame_open = 0;
   endfunction
 
+  // Soft clear: forget the open experiment, its window and every output the block has not
+  // given yet, apart from the feed-forward transfers still presented. Tables, registers and
+  // the experiment counter stay. Counters go back by the commits that never happened.
+  function void soft_clear(int unsigned ff_kept);
+    foreach (commit_expected[i]) begin
+      if (commit_expected[i].abort_marker) begin
+        experiments_aborted--;
+      end else begin
+        rounds_committed--;
+        if (commit_expected[i].final_round) begin
+          experiments_ended--;
+        end
+      end
+    end
+    commit_expected.delete();
+    while (ff_expected.size() > ff_kept) begin
+      void'(ff_expected.pop_back());
+    end
+    record_expected.delete();
+    clear_chain();
+  endfunction
+
   // Registers
 
   function void apb_write(bit [15:0] addr, bit [31:0] data);
@@ -257,7 +279,7 @@ class cq_ref_model;
           request_swap();
         end
 
-        // Soft clear has no effect until the result DMA exists
+        // The testbench applies the soft clear through soft_clear() when the block ends it
         drain_fifo();
         return;
       end
