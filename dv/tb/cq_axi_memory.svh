@@ -1,43 +1,119 @@
-// Record ring memory on the write bus
+// Host memory and record ring on the write bus
+
+class cq_burst;
+  int unsigned number;
+  bit [AXI_ADDR_W-1:0] addr;
+  int unsigned records;
+  longint first;
+  longint aw_cycle;
+  int unsigned beats = 0;
+  bit stale = 0;
+  longint due = 0;
+  cq_record_t expected[$];
+  bit [AXI_DATA_W-1:0] data[$];
+endclass
 
 class cq_axi_memory;
   virtual cq_axi_if vif;
   cq_env env;
+
+  // Bus behaviour
   int unsigned ready_percent = 70;
   int unsigned response_delay = 24;
-  bit [39:0] ring_base = 40'h00_8000_0000;
-  int unsigned ring_log2 = 12;
-  bit [AXI_DATA_W-1:0] memory[bit [39:0]];
-  bit [39:0] burst_addr[$];
-  int unsigned burst_len[$];
-  bit [3:0] burst_id[$];
-  bit [AXI_DATA_W-1:0] data_beats[$];
-  bit data_lasts[$];
-  bit [3:0] response_id[$];
-  longint response_due[$];
-  int unsigned bursts = 0;
-  int unsigned records = 0;
-  int unsigned next_index = 0;
+  bit hold_address = 0;
+  bit hold_data = 0;
+  bit hold_responses = 0;
+  int response_credit = -1;
+  bit [1:0] planned_response[int unsigned];
+  bit respond_with_head_write = 0;
   bit response_taken = 0;
+
+  // Ring as software set it up
+  bit [AXI_ADDR_W-1:0] ring_base = 40'h00_8000_0000;
+  int unsigned ring_log2 = 12;
+  bit [AXI_DATA_W-1:0] memory[bit [AXI_ADDR_W-1:0]];
+  longint written_index[longint];
+
+  // Ring state that the block must show, with unbounded record indices
+  longint tail_count = 0;
+  longint issue_count = 0;
+  longint head_count = 0;
+  longint head_before = 0;
+  time head_time = 0;
+  longint tail_history[$];
+  bit dma_error = 0;
+  bit restart_wait = 0;
+  int unsigned stale_left = 0;
+  time error_clear_time = 0;
+  cq_record_t buffered[$];
+  bit buffered_last[$];
+  cq_burst flight[$];
+  cq_record_t exposed[$];
+
+  // Counts since reset
+  int unsigned bursts = 0;
+  int unsigned bursts_ever = 0;
+  int unsigned records = 0;
+  int unsigned expected_written = 0;
+  int unsigned expected_dropped = 0;
+  int unsigned cleared_records = 0;
+  int unsigned error_responses = 0;
+  int unsigned split_bursts = 0;
+  int unsigned wraps = 0;
+  int unsigned coincident_head_writes = 0;
+  int unsigned full_ring_waits = 0;
+  longint end_response_cycle[int];
+  longint last_error_cycle = -1;
+  longint last_address_cycle = -1;
 
   function new(virtual cq_axi_if vif, cq_env env);
     this.vif = vif;
     this.env = env;
+    tail_history.push_back(0);
   endfunction
 
+  function longint ring_records();
+    return longint'(1) << ring_log2;
+  endfunction
+
+  function bit [AXI_ADDR_W-1:0] slot_addr(longint index);
+    return ring_base + AXI_ADDR_W'(RECORD_BYTES * (index % ring_records()));
+  endfunction
+
+  // Forget every burst and the ring, as rst_n does
   function void reset_state();
-    burst_addr.delete();
-    burst_len.delete();
-    burst_id.delete();
-    data_beats.delete();
-    data_lasts.delete();
-    response_id.delete();
-    response_due.delete();
-    next_index = 0;
+    flight.delete();
+    buffered.delete();
+    buffered_last.delete();
+    exposed.delete();
+    written_index.delete();
+    planned_response.delete();
+    tail_history.delete();
+    tail_history.push_back(0);
+    tail_count = 0;
+    issue_count = 0;
+    head_count = 0;
+    head_before = 0;
+    dma_error = 0;
+    restart_wait = 0;
+    stale_left = 0;
+    bursts = 0;
+    expected_written = 0;
+    expected_dropped = 0;
     response_taken = vif.bvalid;
   endfunction
 
-  // Drive the ready and response signals
+  function int unsigned beats_owed();
+    int unsigned owed = 0;
+    foreach (flight[i]) owed += flight[i].records * RECORD_BEATS - flight[i].beats;
+    return owed;
+  endfunction
+
+  function int unsigned responses_owed();
+    return flight.size();
+  endfunction
+
+  // Ready and response signals
   task drive();
     vif.awready = 0;
     vif.wready = 0;
@@ -46,21 +122,34 @@ class cq_axi_memory;
     vif.bresp = '0;
     forever begin
       @(negedge vif.clk);
-      vif.awready = ($urandom_range(99) < ready_percent);
-      vif.wready = ($urandom_range(99) < ready_percent);
-      if (response_taken) begin
+      vif.awready = !hold_address && ($urandom_range(99) < ready_percent);
+      vif.wready = !hold_data && ($urandom_range(99) < ready_percent);
+      if (response_taken || !env.probe.rst_n) begin
         vif.bvalid = 0;
         response_taken = 0;
       end
-      if (!vif.bvalid && response_id.size() != 0 && env.cycle >= response_due[0]) begin
+      if (!vif.bvalid && env.probe.rst_n && response_ready()) begin
         vif.bvalid = 1;
-        vif.bid = response_id[0];
-        vif.bresp = 2'b00;
+        vif.bid = DMA_AWID;
+        vif.bresp = planned_response.exists(flight[0].number) ? planned_response[flight[0].number] : AXI_RESP_OKAY;
+        if (response_credit > 0) response_credit--;
       end
     end
   endtask
 
-  // Take bursts and responses, and check them
+  function bit response_ready();
+    if (flight.size() == 0 || hold_responses || response_credit == 0) return 0;
+    if (flight[0].beats != flight[0].records * RECORD_BEATS || env.cycle < flight[0].due) return 0;
+
+    // Meet a RING_HEAD write in the cycle that it completes
+    if (respond_with_head_write) begin
+      return env.apb_vif.psel === 1'b1 && env.apb_vif.penable === 1'b1 && env.apb_vif.pwrite === 1'b1 &&
+          env.apb_vif.paddr === REG_RING_HEAD && env.apb_vif.pready === 1'b1;
+    end
+    return 1;
+  endfunction
+
+  // Take bursts, beats and responses
   task watch();
     forever begin
       @(posedge vif.clk);
@@ -68,62 +157,248 @@ class cq_axi_memory;
         reset_state();
         continue;
       end
-      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
-        if (vif.awsize !== 3'd3 || vif.awburst !== 2'b01 || vif.awlen > 15) begin
-          env.fail($sformatf("AXI burst of size %0d, type %0d, length %0d", vif.awsize, vif.awburst,
-                             vif.awlen + 1));
-        end
-        if ((vif.awaddr & 40'hFFF) + (vif.awlen + 1) * 8 > 4096) begin
-          env.fail($sformatf("AXI burst at %h crosses a 4 KiB boundary", vif.awaddr));
-        end
-        burst_addr.push_back(vif.awaddr);
-        burst_len.push_back(vif.awlen + 1);
-        burst_id.push_back(vif.awid);
-        env.progress();
-      end
-      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
-        if (vif.wstrb !== 8'hFF) env.fail("AXI write with partial strobes");
-        data_beats.push_back(vif.wdata);
-        data_lasts.push_back(vif.wlast);
-        env.progress();
-      end
-      if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
-        void'(response_id.pop_front());
-        void'(response_due.pop_front());
-        response_taken = 1;
-        env.progress();
-      end
-      complete_bursts();
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) on_address();
+      if (vif.wvalid === 1'b1 && vif.wready === 1'b1) on_beat();
+      if (vif.bvalid === 1'b1 && vif.bready === 1'b1) on_response();
     end
   endtask
 
-  // Store every burst whose beats have all arrived
-  function void complete_bursts();
-    while (burst_addr.size() != 0 && data_beats.size() >= burst_len[0]) begin
-      bit [39:0] addr = burst_addr.pop_front();
-      int unsigned len = burst_len.pop_front();
-      bit [3:0] id = burst_id.pop_front();
-      for (int i = 0; i < len; i++) begin
-        bit [AXI_DATA_W-1:0] beat = data_beats.pop_front();
-        bit last = data_lasts.pop_front();
-        if (last != (i == len - 1)) env.fail($sformatf("AXI wlast wrong on beat %0d of %0d", i, len));
-        memory[addr+8*i] = beat;
-      end
-      if (len % RECORD_BEATS != 0) env.fail($sformatf("AXI burst of %0d beats is not whole records", len));
-      for (int r = 0; r < len / RECORD_BEATS; r++) begin
-        cq_record_t record;
-        bit [39:0] expected_addr = ring_base + 32 * ((next_index) % (1 << ring_log2));
-        if (addr + 32 * r != expected_addr) begin
-          env.fail($sformatf("record written at %h, expected %h", addr + 32 * r, expected_addr));
-        end
-        for (int w = 0; w < RECORD_BEATS; w++) record[AXI_DATA_W*w+:AXI_DATA_W] = memory[addr+32*r+8*w];
-        env.on_ring_record(record);
-        next_index++;
-        records++;
-      end
-      bursts++;
-      response_id.push_back(id);
-      response_due.push_back(env.cycle + $urandom_range(response_delay));
+  function void on_address();
+    cq_burst burst = new();
+    longint to_page, to_end, room, room_seen;
+    bit ends_round = 0;
+    env.progress();
+    burst.number = bursts++;
+    bursts_ever++;
+    burst.addr = vif.awaddr;
+    burst.records = (int'(vif.awlen) + 1) / RECORD_BEATS;
+    burst.aw_cycle = env.cycle;
+    last_address_cycle = env.cycle;
+
+    // Fixed fields
+    if (vif.awid !== DMA_AWID || vif.awsize !== 3'd3 || vif.awburst !== AXI_BURST_INCR ||
+        vif.awcache !== DMA_AWCACHE || vif.awprot !== DMA_AWPROT) begin
+      env.fail($sformatf("burst %0d: id %0d size %0d burst %0d cache %b prot %b", burst.number, vif.awid,
+                         vif.awsize, vif.awburst, vif.awcache, vif.awprot));
     end
+    if ((int'(vif.awlen) + 1) % RECORD_BEATS != 0 || burst.records == 0 || burst.records > BURST_RECORDS) begin
+      env.fail($sformatf("burst %0d: awlen %0d is not 1 to 4 whole records", burst.number, vif.awlen));
+      if (burst.records == 0) burst.records = 1;
+    end
+
+    // Issue rules
+    if (dma_error) env.fail($sformatf("burst %0d issued while the response error is set", burst.number));
+    if (restart_wait) begin
+      env.fail($sformatf("burst %0d issued before the %0d bursts of the failed group answered", burst.number,
+                         stale_left));
+    end
+    if (env.clear_running()) env.fail($sformatf("burst %0d issued during a soft clear", burst.number));
+    if (flight.size() >= DMA_MAX_BURSTS) env.fail($sformatf("burst %0d is a fifth burst in flight", burst.number));
+
+    // Address and limits
+    if (burst.addr !== slot_addr(issue_count)) begin
+      env.fail($sformatf("burst %0d at %h, expected ring index %0d at %h", burst.number, burst.addr,
+                         issue_count % ring_records(), slot_addr(issue_count)));
+    end
+    to_page = (PAGE_BYTES - (burst.addr % PAGE_BYTES)) / RECORD_BYTES;
+    to_end = ring_records() - issue_count % ring_records();
+    room = ring_records() - 1 - (issue_count - head_count);
+    room_seen = ($time - head_time < 100) ? ring_records() - 1 - (issue_count - head_before) : room;
+    if (burst.records > to_page) begin
+      env.fail($sformatf("burst %0d at %h of %0d records crosses a 4 KiB boundary", burst.number, burst.addr,
+                         burst.records));
+    end
+    if (burst.records > to_end) env.fail($sformatf("burst %0d runs past the end of the ring", burst.number));
+    if (burst.records > room) begin
+      env.fail($sformatf("burst %0d of %0d records at ring index %0d overwrites unread records (head %0d, tail %0d)",
+                         burst.number, burst.records, issue_count % ring_records(), head_count % ring_records(),
+                         tail_count % ring_records()));
+    end
+    if (to_page < BURST_RECORDS && burst.records == to_page) split_bursts++;
+    if (burst.records == to_end) wraps++;
+    if (burst.records == room_seen) full_ring_waits++;
+
+    // Records, the oldest buffered first
+    if (buffered.size() < burst.records) begin
+      env.fail($sformatf("burst %0d of %0d records with %0d records buffered", burst.number, burst.records,
+                         buffered.size()));
+    end
+    for (int r = 0; r < burst.records && buffered.size() != 0; r++) begin
+      burst.expected.push_back(buffered.pop_front());
+      ends_round = buffered_last.pop_front();
+    end
+    if (burst.records < BURST_RECORDS && burst.records < to_page && burst.records < to_end &&
+        burst.records < room_seen && !ends_round) begin
+      env.fail($sformatf("burst %0d stops at %0d records before the end of a round", burst.number,
+                         burst.records));
+    end
+    burst.first = issue_count;
+    issue_count += burst.records;
+    flight.push_back(burst);
+    if (env.cfg.verbose > 1) begin
+      $display("[tb] %0d: burst %0d at %h, %0d records, ring index %0d, %0d in flight", env.cycle,
+               burst.number, burst.addr, burst.records, burst.first % ring_records(), flight.size());
+    end
+  endfunction
+
+  function void on_beat();
+    cq_burst burst = null;
+    env.progress();
+    foreach (flight[i]) begin
+      if (flight[i].beats < flight[i].records * RECORD_BEATS) begin
+        burst = flight[i];
+        break;
+      end
+    end
+    if (burst == null) begin
+      env.fail("W beat with no burst owing beats");
+      return;
+    end
+    if (vif.wstrb !== '1) env.fail($sformatf("burst %0d: beat with strobes %b", burst.number, vif.wstrb));
+    if (vif.wlast !== (burst.beats == burst.records * RECORD_BEATS - 1)) begin
+      env.fail($sformatf("burst %0d: wlast %b on beat %0d of %0d", burst.number, vif.wlast, burst.beats,
+                         burst.records * RECORD_BEATS));
+    end
+    memory[burst.addr+8*burst.beats] = vif.wdata;
+    burst.data.push_back(vif.wdata);
+    burst.beats++;
+    if (burst.beats != burst.records * RECORD_BEATS) return;
+
+    // Compare the whole burst with the records it took
+    for (int r = 0; r < burst.records && r < burst.expected.size(); r++) begin
+      cq_record_t record;
+      for (int w = 0; w < RECORD_BEATS; w++) record[AXI_DATA_W*w+:AXI_DATA_W] = burst.data[RECORD_BEATS*r+w];
+      if (record !== burst.expected[r]) begin
+        env.fail($sformatf("burst %0d record %0d written as %s, expected %s", burst.number, r,
+                           cq_env::record_text(record), cq_env::record_text(burst.expected[r])));
+      end
+    end
+    records += burst.records;
+    burst.due = env.cycle + $urandom_range(response_delay);
+  endfunction
+
+  function void on_response();
+    cq_burst burst;
+    env.progress();
+    response_taken = 1;
+    if (flight.size() == 0) begin
+      env.fail("write response with no burst in flight");
+      return;
+    end
+    burst = flight.pop_front();
+    if (vif.bresp != AXI_RESP_OKAY) error_responses++;
+
+    // Late answers of a failed group move nothing
+    if (burst.stale) begin
+      stale_left--;
+      if (vif.bresp != AXI_RESP_OKAY) enter_error();
+      if (stale_left == 0 && restart_wait && !dma_error) begin
+        restart_wait = 0;
+        issue_count = tail_count;
+      end
+      return;
+    end
+
+    if (vif.bresp != AXI_RESP_OKAY) begin
+      expected_dropped += burst.records;
+      foreach (flight[i]) begin
+        expected_dropped += flight[i].records;
+        flight[i].stale = 1;
+      end
+      stale_left = flight.size();
+      enter_error();
+      $display("[tb] %0d: burst %0d answered %s, %0d later bursts outstanding, %0d records dropped so far",
+               env.cycle, burst.number, vif.bresp == 2'b10 ? "SLVERR" : "DECERR", stale_left, expected_dropped);
+      return;
+    end
+
+    // An OKAY answer exposes the records to the host
+    for (int r = 0; r < burst.records && r < burst.expected.size(); r++) begin
+      written_index[(burst.first+r)%ring_records()] = burst.first + r;
+      exposed.push_back(burst.expected[r]);
+      if (burst.expected[r].header.record_type == RECORD_END) begin
+        end_response_cycle[int'(burst.expected[r].header.experiment)] = env.cycle;
+      end
+    end
+    tail_count += burst.records;
+    tail_history.push_back(tail_count);
+    expected_written += burst.records;
+    if (env.apb_vif.psel === 1'b1 && env.apb_vif.penable === 1'b1 && env.apb_vif.pwrite === 1'b1 &&
+        env.apb_vif.paddr === REG_RING_HEAD && env.apb_vif.pready === 1'b1) begin
+      coincident_head_writes++;
+    end
+  endfunction
+
+  // Drop what is buffered, and every record from here until software clears the error
+  function void enter_error();
+    expected_dropped += buffered.size();
+    buffered.delete();
+    buffered_last.delete();
+    dma_error = 1;
+    last_error_cycle = env.cycle;
+    env.on_dma_error();
+  endfunction
+
+  // Records leaving the frame unit, with the model's value
+  function void on_record_port(cq_record_t record, bit last);
+    if (dma_error || error_clear_time == $time) begin
+      expected_dropped++;
+      return;
+    end
+    buffered.push_back(record);
+    buffered_last.push_back(last);
+  endfunction
+
+  // Register writes that the ring follows
+  function void on_error_clear();
+    if (!dma_error) return;
+    dma_error = 0;
+    error_clear_time = $time;
+    restart_wait = (stale_left != 0);
+    if (!restart_wait) issue_count = tail_count;
+    $display("[tb] %0d: response error cleared with %0d bursts of the failed group outstanding", env.cycle,
+             stale_left);
+  endfunction
+
+  function void on_head_write(bit [31:0] value);
+    longint step = (longint'(value) - head_count) % ring_records();
+    if (step < 0) step += ring_records();
+    head_before = head_count;
+    head_time = $time;
+    head_count += step;
+    if (head_count > tail_count) begin
+      env.fail($sformatf("host test error: RING_HEAD %0d written past the tail %0d", value,
+                         tail_count % ring_records()));
+    end
+  endfunction
+
+  function void on_ring_setting(bit [15:0] addr, bit [31:0] value);
+    if (exposed.size() != 0) env.fail($sformatf("ring set up again with %0d records unread", exposed.size()));
+    case (addr)
+      REG_RING_BASE_LO: ring_base[31:0] = value & 32'hFFFF_FFE0;
+      REG_RING_BASE_HI: ring_base[39:32] = value[7:0];
+      default: ring_log2 = value[4:0];
+    endcase
+    tail_count = 0;
+    issue_count = 0;
+    head_count = 0;
+    head_before = 0;
+    tail_history.delete();
+    tail_history.push_back(0);
+    written_index.delete();
+  endfunction
+
+  // The soft clear keeps only what issued bursts carry
+  function void on_clear_end();
+    if (flight.size() != 0) begin
+      env.fail($sformatf("soft clear ended with %0d bursts unanswered", flight.size()));
+    end
+    cleared_records += buffered.size();
+    buffered.delete();
+    buffered_last.delete();
+  endfunction
+
+  function bit settled();
+    return flight.size() == 0 && buffered.size() == 0 && exposed.size() == 0 && !restart_wait;
   endfunction
 endclass

@@ -51,6 +51,7 @@ class cq_env;
   cq_ff_monitor ff;
   cq_result_monitor result;
   cq_axi_memory axi;
+  cq_ring_host host;
   cq_round_gen gen;
 
   longint cycle = 0;
@@ -91,7 +92,6 @@ class cq_env;
   cq_record_t records_from_commit[$];
   bit record_flags_checked[$];
   int unsigned rounds_of_experiment[int];
-  cq_record_t ring_expected[$];
   int unsigned aborts_seen = 0;
   int unsigned commits_valid = 0;
   bit check_zero_faults = 0;
@@ -120,6 +120,10 @@ class cq_env;
     ff = new(ff_vif, this);
     result = new(probe, this);
     axi = new(axi_vif, this);
+    host = new(this, axi);
+    axi.ready_percent = cfg.bus_ready_percent;
+    axi.response_delay = cfg.response_delay;
+    host.period = cfg.host_period;
     gen = new();
     active = new("reset");
     shadow = new("reset");
@@ -154,21 +158,10 @@ class cq_env;
       result.watch();
       axi.drive();
       axi.watch();
-      consume_ring();
+      host.run();
+      watch_clear();
+      watch_shift();
     join_none
-  endtask
-
-  // Hand ring space back as the host would, once the block writes records
-  bit host_enabled = 1;
-
-  task consume_ring();
-    bit [31:0] tail;
-    forever begin
-      repeat (2000) @(posedge probe.clk);
-      if (!host_enabled || !probe.rst_n || axi.records == 0 || apb.locked) continue;
-      read(REG_RING_TAIL, tail);
-      write(REG_RING_HEAD, tail);
-    end
   endtask
 
   task count_cycles();
@@ -222,7 +215,6 @@ class cq_env;
     records_from_commit.delete();
     record_flags_checked.delete();
     rounds_of_experiment.delete();
-    ring_expected.delete();
     history_experiment = -1;
     aborts_seen = 0;
     active = new("reset");
@@ -269,7 +261,8 @@ class cq_env;
   function void on_apb(bit write, bit [15:0] addr, bit [31:0] wdata, bit [31:0] rdata, bit error);
     if (write) begin
       progress();
-      model.apb_write(addr, wdata);
+      if (!error || !is_ring_setting(addr)) model.apb_write(addr, wdata);
+      if (!error) on_ring_write(addr, wdata);
       if (!error) void'(shadow.put(addr, wdata));
       if (addr == REG_CTRL && !error) begin
         enable = wdata[0];
@@ -283,6 +276,129 @@ class cq_env;
       end
     end
   endfunction
+
+  // Ring, host and soft clear
+  bit host_enabled = 1;
+  int unsigned dma_errors = 0;
+  bit clear_requested = 0;
+  bit clear_seen_active = 0;
+  time clear_request_time = 0;
+  int unsigned clears = 0;
+  longint clear_end_cycle = -1;
+  event clear_done;
+  longint shift_cycles[$];
+
+  // The whole ring check applies in ring tests, and elsewhere once the block has issued a burst
+  function bit ring_live();
+    return cfg.ring_checks || axi.bursts_ever != 0;
+  endfunction
+
+  static function bit is_ring_setting(bit [15:0] addr);
+    return addr == REG_RING_BASE_LO || addr == REG_RING_BASE_HI || addr == REG_RING_SIZE;
+  endfunction
+
+  function void on_ring_write(bit [15:0] addr, bit [31:0] data);
+    if (is_ring_setting(addr)) axi.on_ring_setting(addr, data);
+    if (addr == REG_RING_HEAD) axi.on_head_write(data);
+    if (addr == REG_ERR_STATUS && data[ERR_DMA_RESPONSE]) axi.on_error_clear();
+    if (addr == REG_CTRL && data[3] && !clear_requested) begin
+      clear_requested = 1;
+      clear_request_time = $time;
+      $display("[tb] %0d: soft clear requested, %0d W beats and %0d responses owed, ff_valid %b", cycle,
+               axi.beats_owed(), axi.responses_owed(), ff_vif.valid);
+    end
+  endfunction
+
+  function void on_dma_error();
+    dma_errors++;
+  endfunction
+
+  function bit clear_running();
+    return clear_requested && $time > clear_request_time;
+  endfunction
+
+  // Follow the clear to its end, with tready low and no burst issued on the way
+  task watch_clear();
+    forever begin
+      @(negedge probe.clk);
+      if (!probe.rst_n) begin
+        clear_requested = 0;
+        clear_seen_active = 0;
+        continue;
+      end
+      if (!clear_requested) continue;
+      if (probe.clear_active === 1'b1) clear_seen_active = 1;
+      else if (clear_seen_active) begin
+        clear_requested = 0;
+        clear_seen_active = 0;
+        clear_end_cycle = cycle;
+        on_clear_end();
+        ->clear_done;
+        continue;
+      end
+      if ($time > clear_request_time + 1 && axis_vif.tready !== 1'b0) fail("s_axis_tready is high during a soft clear");
+    end
+  endtask
+
+  // Forget the cleared experiment, keeping only the transfer that ff_valid presents
+  function void on_clear_end();
+    int unsigned ff_kept;
+    model.idle_flush();
+    compare();
+    if (rtl_commit.size() != 0 || rtl_ff.size() != 0 || rtl_record.size() != 0) begin
+      fail("block outputs before the soft clear that the model cannot match");
+      report_outstanding();
+    end
+    ff_kept = (ff_vif.valid === 1'b1) ? 1 : 0;
+    model.soft_clear(ff_kept);
+    while (ff_from_commit.size() > ff_kept) void'(ff_from_commit.pop_back());
+    records_from_commit.delete();
+    record_flags_checked.delete();
+    accept_order.delete();
+    history_experiment = -1;
+    if (aborts_seen < gen.aborted.size()) aborts_seen = gen.aborted.size();
+    gen.open = 0;
+    axi.on_clear_end();
+    clears++;
+    $display("[tb] %0d: soft clear ended, %0d feed-forward transfer kept, %0d buffered records cleared so far",
+             cycle, ff_kept, axi.cleared_records);
+  endfunction
+
+  task watch_shift();
+    forever begin
+      @(posedge probe.clk);
+      if (probe.rst_n && probe.shift_valid === 1'b1) begin
+        shift_cycles.push_back(cycle);
+        if (shift_cycles.size() > 64) void'(shift_cycles.pop_front());
+      end
+    end
+  endtask
+
+  // Ring counters and the records still unread
+  task check_ring();
+    bit [31:0] written, dropped;
+    if (!ring_live()) begin
+      $display("[tb] no burst was issued, ring not checked");
+      return;
+    end
+    if (!axi.settled()) begin
+      host.poll();
+      if (!axi.settled()) begin
+        fail($sformatf("ring not settled at the end: %0d bursts in flight, %0d records buffered, %0d unread",
+                       axi.flight.size(), axi.buffered.size(), axi.exposed.size()));
+      end
+    end
+    read(16'(REG_COUNTER_BASE + 4 * 8), written);
+    read(16'(REG_COUNTER_BASE + 4 * 9), dropped);
+    $display("[tb] records written %0d (expected %0d), dropped %0d (expected %0d), cleared %0d, read by the host %0d",
+             written, axi.expected_written, dropped, axi.expected_dropped, axi.cleared_records, host.records_read);
+    if (written != axi.expected_written) fail($sformatf("records written counter %0d, expected %0d", written,
+                                                        axi.expected_written));
+    if (dropped != axi.expected_dropped) fail($sformatf("records dropped counter %0d, expected %0d", dropped,
+                                                        axi.expected_dropped));
+    $display("[tb] ring: %0d bursts, %0d split at 4 KiB, %0d at the ring end, %0d at the host's head, %0d error responses",
+             axi.bursts, axi.split_bursts, axi.wraps, axi.full_ring_waits, axi.error_responses);
+  endtask
 
   // Output callbacks
   function void on_commit(cq_commit_t c);
@@ -317,25 +433,15 @@ class cq_env;
     compare();
   endfunction
 
+  // The ring is checked against the model's record where the model has it
   function void on_record(cq_record_t record);
+    cq_record_t reference = record;
     progress();
     rtl_record.push_back(record);
-    ring_expected.push_back(record);
+    if (model.record_expected.size() >= rtl_record.size()) reference = model.record_expected[rtl_record.size()-1];
+    axi.on_record_port(reference, probe.record_last);
     check_record_from_commit(record);
     compare();
-  endfunction
-
-  function void on_ring_record(cq_record_t record);
-    if (ring_expected.size() == 0) begin
-      fail("record written to the ring before it left the frame unit");
-      return;
-    end
-    if (ring_expected[0] !== record) begin
-      fail($sformatf("ring record %0d differs from the record port: %h, expected %h", ring_matched, record,
-                     ring_expected[0]));
-    end
-    void'(ring_expected.pop_front());
-    ring_matched++;
   endfunction
 
   // Read committed rounds expected by an independent implementation
@@ -819,9 +925,10 @@ class cq_env;
     compare();
     watchdog_on = 1;
     progress();
-    while (!all_matched() || !all_committed()) begin
+    while (!all_matched() || !all_committed() || (ring_live() && !axi.settled())) begin
       @(posedge probe.clk);
       compare();
+      if (ring_live() && cycle % 500 == 0 && axi.exposed.size() != 0) host.poll();
       if (cfg.verbose > 1 && cycle % 2000 == 0) show_registers();
     end
     quiet_start = cycle;
@@ -893,10 +1000,8 @@ class cq_env;
         break;
       end
     end
-    if (ring_expected.size() != 0 && axi.records != 0) begin
-      fail($sformatf("%0d records never reached the ring", ring_expected.size()));
-    end
     check_counters();
+    check_ring();
     model.check_invariants();
     $display("[tb] %s", acceptance.text());
     $display("[tb] %s", latency.text());

@@ -13,4 +13,7 @@ interface cq_probe_if (
   logic       record_valid;
   logic       record_ready;
   cq_record_t record_data;
+  logic       record_last;
+  logic       shift_valid;
+  logic       clear_active;
 endinterface

@@ -27,6 +27,12 @@ class cq_tb_config;
   bit          ff_bursts = 0;
   int          drop_h0_block = -1;
 
+  // Result bus and host
+  bit          ring_checks = 0;
+  int unsigned bus_ready_percent = 70;
+  int unsigned response_delay = 24;
+  int unsigned host_period = 2000;
+
   // Read plusargs
   function void parse();
     void'($value$plusargs("test=%s", test));
@@ -51,6 +57,12 @@ class cq_tb_config;
     poll_registers = $test$plusargs("poll_registers");
     ff_bursts = $test$plusargs("ff_bursts");
     void'($value$plusargs("drop_h0_block=%d", drop_h0_block));
+
+    // Result bus and host
+    ring_checks = $test$plusargs("ring_checks");
+    void'($value$plusargs("bus_ready=%d", bus_ready_percent));
+    void'($value$plusargs("response_delay=%d", response_delay));
+    void'($value$plusargs("host_period=%d", host_period));
   endfunction
 
   // Apply per-test defaults where no plusarg was given

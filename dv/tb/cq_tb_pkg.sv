@@ -14,6 +14,8 @@ package cq_tb_pkg;
   `include "cq_ff_monitor.svh"
   `include "cq_result_monitor.svh"
   `include "cq_axi_memory.svh"
+  `include "cq_ring_host.svh"
   `include "cq_env.svh"
   `include "cq_tests.svh"
+  `include "cq_tests_ring.svh"
 endpackage
