@@ -69,16 +69,25 @@ module cq_tb;
   assign probe_if.record_valid = dut.obs_dma_record_valid;
   assign probe_if.record_ready = dut.dma_obs_record_ready;
   assign probe_if.record_data  = dut.obs_dma_record;
+  assign probe_if.record_last  = dut.obs_dma_record_last;
+  assign probe_if.shift_valid  = dut.seq_store_shift.valid;
+  assign probe_if.clear_active = dut.seq_core_clear.active;
 
   // Run the selected test
   initial begin
     cq_tb_config cfg;
     cq_env env;
     cq_tests tests;
+    cq_ring_tests ring_tests;
     cfg = new();
     cfg.parse();
     env = new(cfg, probe_if, axis_if, apb_if, ff_if, axi_if);
-    tests = new(env);
-    tests.run();
+    if (cfg.test.substr(0, 4) == "ring_") begin
+      ring_tests = new(env);
+      ring_tests.run_ring();
+    end else begin
+      tests = new(env);
+      tests.run();
+    end
   end
 endmodule
