@@ -61,6 +61,8 @@ class cq_axi_memory;
   int unsigned split_bursts = 0;
   int unsigned wraps = 0;
   int unsigned coincident_head_writes = 0;
+  int unsigned resets_with_beats_owed = 0;
+  bit in_reset = 0;
   int unsigned full_ring_waits = 0;
   longint end_response_cycle[int];
   longint last_error_cycle = -1;
@@ -154,9 +156,15 @@ class cq_axi_memory;
     forever begin
       @(posedge vif.clk);
       if (!env.probe.rst_n) begin
+        if (!in_reset && beats_owed() != 0) begin
+          resets_with_beats_owed++;
+          $display("[tb] %0d: reset with %0d W beats owed", env.cycle, beats_owed());
+        end
+        in_reset = 1;
         reset_state();
         continue;
       end
+      in_reset = 0;
       if (vif.awvalid === 1'b1 && vif.awready === 1'b1) on_address();
       if (vif.wvalid === 1'b1 && vif.wready === 1'b1) on_beat();
       if (vif.bvalid === 1'b1 && vif.bready === 1'b1) on_response();

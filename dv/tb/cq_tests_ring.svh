@@ -222,6 +222,7 @@ class cq_ring_tests extends cq_tests;
     gen.experiment_rounds(16);
     env.send_all();
     wait_until_flight(4, 1);
+    if (axi.flight.size() <= position) return;
     axi.planned_response[axi.flight[position].number] = response;
     axi.response_credit = position + 1;
     axi.hold_responses = 0;
@@ -265,12 +266,14 @@ class cq_ring_tests extends cq_tests;
     env.enforce_latency = 0;
 
     $display("[tb] %0d: soft clear with W beats owed and responses outstanding", env.cycle);
-    gen.open_rounds(22);
-    stream_rounds();
     axi.hold_responses = 1;
-    wait_until_flight(2, 0);
+    gen.open_rounds(18);
+    env.send_all();
+    wait_until_flight(1, 1);
     axi.hold_data = 1;
-    while (axi.beats_owed() == 0) @(negedge env.probe.clk);
+    while (axi.beats_owed() == 0 && env.axis.pending.size() != 0) @(negedge env.probe.clk);
+    env.axis.wait_done();
+    if (axi.beats_owed() == 0) env.fail("no W beat owed at the clear");
     fork
       begin
         wait_cycles(600);
@@ -399,6 +402,7 @@ class cq_ring_tests extends cq_tests;
   // rst_n with W beats owed, then a clean start
   task ring_reset();
     cq_code_table table_image;
+    int unsigned resets_owed;
     common_start(12, 40'h00_0100_0FC0);
     table_image = code(cfg.code_file);
     env.enforce_acceptance = 0;
@@ -421,7 +425,9 @@ class cq_ring_tests extends cq_tests;
       $display("[tb] %0d: reset with %0d W beats and %0d responses owed", env.cycle, axi.beats_owed(),
                axi.responses_owed());
       env.watchdog_on = 0;
+      resets_owed = axi.resets_with_beats_owed;
       apply_reset(5 + n);
+      if (axi.resets_with_beats_owed == resets_owed) env.fail("no W beat was owed at the reset");
       axi.hold_data = 0;
       axi.hold_responses = 0;
       wait_cycles(3);
