@@ -19,6 +19,42 @@ compares every feed-forward transfer, commit result and record bit for bit with 
 model's queues, and checks the residual invariant and that every accepted round commits
 once, in order. A cycle watchdog fails a test that stops making progress.
 
+Host memory and ring
+~~~~~~~~~~~~~~~~~~~~
+
+The AXI slave on the record bus (``cq_axi_memory.svh``) is the host memory. It drives
+``awready`` and ``wready`` at random, answers each burst after a random delay, and can
+hold addresses, data or responses, answer a chosen burst with SLVERR or DECERR, or answer
+only in the cycle that a ``RING_HEAD`` write completes. Beside the memory it keeps the ring
+state that the block must show, from the rules of :doc:`interface` (Record ring, Write
+errors): the tail, the issue pointer, the error state, the bursts of a failed group, the
+records that the block holds but has not issued, and the records dropped and written.
+
+Every record that leaves the frame unit is taken with the model's value of that record.
+Each burst address takes the oldest records held, and the testbench checks against it:
+
+* the fixed fields, 1 to 4 whole records, ``wlast`` and the strobes,
+* the address against the issue pointer, and the four limits (four records, the 4 KiB
+  boundary, the end of the ring and the free room behind the host's ``RING_HEAD``),
+* that a burst shorter than every limit ends at the last record of a round or abort,
+* at most four bursts in flight, and no address while the error is set, while a failed
+  group still owes answers, or during a soft clear,
+* every W beat against the record that the burst took.
+
+An OKAY answer exposes the burst's records and moves the expected tail. The host
+(``cq_ring_host.svh``) reads ``RING_TAIL`` through APB, accepts only a value that the tail
+held during the read, reads every record from its head to that tail out of the memory,
+checks that each one was written by an answered burst and is the model's next record, and
+writes ``RING_HEAD``. The records written and records dropped counters must equal the
+testbench's counts at the end of each test. Every test runs the host. The full ring check
+applies in the ring tests and, in the other tests, as soon as the block has issued a burst.
+
+A soft clear is followed from the ``CTRL`` write to the fall of the clear, seen on the
+sequencer's clear signal. While it runs, ``tready`` must be low and no address may be
+issued, and every burst must have been answered when it ends. The model then forgets the
+cleared experiment and every output that the block has not given (``soft_clear()``),
+apart from the feed-forward transfer that ``ff_valid`` still presents.
+
 The reference model (``dv/model``) takes every APB write and every accepted stream beat,
 and runs the sequential schedule of :doc:`decoder`. Its own test (``model_selftest``)
 compares it with the NumPy model (``dv/scripts/cq_decoder.py``) on the committed stimulus
@@ -33,7 +69,10 @@ Tests
 -----
 
 Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``.
-``make test`` runs the list in ``dv/tests.list``.
+``make test`` runs the list in ``dv/tests.list``. The ring tests redraw the bus
+backpressure every few thousand cycles, with ``awready`` and ``wready`` low in up to half
+of the cycles and answers delayed by up to 300 cycles, and hold ``ff_ready`` low in half
+of the cycles.
 
 .. list-table::
    :header-rows: 1
@@ -107,8 +146,41 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
    * - ``top_enable_toggle``
      - ``CTRL.enable`` switched off and on, registers polled under traffic
      - bit-exact outputs, counters
+   * - ``top_ring_wrap``
+     - rings of 4, 32 and 256 records, each placed so that it crosses a 4 KiB boundary,
+       two wraps each, a host that writes ``RING_HEAD`` in the cycles that the tail moves,
+       ring settings out of range and while bursts are in flight
+     - every ring record, bursts split at the boundary, both writes take effect,
+       ``pslverr`` and ``STATUS.ring idle``
+   * - ``top_ring_full``
+     - a ring of 4 records and a host that takes one record every 4,000 cycles, then a fast
+       host
+     - no unread record overwritten, the chain stops and resumes, no round lost
+   * - ``top_ring_errors``
+     - SLVERR and DECERR on the first, second and last of four bursts in flight, the error
+       cleared while later answers are owed
+     - ``ERR_STATUS``, ``IRQ_STATUS`` and ``irq``, the frozen tail, the records dropped
+       counter, no record exposed unwritten, no address before the failed group has
+       answered, the restart at ``RING_TAIL``
+   * - ``top_ring_clear``
+     - soft clear with W beats and answers owed, with a stalled feed-forward transfer,
+       while the window flushes, with a response error set and with a round partly
+       received
+     - ``STATUS.clear busy``, ``tready`` low and no address during the clear, the stalled
+       transfer kept, no output of the cleared experiment, a beat and an APB access in the
+       first cycle after the clear, bit-exact next experiment
+   * - ``top_ring_reset``
+     - ``rst_n`` with W beats owed and answers outstanding
+     - port behaviour in reset, no W beat after it without an address, bit-exact outputs
+       after the new bring-up
+   * - ``top_ring_flush_latency``
+     - final rounds with idle input, ``awready`` and ``wready`` high half the time
+     - use case 2: the end record's write answer at most 12 x 320 cycles after the final
+       round entered the window
 
-``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``).
+``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
+with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
+by up to 300 cycles.
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
 NumPy models on 2,000 experiments of 16 rounds.
 
@@ -126,9 +198,10 @@ that cannot change any output are proved equivalent with a proof file beside the
 Not covered yet
 ---------------
 
-The result DMA, the record ring and the soft clear are not built, so the review cases R4,
-R5 and S4 have no test, and the end record's write after a final round is not timed. The
-testbench's ring memory model and burst checks exist but have never run. A swap request that
+The ring tests are listed in ``dv/known_issues.list`` until the result DMA and the soft
+clear are built, so their checks have not run against the block yet. The dropped count
+takes a record that leaves the frame unit in the cycle that an ``ERR_STATUS`` write clears
+the response error as dropped. A swap request that
 meets a first round already at the head of the round queue is not tested, because the model
 cannot see when a round reaches the head. The testbench therefore waits for the window to
 empty after a swap before it requests the next one. When a bound assertion fails, the
