@@ -173,7 +173,7 @@ class cq_axi_memory;
 
   function void on_address();
     cq_burst burst = new();
-    longint to_page, to_end, room, room_seen;
+    longint to_page, to_end, room, room_seen, count;
     bit ends_round = 0;
     env.progress();
     burst.number = bursts++;
@@ -212,19 +212,20 @@ class cq_axi_memory;
     to_end = ring_records() - issue_count % ring_records();
     room = ring_records() - 1 - (issue_count - head_count);
     room_seen = ($time - head_time < 100) ? ring_records() - 1 - (issue_count - head_before) : room;
-    if (burst.records > to_page) begin
+    count = burst.records;
+    if (count > to_page) begin
       env.fail($sformatf("burst %0d at %h of %0d records crosses a 4 KiB boundary", burst.number, burst.addr,
                          burst.records));
     end
-    if (burst.records > to_end) env.fail($sformatf("burst %0d runs past the end of the ring", burst.number));
-    if (burst.records > room) begin
+    if (count > to_end) env.fail($sformatf("burst %0d runs past the end of the ring", burst.number));
+    if (count > room) begin
       env.fail($sformatf("burst %0d of %0d records at ring index %0d overwrites unread records (head %0d, tail %0d)",
                          burst.number, burst.records, issue_count % ring_records(), head_count % ring_records(),
                          tail_count % ring_records()));
     end
-    if (to_page < BURST_RECORDS && burst.records == to_page) split_bursts++;
-    if (burst.records == to_end) wraps++;
-    if (burst.records == room_seen) full_ring_waits++;
+    if (to_page < BURST_RECORDS && count == to_page) split_bursts++;
+    if (count == to_end) wraps++;
+    if (count == room_seen) full_ring_waits++;
 
     // Records, the oldest buffered first
     if (buffered.size() < burst.records) begin
@@ -235,10 +236,9 @@ class cq_axi_memory;
       burst.expected.push_back(buffered.pop_front());
       ends_round = buffered_last.pop_front();
     end
-    if (burst.records < BURST_RECORDS && burst.records < to_page && burst.records < to_end &&
-        burst.records < room_seen && !ends_round) begin
-      env.fail($sformatf("burst %0d stops at %0d records before the end of a round", burst.number,
-                         burst.records));
+    if (count < BURST_RECORDS && count < to_page && count < to_end && count < room_seen && !ends_round) begin
+      env.fail($sformatf("burst %0d stops at %0d records before the end of a round (page %0d, ring end %0d, room %0d, %0d held)",
+                         burst.number, burst.records, to_page, to_end, room_seen, buffered.size()));
     end
     burst.first = issue_count;
     issue_count += burst.records;

@@ -9,7 +9,7 @@ class cq_ring_host;
   int unsigned most_per_read = 0;
   int unsigned polls = 0;
   int unsigned records_read = 0;
-  int unsigned largest_unread = 0;
+  longint largest_unread = 0;
   bit busy = 0;
   bit write_unchanged = 0;
 
@@ -58,7 +58,7 @@ class cq_ring_host;
     available = tail_seen - memory.head_count;
     if (available > largest_unread) largest_unread = available;
     take = available;
-    if (most_per_read != 0 && take > most_per_read) take = most_per_read;
+    if (most_per_read != 0 && take > longint'(most_per_read)) take = most_per_read;
     if (take <= 0) begin
       if (write_unchanged) env.write(REG_RING_HEAD, 32'(memory.head_count % memory.ring_records()));
       return;

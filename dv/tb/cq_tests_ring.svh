@@ -103,7 +103,7 @@ class cq_ring_tests extends cq_tests;
     for (int i = 0; i < 3; i++) begin
       int unsigned splits = axi.split_bursts;
       int unsigned wraps = axi.wraps;
-      int unsigned rounds = 2 * (1 << sizes[i]) / RECORDS_PER_ROUND + 8;
+      int unsigned rounds = (1 << sizes[i]) / 2 + 12;
       base = 40'h3C_1234_1000 + 40'h1000 * i - RECORD_BYTES * before_page[i];
       if (i != 0) begin
         check_status_bit(4, 1, "ring idle");
