@@ -65,6 +65,8 @@ class cq_axi_memory;
   bit in_reset = 0;
   int unsigned full_ring_waits = 0;
   longint end_response_cycle[int];
+  longint end_port_cycle[int];
+  longint end_address_cycle[int];
   longint last_error_cycle = -1;
   longint last_address_cycle = -1;
 
@@ -235,6 +237,9 @@ class cq_axi_memory;
     for (int r = 0; r < burst.records && buffered.size() != 0; r++) begin
       burst.expected.push_back(buffered.pop_front());
       ends_round = buffered_last.pop_front();
+      if (burst.expected[r].header.record_type == RECORD_END) begin
+        end_address_cycle[int'(burst.expected[r].header.experiment)] = env.cycle;
+      end
     end
     if (count < BURST_RECORDS && count < to_page && count < to_end && count < room_seen && !ends_round) begin
       env.fail($sformatf("burst %0d stops at %0d records before the end of a round (page %0d, ring end %0d, room %0d, %0d held)",
@@ -355,6 +360,7 @@ class cq_axi_memory;
     end
     buffered.push_back(record);
     buffered_last.push_back(last);
+    if (record.header.record_type == RECORD_END) end_port_cycle[int'(record.header.experiment)] = env.cycle;
   endfunction
 
   // Register writes that the ring follows

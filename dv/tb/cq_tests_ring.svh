@@ -193,12 +193,12 @@ class cq_ring_tests extends cq_tests;
   // SLVERR and DECERR on the first, a middle and the last of four bursts in flight
   task ring_errors();
     int unsigned positions[3] = '{0, 1, 3};
+    vary_bus_on = 0;
+    axi.ready_percent = 60;
     common_start(12, 40'h00_0080_0F00);
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
     env.write(REG_IRQ_ENABLE, 32'h1);
-    vary_bus_on = 0;
-    axi.ready_percent = 60;
     gen.experiment_rounds(14);
     stream_rounds();
     for (int n = 0; n < 6; n++) begin
@@ -441,10 +441,12 @@ class cq_ring_tests extends cq_tests;
   endtask
 
   // Use case 2: the end record's write response after a final round with idle input
+  // The write ready signals are high half the time, and answers take the short default delay
   task ring_flush_latency();
-    common_start(12, 40'h00_2000_0000);
     vary_bus_on = 0;
     axi.ready_percent = 50;
+    axi.response_delay = cfg.response_delay;
+    common_start(12, 40'h00_2000_0000);
     for (int n = 0; n < 5; n++) begin
       cq_round final_round;
       longint entry = -1;
@@ -461,9 +463,16 @@ class cq_ring_tests extends cq_tests;
         env.fail($sformatf("the end record of experiment %0d was never answered", final_round.experiment));
       end else begin
         longint latency = axi.end_response_cycle[final_round.experiment] - entry;
+        string shifts = "";
+        foreach (env.shift_cycles[i]) begin
+          if (env.shift_cycles[i] > entry) shifts = {shifts, $sformatf(" %0d", env.shift_cycles[i] - entry)};
+        end
         end_record_latency.add(latency);
-        $display("[tb] %0d: final round entered at %0d, end record answered %0d cycles later (limit %0d)",
-                 env.cycle, entry, latency, FlushLimit);
+        $display("[tb] %0d: final round accepted at %0d, entered at %0d, flush shifts at%s", env.cycle,
+                 final_round.accept_cycle, entry, shifts);
+        $display("[tb] %0d: feed-forward at +%0d, end record at the DMA at +%0d, its address at +%0d, answered at +%0d (limit %0d)",
+                 env.cycle, final_round.ff_cycle - entry, axi.end_port_cycle[final_round.experiment] - entry,
+                 axi.end_address_cycle[final_round.experiment] - entry, latency, FlushLimit);
         if (latency > FlushLimit) env.fail($sformatf("end record answered %0d cycles after the final round entered",
                                                      latency));
       end
