@@ -28,9 +28,11 @@ class cq_axi_memory;
   bit respond_with_head_write = 0;
   bit response_taken = 0;
 
-  // Ring as software set it up
-  bit [AXI_ADDR_W-1:0] ring_base = 40'h00_8000_0000;
-  int unsigned ring_log2 = 12;
+  // Ring that software sets up, and the ring as the block holds it
+  bit [AXI_ADDR_W-1:0] setup_base = 40'h00_8000_0000;
+  int unsigned setup_log2 = 12;
+  bit [AXI_ADDR_W-1:0] ring_base = '0;
+  int unsigned ring_log2 = 0;
   bit [AXI_DATA_W-1:0] memory[bit [AXI_ADDR_W-1:0]];
   longint written_index[longint];
 
@@ -94,6 +96,8 @@ class cq_axi_memory;
     planned_response.delete();
     tail_history.delete();
     tail_history.push_back(0);
+    ring_base = '0;
+    ring_log2 = 0;
     tail_count = 0;
     issue_count = 0;
     head_count = 0;
@@ -167,11 +171,36 @@ class cq_axi_memory;
         continue;
       end
       in_reset = 0;
+      check_levels();
       if (vif.awvalid === 1'b1 && vif.awready === 1'b1) on_address();
       if (vif.wvalid === 1'b1 && vif.wready === 1'b1) on_beat();
       if (vif.bvalid === 1'b1 && vif.bready === 1'b1) on_response();
     end
   endtask
+
+  // bready high out of reset, no gap inside a burst, and the block's tail never ahead
+  function void check_levels();
+    cq_burst front = null;
+    bit tail_known = 0;
+    if (env.cycles_since_release > 2 && vif.bready !== 1'b1) env.fail("m_axi_bready is low out of reset");
+    foreach (flight[i]) begin
+      if (flight[i].beats < flight[i].records * RECORD_BEATS) begin
+        front = flight[i];
+        break;
+      end
+    end
+    if (front != null && front.beats != 0 && vif.wvalid !== 1'b1) begin
+      env.fail($sformatf("wvalid low after beat %0d of burst %0d", front.beats, front.number));
+    end
+    if (ring_log2 < RING_SIZE_MIN) return;
+    for (int i = tail_history.size() - 1; i >= 0 && i >= int'(tail_history.size()) - 3; i--) begin
+      if ((tail_history[i] % ring_records()) == (longint'(env.probe.ring_tail) % ring_records())) tail_known = 1;
+    end
+    if (!tail_known && env.cycles_since_release > 2) begin
+      env.fail($sformatf("the block's tail is %0d, the answered records end at ring index %0d", env.probe.ring_tail,
+                         tail_count % ring_records()));
+    end
+  endfunction
 
   function void on_address();
     cq_burst burst = new();
@@ -397,8 +426,7 @@ class cq_axi_memory;
     issue_count = 0;
     head_count = 0;
     head_before = 0;
-    tail_history.delete();
-    tail_history.push_back(0);
+    if (tail_history[$] != 0) tail_history.push_back(0);
     written_index.delete();
   endfunction
 

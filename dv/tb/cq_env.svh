@@ -350,6 +350,8 @@ class cq_env;
       report_outstanding();
     end
     ff_kept = (ff_vif.valid === 1'b1) ? 1 : 0;
+    $display("[tb] %0d: the clear drops %0d held records, and %0d records and %0d commits that the model formed ahead",
+             cycle, axi.buffered.size(), model.record_expected.size(), model.commit_expected.size());
     model.soft_clear(ff_kept);
     while (ff_from_commit.size() > ff_kept) void'(ff_from_commit.pop_back());
     records_from_commit.delete();
@@ -887,9 +889,9 @@ class cq_env;
   endtask
 
   task setup_ring();
-    write(REG_RING_BASE_LO, axi.ring_base[31:0]);
-    write(REG_RING_BASE_HI, {24'd0, axi.ring_base[39:32]});
-    write(REG_RING_SIZE, axi.ring_log2);
+    write(REG_RING_BASE_LO, axi.setup_base[31:0]);
+    write(REG_RING_BASE_HI, {24'd0, axi.setup_base[39:32]});
+    write(REG_RING_SIZE, axi.setup_log2);
     write(REG_RING_HEAD, 0);
   endtask
 

@@ -16,4 +16,5 @@ interface cq_probe_if (
   logic       record_last;
   logic       shift_valid;
   logic       clear_active;
+  logic [RING_INDEX_W-1:0] ring_tail;
 endinterface

@@ -55,8 +55,8 @@ class cq_ring_tests extends cq_tests;
     cfg.defaults(LargestCode, 0, 50);
     env.ff.stall_percent = cfg.ff_stall_percent;
     gen.jitter = cfg.jitter;
-    axi.ring_log2 = ring_log2;
-    axi.ring_base = ring_base;
+    axi.setup_log2 = ring_log2;
+    axi.setup_base = ring_base;
     apply_reset(8);
     env.bring_up(code(cfg.code_file), 1);
   endtask
@@ -107,8 +107,8 @@ class cq_ring_tests extends cq_tests;
       base = 40'h3C_1234_1000 + 40'h1000 * i - RECORD_BYTES * before_page[i];
       if (i != 0) begin
         check_status_bit(4, 1, "ring idle");
-        axi.ring_base = base;
-        axi.ring_log2 = sizes[i];
+        axi.setup_base = base;
+        axi.setup_log2 = sizes[i];
         env.setup_ring();
       end
       $display("[tb] %0d: ring of %0d records at %h, %0d records before the 4 KiB boundary, %0d rounds", env.cycle,
