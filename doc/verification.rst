@@ -39,9 +39,13 @@ Each burst address takes the oldest records held, and the testbench checks again
 * that a burst shorter than every limit ends at the last record of a round or abort,
 * at most four bursts in flight, and no address while the error is set, while a failed
   group still owes answers, or during a soft clear,
-* every W beat against the record that the burst took.
+* every W beat against the record that the burst took, with no gap inside a burst once its
+  first beat has gone,
+* ``bready`` high whenever the block is out of reset.
 
-An OKAY answer exposes the burst's records and moves the expected tail. The host
+An OKAY answer exposes the burst's records and moves the expected tail. The block's tail
+(the ``RING_TAIL`` source) is compared with the expected tail in every cycle, with a lag of
+up to two cycles, so that a record is never exposed before its answer. The host
 (``cq_ring_host.svh``) reads ``RING_TAIL`` through APB, accepts only a value that the tail
 held during the read, reads every record from its head to that tail out of the memory,
 checks that each one was written by an answered burst and is the model's next record, and
