@@ -448,8 +448,6 @@ package cq_pkg;
     logic experiment_ended;
     logic experiment_aborted;
     logic [ERR_W-1:0] error;
-    logic record_written;
-    logic record_dropped;
   } cq_event_t;
 
   // Table window access from the register block

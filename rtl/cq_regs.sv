@@ -35,6 +35,11 @@ module cq_regs
     input logic                    seq_regs_window_empty,
     input logic                    seq_regs_slot_done,
     input logic      [TIMER_W-1:0] seq_regs_slot_cycles,
+    input cq_clear_t               seq_regs_clear,
+
+    // Record ring
+    output cq_ring_ctrl_t  regs_dma_ring,
+    input  cq_dma_status_t dma_regs_status,
 
     output logic irq
 );
@@ -90,6 +95,7 @@ module cq_regs
   logic ctrl_enable_q;
   logic ctrl_fault_record_enable_q;
   logic ctrl_swap_req_q;
+  logic ctrl_soft_clear_q;
   logic [ERR_W-1:0] err_status_q;
   logic [IRQ_W-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
@@ -105,13 +111,17 @@ module cq_regs
   logic decode;
   logic table_done;
   logic local_write;
+  logic ring_setting;
+  logic ring_refused;
+  logic clear_busy;
   logic [APB_DATA_W-1:0] strobe_mask;
   logic [APB_DATA_W-1:0] status_value;
   logic [ERR_W-1:0] err_set;
-  logic [EVENT_COUNTERS-1:0][1:0] counter_events;
+  logic [EVENT_COUNTERS-1:0][DMA_COUNT_W-1:0] counter_increment;
   cq_event_t ingest_event_q;
   cq_event_t obs_event_q;
   logic slot_done_q;
+  logic unused_clear_flush;
   logic [TIMER_W-1:0] slot_cycles_q;
 
   function automatic logic address_is(input logic [APB_ADDR_W-1:2] word);
@@ -157,16 +167,21 @@ module cq_regs
     endcase
   end
 
-  // Refuse unmapped addresses and ring sizes past the limit
+  // Refuse unmapped addresses and ring sizes outside the limits
   assign decode_error = (decode_sel == SEL_NONE) ||
       (access_write_q && (decode_sel == SEL_RING_SIZE) && access_strb_q[0] &&
-       (access_wdata_q[RING_SIZE_W-1:0] > RING_SIZE_W'(RING_SIZE_MAX)));
+       ((access_wdata_q[RING_SIZE_W-1:0] > RING_SIZE_W'(RING_SIZE_MAX)) ||
+        (access_wdata_q[RING_SIZE_W-1:0] < RING_SIZE_W'(RING_SIZE_MIN))));
 
-  // Show a requested check as busy from the cycle after the write; clear busy reads 0
+  // Show a requested check or clear as busy from the cycle after the write
+  assign unused_clear_flush = seq_regs_clear.flush;
+  assign clear_busy = seq_regs_clear.active || ctrl_soft_clear_q;
+
   assign status_value = {
-    28'd0,
+    27'd0,
+    dma_regs_status.idle,
     cfg_regs_status.check_busy || ctrl_swap_req_q,
-    1'b0,
+    clear_busy,
     seq_regs_window_empty,
     cfg_regs_status.swap_pending
   };
@@ -210,6 +225,9 @@ module cq_regs
     end
     if (address_is(REG_RING_HEAD[APB_ADDR_W-1:2])) begin
       decode_rdata = decode_rdata | APB_DATA_W'(ring_head_q);
+    end
+    if (address_is(REG_RING_TAIL[APB_ADDR_W-1:2])) begin
+      decode_rdata = decode_rdata | APB_DATA_W'(dma_regs_status.tail);
     end
     if (access_addr_q[APB_ADDR_W-1:2+COUNTER_INDEX_W] ==
         REG_COUNTER_BASE[APB_ADDR_W-1:2+COUNTER_INDEX_W]) begin
@@ -280,15 +298,20 @@ module cq_regs
     end
   end
 
+  // Refuse ring settings in the completing cycle unless the ring is idle in that cycle
+  assign ring_setting = (access_sel_q == SEL_RING_BASE_LO) ||
+      (access_sel_q == SEL_RING_BASE_HI) || (access_sel_q == SEL_RING_SIZE);
+  assign ring_refused = access_write_q && ring_setting && !dma_regs_status.idle;
+
   // Complete the transfer
   assign apb_pready = access_phase && access_decoded_q &&
       ((access_sel_q != SEL_TABLE) || table_done);
   assign apb_pslverr = apb_pready &&
-      ((access_sel_q == SEL_TABLE) ? cfg_regs_rsp.error : access_error_q);
+      ((access_sel_q == SEL_TABLE) ? cfg_regs_rsp.error : (access_error_q || ring_refused));
   assign apb_prdata = (access_sel_q == SEL_TABLE) ? cfg_regs_rsp.rdata : access_rdata_q;
 
   assign local_write = apb_pready && access_write_q && (access_sel_q != SEL_TABLE) &&
-      !access_error_q;
+      !access_error_q && !ring_refused;
 
   // Update control and ring registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,6 +319,7 @@ module cq_regs
       ctrl_enable_q <= 1'b0;
       ctrl_fault_record_enable_q <= 1'b0;
       ctrl_swap_req_q <= 1'b0;
+      ctrl_soft_clear_q <= 1'b0;
       irq_enable_q <= '0;
       ring_base_q <= '0;
       ring_size_q <= '0;
@@ -303,6 +327,8 @@ module cq_regs
     end else begin
       ctrl_swap_req_q <= local_write && (access_sel_q == SEL_CTRL) && access_strb_q[0] &&
           access_wdata_q[2];
+      ctrl_soft_clear_q <= local_write && (access_sel_q == SEL_CTRL) && access_strb_q[0] &&
+          access_wdata_q[3] && !clear_busy;
       if (local_write && access_strb_q[0]) begin
         unique case (access_sel_q)
           SEL_CTRL: begin
@@ -328,9 +354,17 @@ module cq_regs
 
   assign regs_core_ctrl.enable = ctrl_enable_q;
   assign regs_core_ctrl.fault_record_enable = ctrl_fault_record_enable_q;
-  // Hold the soft clear off until the result DMA can complete it, so CTRL bit 3 is ignored
-  assign regs_core_ctrl.soft_clear = 1'b0;
+  assign regs_core_ctrl.soft_clear = ctrl_soft_clear_q;
   assign regs_cfg_swap_req = ctrl_swap_req_q;
+
+  // Drive the ring settings and their pulses
+  assign regs_dma_ring.base = ring_base_q;
+  assign regs_dma_ring.size = ring_size_q;
+  assign regs_dma_ring.head = ring_head_q;
+  assign regs_dma_ring.restart = local_write && ring_setting;
+  assign regs_dma_ring.error_clear = local_write && access_strb_q[0] &&
+      (access_sel_q == SEL_ERR_STATUS) && access_wdata_q[ERR_DMA_RESPONSE] &&
+      !err_set[ERR_DMA_RESPONSE];
 
   // Register events ahead of the counters and status bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,10 +381,15 @@ module cq_regs
     end
   end
 
-  // Collect error events; a new event wins over a clear in the same cycle
+  // Collect error events; a new event wins over a clear in the same cycle. The DMA's status
+  // comes from its own flops, so it is not registered again and its error pulse meets the
+  // error clear in the cycle that the DMA acts on both.
   always_comb begin
     err_set = ingest_event_q.error | obs_event_q.error;
     err_set[ERR_TABLE_REFUSED] = err_set[ERR_TABLE_REFUSED] || cfg_regs_status.refused;
+    err_set[ERR_DMA_RESPONSE] = err_set[ERR_DMA_RESPONSE] || dma_regs_status.response_error;
+    err_set[ERR_RECORDS_DROPPED] = err_set[ERR_RECORDS_DROPPED] ||
+        (dma_regs_status.records_dropped != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -369,7 +408,7 @@ module cq_regs
       if (|err_set) begin
         irq_status_q[IRQ_ERROR] <= 1'b1;
       end
-      if (ingest_event_q.record_written || obs_event_q.record_written) begin
+      if (dma_regs_status.records_written != '0) begin
         irq_status_q[IRQ_RECORD] <= 1'b1;
       end
     end
@@ -377,20 +416,23 @@ module cq_regs
 
   assign irq = |(irq_status_q & irq_enable_q);
 
-  // Gather counter events from both sources
+  // Gather counter increments from every source
+  function automatic logic [DMA_COUNT_W-1:0] both(input logic ingest_bit, input logic obs_bit);
+    return DMA_COUNT_W'(ingest_bit) + DMA_COUNT_W'(obs_bit);
+  endfunction
+
   always_comb begin
-    counter_events[0] = {ingest_event_q.round_accepted, obs_event_q.round_accepted};
-    counter_events[1] = {ingest_event_q.round_committed, obs_event_q.round_committed};
-    counter_events[2] = {ingest_event_q.experiment_ended, obs_event_q.experiment_ended};
-    counter_events[3] = {ingest_event_q.experiment_aborted, obs_event_q.experiment_aborted};
-    counter_events[4] = {ingest_event_q.error[ERR_GAP], obs_event_q.error[ERR_GAP]};
-    counter_events[5] = {ingest_event_q.error[ERR_SHORT], obs_event_q.error[ERR_SHORT]};
-    counter_events[6] = {ingest_event_q.error[ERR_LONG], obs_event_q.error[ERR_LONG]};
-    counter_events[7] = {
-      ingest_event_q.error[ERR_DROPPED_ROUND], obs_event_q.error[ERR_DROPPED_ROUND]
-    };
-    counter_events[8] = {ingest_event_q.record_written, obs_event_q.record_written};
-    counter_events[9] = {ingest_event_q.record_dropped, obs_event_q.record_dropped};
+    counter_increment[0] = both(ingest_event_q.round_accepted, obs_event_q.round_accepted);
+    counter_increment[1] = both(ingest_event_q.round_committed, obs_event_q.round_committed);
+    counter_increment[2] = both(ingest_event_q.experiment_ended, obs_event_q.experiment_ended);
+    counter_increment[3] = both(ingest_event_q.experiment_aborted, obs_event_q.experiment_aborted);
+    counter_increment[4] = both(ingest_event_q.error[ERR_GAP], obs_event_q.error[ERR_GAP]);
+    counter_increment[5] = both(ingest_event_q.error[ERR_SHORT], obs_event_q.error[ERR_SHORT]);
+    counter_increment[6] = both(ingest_event_q.error[ERR_LONG], obs_event_q.error[ERR_LONG]);
+    counter_increment[7] =
+        both(ingest_event_q.error[ERR_DROPPED_ROUND], obs_event_q.error[ERR_DROPPED_ROUND]);
+    counter_increment[8] = dma_regs_status.records_written;
+    counter_increment[9] = dma_regs_status.records_dropped;
   end
 
   // Count events in two halves with a registered carry, saturating at the top
@@ -402,11 +444,11 @@ module cq_regs
     logic [HALF_W:0] low_sum;
     logic high_full;
 
-    assign low_sum = {1'b0, low_q} + (HALF_W + 1)'(counter_events[index][0]) +
-        (HALF_W + 1)'(counter_events[index][1]);
+    assign low_sum   = {1'b0, low_q} + (HALF_W + 1)'(counter_increment[index]);
     assign high_full = &high_q;
 
-    // Low carries arrive at least 2^15 cycles apart, so a pending carry never meets a new one
+    // An increment is at most 17 (a DMA error), so low carries arrive at least 2^16 / 17
+    // cycles apart and a pending carry never meets a new one
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         low_q <= '0;
@@ -414,7 +456,7 @@ module cq_regs
         high_next_q <= HALF_W'(1);
         carry_q <= 1'b0;
       end else begin
-        if (|counter_events[index]) begin
+        if (counter_increment[index] != '0) begin
           low_q <= (high_full && low_sum[HALF_W]) ? '1 : low_sum[HALF_W-1:0];
         end
         carry_q <= !high_full && low_sum[HALF_W];

@@ -154,6 +154,9 @@ module cq_top
       .seq_regs_window_empty(seq_regs_window_empty),
       .seq_regs_slot_done   (seq_regs_slot_done),
       .seq_regs_slot_cycles (seq_regs_slot_cycles),
+      .seq_regs_clear       (seq_core_clear),
+      .regs_dma_ring        (regs_dma_ring),
+      .dma_regs_status      (dma_regs_status),
       .irq                  (irq)
   );
 
@@ -317,9 +320,8 @@ module cq_top
       .obs_regs_event       (obs_regs_event)
   );
 
-  // Soft clear and ring settings, until the sequencer and registers drive them
+  // Soft clear, until the sequencer drives it
   assign seq_core_clear = '0;
-  assign regs_dma_ring = '0;
 
   // Result DMA
   cq_result_dma u_result_dma (

@@ -43,6 +43,7 @@
 #define CQ_STATUS_WINDOW_EMPTY (1u << 1)
 #define CQ_STATUS_CLEAR_BUSY   (1u << 2)
 #define CQ_STATUS_CHECK_BUSY   (1u << 3)
+#define CQ_STATUS_RING_IDLE    (1u << 4)
 
 /* CODE_DIM fields */
 #define CQ_CODE_DIM(rows, data, meas, obs) \
@@ -62,6 +63,11 @@
 /* IRQ_STATUS and IRQ_ENABLE fields */
 #define CQ_IRQ_ERROR           (1u << 0)
 #define CQ_IRQ_RECORD          (1u << 1)
+
+/* Record ring */
+#define CQ_RING_SIZE_MIN       2u
+#define CQ_RING_SIZE_MAX       20u
+#define CQ_RING_BASE_ALIGN     32u
 
 /* Counters */
 enum cq_counter {

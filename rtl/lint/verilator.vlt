@@ -10,6 +10,5 @@ lint_off -rule SYNCASYNCNET -file "*/cq_reset_sync.sv"
 lint_off -rule UNUSEDPARAM -file "*/cq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/cq_proc_pkg.sv"
 
-// Soft clear and ring settings are tied off in the top until the sequencer and registers drive them
-lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'dma_regs_status'"
+// The sequencer does not wait on the result DMA yet, so its busy level is unread
 lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'dma_seq_busy'"
