@@ -19,22 +19,27 @@ bind cq_ingest cq_ingest_checker u_ingest_checker (
 );
 
 bind cq_regs cq_regs_checker u_regs_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .apb_psel         (apb_psel),
-    .apb_penable      (apb_penable),
-    .apb_pwrite       (apb_pwrite),
-    .apb_paddr        (apb_paddr),
-    .apb_pwdata       (apb_pwdata),
-    .apb_pready       (apb_pready),
-    .apb_pslverr      (apb_pslverr),
-    .table_req_valid  (regs_cfg_req.valid),
-    .table_rsp_ready  (cfg_regs_rsp.ready),
-    .soft_clear       (regs_core_ctrl.soft_clear),
-    .regs_cfg_swap_req(regs_cfg_swap_req),
-    .irq_status_q     (irq_status_q),
-    .irq_enable_q     (irq_enable_q),
-    .irq              (irq)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .apb_psel          (apb_psel),
+    .apb_penable       (apb_penable),
+    .apb_pwrite        (apb_pwrite),
+    .apb_paddr         (apb_paddr),
+    .apb_pwdata        (apb_pwdata),
+    .apb_pready        (apb_pready),
+    .apb_pslverr       (apb_pslverr),
+    .table_req_valid   (regs_cfg_req.valid),
+    .table_rsp_ready   (cfg_regs_rsp.ready),
+    .soft_clear        (regs_core_ctrl.soft_clear),
+    .clear_active      (seq_regs_clear.active),
+    .ring_restart      (regs_dma_ring.restart),
+    .ring_error_clear  (regs_dma_ring.error_clear),
+    .ring_idle         (dma_regs_status.idle),
+    .dma_response_error(dma_regs_status.response_error),
+    .regs_cfg_swap_req (regs_cfg_swap_req),
+    .irq_status_q      (irq_status_q),
+    .irq_enable_q      (irq_enable_q),
+    .irq               (irq)
 );
 
 bind cq_cfg_tables cq_cfg_tables_checker u_cfg_tables_checker (

@@ -15,6 +15,11 @@ module cq_regs_checker
     input logic                  table_req_valid,
     input logic                  table_rsp_ready,
     input logic                  soft_clear,
+    input logic                  clear_active,
+    input logic                  ring_restart,
+    input logic                  ring_error_clear,
+    input logic                  ring_idle,
+    input logic                  dma_response_error,
     input logic                  regs_cfg_swap_req,
     input logic [           1:0] irq_status_q,
     input logic [           1:0] irq_enable_q,
@@ -66,9 +71,33 @@ module cq_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) soft_clear |=> !soft_clear)
   else $error("soft clear longer than one cycle");
 
+  assert_clear_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_clear |-> !clear_active)
+  else $error("soft clear requested while a clear runs");
+
   assert_swap_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) regs_cfg_swap_req |=> !regs_cfg_swap_req)
   else $error("swap request longer than one cycle");
+
+  // Check the ring settings and the DMA error clear
+  assert_ring_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && apb_pwrite && !ring_idle &&
+      (apb_paddr[APB_ADDR_W-1:2] >= REG_RING_BASE_LO[APB_ADDR_W-1:2]) &&
+      (apb_paddr[APB_ADDR_W-1:2] <= REG_RING_SIZE[APB_ADDR_W-1:2]) |-> apb_pslverr)
+  else $error("ring setting written while the ring is not idle");
+
+  assert_restart_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_restart |-> apb_pready && apb_pwrite && !apb_pslverr && ring_idle)
+  else $error("ring restart without an accepted ring write");
+
+  assert_error_clear_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_error_clear |-> apb_pready && apb_pwrite && !apb_pslverr &&
+      (apb_paddr[APB_ADDR_W-1:2] == REG_ERR_STATUS[APB_ADDR_W-1:2]) &&
+      apb_pwdata[ERR_DMA_RESPONSE] && !dma_response_error)
+  else $error("DMA error clear without a write of ERR_STATUS bit 6");
 
   assert_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
