@@ -227,9 +227,10 @@ Records leave in commit order. A burst carries 1 to 4 whole records, so ``awlen`
 INCR, ``awcache`` 0011, ``awprot`` 000 and every ``wstrb`` bit set. ``bready`` is high
 whenever the block is out of reset.
 
-The block keeps an issue pointer beside ``RING_TAIL``. It advances past a burst's records
-when the burst's address is issued, so records in flight count as used. A burst starts at
-the issue pointer and takes the oldest buffered records, as many as all of these allow:
+The block keeps an issue pointer beside ``RING_TAIL``. A burst is issued in the cycle that
+``awvalid`` rises, and the issue pointer then advances past its records, so records in
+flight count as used. A burst starts at the issue pointer and takes the oldest buffered
+records that are not yet in a burst. Its limit ``L`` is the smallest of these:
 
 * four records,
 * the records left before the next 4 KiB boundary,
@@ -237,17 +238,28 @@ the issue pointer and takes the oldest buffered records, as many as all of these
 * the free room, which is ``2^RING_SIZE - 1`` minus the records from ``RING_HEAD`` to the
   issue pointer.
 
-The address is issued once all the burst's records are in the block's buffer and one of
-these holds: the burst has four records, one of the other limits stops it, or its last
-record is the last record of a committed round or aborted experiment. So a record never
-waits for a later round's commit. With no free room the DMA waits for the host to move
-``RING_HEAD``. At most four bursts are in flight, counted from the address handshake to the
-write response. The W beats of a burst follow its address handshake, one beat per cycle
-while ``wready`` is high, and they never wait for a record. Every valid stays high with a
-stable payload until its ready is seen.
+With ``k`` such records buffered, the address is issued with ``n = L`` records when ``k``
+is at least ``L``, and with ``n = k`` records when ``k`` is below ``L`` and the newest of
+them is the last record of a committed round or aborted experiment. So a record never waits
+for a later round's commit. Which of the two happens depends on when the records arrive, so
+a result can leave in one burst or be split at any of its records, and a testbench should
+accept every split that keeps to these rules. With no free room (``L = 0``) the DMA waits
+for the host to move ``RING_HEAD``. After a burst is issued, the next one is issued three
+cycles later at the earliest.
+
+At most four bursts are in flight, counted from the cycle that the address is issued to the
+write response, so at most four lie between an address handshake and its response. The W
+beats of a burst follow in burst order, one beat per cycle while ``wready`` is high, and
+they never wait for a record. They can start in the cycle that the burst's address is
+presented and do not wait for ``awready``, because an AXI4 slave may hold ``awready`` low
+until it sees ``wvalid``. Every valid stays high with a stable payload until
+its ready is seen. ``bid`` is ignored, and a response arrives only for a burst whose last
+beat has been taken, as AXI4 requires.
 
 An OKAY write response advances ``RING_TAIL`` past the burst's records, in issue order,
 and sets ``IRQ_STATUS.record written``. The records written counter counts those records.
+For a response handshaken in cycle ``c``, the new ``RING_TAIL`` can be read from cycle
+``c + 2``, and the counter and the status bit change at the end of cycle ``c + 2``.
 
 The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
 16, and the sequencer lets a round move into the oldest window position only while five
@@ -262,28 +274,36 @@ Write errors
 ~~~~~~~~~~~~
 
 A write response other than OKAY (SLVERR or DECERR) sets ``ERR_STATUS.DMA response error``
-and ``IRQ_STATUS.error``. ``RING_TAIL`` is frozen at the record of the failed burst. The
-records of every burst in flight at that moment, the failed one included, are counted as
-dropped, and so are the buffered records not yet in a burst, which are discarded. While the
-error bit is set, every new record is dropped and counted, and ``ERR_STATUS.records
-dropped`` is set with each drop. The later responses of bursts issued before the error
-do not move ``RING_TAIL``, and their records are not counted again.
+and ``IRQ_STATUS.error`` at the end of the cycle after its handshake. ``RING_TAIL`` is
+frozen at the record of the failed burst. The records of every burst in flight at that
+moment, the failed one and one whose address is issued but not yet accepted included, are
+counted as dropped in that cycle. The buffered records not yet in a burst are discarded and
+counted one cycle later. While the error bit is set, every new record is taken from the
+record queue at once, dropped and counted, and ``ERR_STATUS.records dropped`` is set with
+each drop. The later responses of bursts issued before the error do not move
+``RING_TAIL``, and their records are not counted again. A later failing response sets both
+error bits again and counts nothing more. The records dropped counter can therefore grow by
+up to 17 in one cycle.
 
 Software clears the error by writing 1 to ``ERR_STATUS`` bit 6. From then on new records
 are buffered again, but the DMA issues no address until every burst issued before the
 clear has returned its response, and none of those responses moves ``RING_TAIL``. Then the
 issue pointer is set to ``RING_TAIL`` and issuing restarts there, so no record that was not
-written is ever exposed to the host. A bus error never stops the decoder, because records
-are dropped rather than held.
+written is ever exposed to the host. A failing response that arrives before then enters the
+error state again, and the records buffered since the clear are discarded and counted. A
+bus error never stops the decoder, because records are dropped rather than held.
 
 Ring settings
 ~~~~~~~~~~~~~
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while
-``STATUS.ring idle`` is set, which means no record is buffered and no burst is in flight. A
-write at another time, or a ``RING_SIZE`` value outside 2 to 20, completes with ``pslverr``
-and changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
-pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. After reset
+``STATUS.ring idle`` is set, which means no record is buffered and no burst is in flight. The
+test is made in the cycle that the write completes. A write at another time, or a
+``RING_SIZE`` value outside 2 to 20 with byte 0 strobed, completes with ``pslverr`` and
+changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
+pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. A record that the
+DMA takes in the cycle of the write is the first record of the new ring. The error state
+is kept. After reset
 ``RING_SIZE`` is 0, which leaves no room, so software must set up the ring before it sets
 ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that frees room takes
 effect for the next burst, and a value that claims more records than were written gives
@@ -468,8 +488,9 @@ The soft clear (``CTRL.soft_clear``) empties the chain but keeps the tables, the
 and the counters. It runs in three steps:
 
 #. From the cycle after the write, ``STATUS.clear busy`` is set, ``tready`` is low, no
-   round enters the window, no new burst address is issued, and the processors finish the
-   phase that they are in. No new phase starts.
+   round enters the window, no new burst address is issued, the DMA takes no record from
+   the record queue, and the processors finish the phase that they are in. No new phase
+   starts.
 #. Once the processors have stopped, the window, the round queue, the partly received
    round in the ingest, the commit unit, the frame unit's record queue and the records in
    the DMA buffer that no issued burst needs are emptied in one cycle. The open experiment
@@ -512,8 +533,12 @@ Where requests meet
      - both take effect
    * - write of RING_BASE_LO, RING_BASE_HI or RING_SIZE while the ring is not idle
      - refused with ``pslverr``, not written
-   * - write 1 to ERR_STATUS bit 6 in the cycle that another write response fails
+   * - write 1 to ERR_STATUS bit 6 completing in the cycle after the handshake of a failing write response
      - the bit stays set and the DMA stays in the error state
+   * - write 1 to ERR_STATUS bit 6 completing in the cycle of the handshake of a failing write response
+     - the bit is cleared, then set again at the end of the next cycle, and the DMA is in the error state again from then
+   * - write of RING_BASE_LO, RING_BASE_HI or RING_SIZE in the cycle that the DMA takes a record from an empty buffer
+     - the write is accepted, and the record is the first of the new ring
    * - soft clear while a swap is pending, or while a DMA response error is set
      - the swap stays pending, and the error stays set
    * - soft clear while a feed-forward transfer is presented and not taken

@@ -83,7 +83,8 @@ module cq_result_dma
   logic [AXI_ADDR_W-1:0] aw_addr_q;
   logic [7:0] aw_len_q;
 
-  // Issued bursts, from address presented to response seen
+  // Issued bursts, from address presented to response seen. Beats start with the address and
+  // do not wait for awready, because an AXI4 slave may hold awready until it sees wvalid.
   logic [DMA_MAX_BURSTS-1:0][BURST_SIZE_W-1:0] burst_records_q;
   logic [BURST_INDEX_W-1:0] burst_push_q;
   logic [BURST_INDEX_W-1:0] burst_write_q;
@@ -259,8 +260,8 @@ module cq_result_dma
       if (issue != response_seen) begin
         bursts_q <= issue ? bursts_q + 1'b1 : bursts_q - 1'b1;
       end
-      if (aw_taken != (w_load && w_burst_last)) begin
-        write_bursts_q <= aw_taken ? write_bursts_q + 1'b1 : write_bursts_q - 1'b1;
+      if (issue != (w_load && w_burst_last)) begin
+        write_bursts_q <= issue ? write_bursts_q + 1'b1 : write_bursts_q - 1'b1;
       end
       if (issue || response_seen) begin
         records_pending_q <= records_pending_q +

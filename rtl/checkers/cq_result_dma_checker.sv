@@ -153,20 +153,20 @@ module cq_result_dma_checker
         m_axi_awaddr
     );
 
-  assert_w_after_aw :
+  assert_w_after_issue :
   assert property (@(posedge clk) disable iff (!checking)
-      m_axi_wvalid |-> aw_count_q > wlast_count_q)
-  else $error("write beat before its address handshake");
+      m_axi_wvalid |-> aw_count_q + int'(m_axi_awvalid) > wlast_count_q)
+  else $error("write beat before its address is issued");
 
   assert_in_flight_limit :
   assert property (@(posedge clk) disable iff (!checking) aw_count_q - b_count_q <= DMA_MAX_BURSTS)
   else $error("more than %0d bursts in flight", DMA_MAX_BURSTS);
 
-  // Slave side: a response follows its burst's last beat
+  // Slave side: a response follows its burst's address handshake and last beat
   assert_response_after_data :
   assert property (@(posedge clk) disable iff (!checking)
-      m_axi_bvalid |-> wlast_count_q > b_count_q)
-  else $error("write response before the burst's last beat");
+      m_axi_bvalid |-> wlast_count_q > b_count_q && aw_count_q > b_count_q)
+  else $error("write response before the burst's address and last beat");
 
   // Check buffer occupancy and pointers
   assert_occupancy_range :
