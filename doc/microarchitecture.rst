@@ -51,6 +51,9 @@ Units
    * - Observable and frame unit
      - ``cq_obs_frame.sv``, ``cq_obs_flips.sv``
      - Flips, frames, feed-forward queue, record formation and queue
+   * - Result DMA
+     - ``cq_result_dma.sv``, ``cq_ram_1r1w.sv``
+     - Record buffer, burst formation, AXI4 write master, ring tail, write errors
    * - Top
      - ``cq_top.sv``, ``cq_reset_sync.sv``, ``cq_pkg.sv``
      - Wiring, reset synchronizer, shared definitions
@@ -58,9 +61,10 @@ Units
 The connections follow the data. The ingest feeds the sequencer, which drives the store
 (shift), the processors (phase starts and window flags) and the commit unit (retiring
 round and drain pulses). The processors read and write the store, the commit unit reads
-and folds the store, and the frame unit takes the commit unit's results. The tables feed
-every unit that walks circulants, and the registers collect events from the ingest, the
-frame unit and the sequencer. Every port is named ``source_destination_meaning``, and the
+and folds the store, and the frame unit takes the commit unit's results. The result DMA
+takes the frame unit's records and writes them to the ring. The tables feed every unit that
+walks circulants, and the registers collect events from the ingest, the frame unit and the
+sequencer, and drive the ring settings of the DMA. Every port is named ``source_destination_meaning``, and the
 groups below use the names of ``cq_top.sv``.
 
 Clock and reset
@@ -150,11 +154,21 @@ Registers, tables and priors
    * - ``seq_regs_window_empty``, ``seq_regs_slot_done``, ``seq_regs_slot_cycles``
      - Registered window-empty level, and a slot pulse with the cycles from the shift to the
        first cycle that the phase barriers allowed the next shift
+   * - ``seq_regs_clear``
+     - Soft clear from the sequencer, of which only the active level is read (clear busy)
+   * - ``regs_dma_ring``, ``dma_regs_status``
+     - Ring settings and pulses to the result DMA, and its tail, idle level and counts,
+       described under the result DMA
    * - ``proc_store_var_req`` to ``cq_prior``, ``prior_proc_value``
      - Combinational class and prior for each processor's current read request
 
 A table write is registered once more (``table_write_q``) and lands at the end of the
-response cycle, because its decode fans out to every table flop. The table check walks the shadow bank one entry a cycle, 100
+response cycle, because its decode fans out to every table flop. A write of CTRL with
+``soft_clear`` set gives a one-cycle pulse in the next cycle (``ctrl_soft_clear_q``) unless
+a clear is busy, and STATUS shows the clear busy from that pulse on. A ring setting write is
+tested against ``STATUS.ring idle`` in its completing cycle, because a record can reach the
+DMA between the decode and the completion. The counters add increments of up to 17 (the
+DMA's dropped count) to their low half. The table check walks the shadow bank one entry a cycle, 100
 cycles for both sides, and also builds each row's count and write-back permutation
 (``check_order_q``), which become active at the swap.
 
@@ -655,6 +669,163 @@ The queues never refuse a push, because the sequencer reserved their room at the
 that moved the round into position 11. The record tag marks the last record of a result,
 and its pop returns five record credits.
 
+Result DMA
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``obs_dma_record_valid``, ``dma_obs_record_ready``, ``obs_dma_record``,
+       ``obs_dma_record_last``
+     - Head of the frame unit's record queue. Ready is combinational from DMA flops and the
+       clear, high while the buffer has room or the DMA is in the error state, and low in
+       reset and while a soft clear is active.
+   * - ``regs_dma_ring``
+     - Base, size and head levels from the register flops. ``restart`` and ``error_clear``
+       are combinational from the completing APB write, in the cycle that the registers
+       change.
+   * - ``dma_regs_status``
+     - Tail and the counts of records written and dropped from flops. The idle level and
+       the response-error pulse are combinational from flops, so the registers use them
+       without another stage.
+   * - ``seq_dma_clear``, ``dma_seq_busy``
+     - Clear active level and flush pulse in, and the busy level (a burst is issued and its
+       response not yet seen) out, from flops
+   * - ``m_axi_*``
+     - Address and data channels from flops, ``bready`` equal to the synchronized reset
+
+A record taken from the queue is written into the record buffer (``cq_ram_1r1w``, 16
+records of 256 bits) at ``write_slot_q``. Records not yet in a burst are counted in
+``unbound_q``. A burst binds the oldest unbound records by advancing ``bind_slot_q``, and
+the W register reads them back one 64-bit beat a cycle at ``read_beat_q``. A record's slot
+is free once its fourth beat has been loaded into the W register. The burst queue holds the
+record count of every burst from its issue to its response, with one pointer for the beats
+and one for the responses.
+
+Pipeline and timing
+~~~~~~~~~~~~~~~~~~~
+
+The burst decision uses only flops, and no bus ready reaches it. The limits are prepared in
+two stages. The first adds the ring base and the issue pointer into the next record address
+(``next_record_addr_q``, 35 bits). The second forms the page room from its low seven bits,
+the ring-end room from the issue pointer and the size mask, and the free room from one
+20-bit addition of the head and the inverted issue pointer, and it registers the smallest,
+saturated at four, as ``limit_q``. The decision compares ``limit_q`` with ``unbound_q``,
+checks the newest record's last flag (``newest_last_q``), and loads the address register,
+the issue pointer, the bind pointer and the burst queue. Because the limits lag the issue
+pointer by two cycles, ``settle_q`` blocks the decision for two cycles after each burst, a
+ring restart and the end of an error, so bursts are issued at least three cycles apart.
+
+``awready`` only clears ``aw_valid_q``, and a new burst waits until it is low. ``wready``
+enables the W register, which loads the next beat of the oldest burst whose beats are owed.
+The beat is read through a 16-to-1 record multiplexer and a 4-to-1 word multiplexer from the
+registered read pointer. Responses are registered (``b_seen_q``, ``b_error_q``) before they
+pop the burst queue and add to the 20-bit tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle ``c``
+     - Effect
+   * - Record handshake
+     - counted as unbound in ``c + 1``, address valid from ``c + 2`` at the earliest
+   * - Burst issued (``awvalid`` rises)
+     - first beat valid in the same cycle at the earliest, next burst from ``c + 3``
+   * - Response handshake
+     - tail, error state and error pulse in ``c + 1``, counts to the registers in ``c + 2``
+
+A round gives at most five records, 20 beats, per 480-cycle slot, so the bus needs a small
+part of its bandwidth, and bursts three cycles apart do not limit it.
+
+Errors and the soft clear
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``state_q`` is ``RING_RUN``, ``RING_ERROR`` or ``RING_DRAIN``. A failing response moves it to
+``RING_ERROR`` and, when the state was ``RING_RUN``, counts ``records_pending_q`` (the
+records of every burst in the burst queue) as dropped. ``discard_q`` then empties the
+unbound records in the next cycle and counts them, so no cycle counts more than 16 records
+plus one dropped on arrival. In ``RING_ERROR`` records are taken and dropped at once, and
+responses only pop the burst queue. The error clear moves the state to ``RING_DRAIN``, in
+which records are buffered and no burst is issued. When the burst queue is empty, the issue
+pointer is set to the tail and the state returns to ``RING_RUN``. Every burst in the queue
+at the clear was issued before it, because no burst is issued outside ``RING_RUN``.
+
+While ``seq_dma_clear.active`` is high the DMA takes no record and issues no burst. The flush
+pulse moves the write pointer back to the bind pointer without counting, and the bursts
+already issued finish as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Record buffer (``cq_ram_1r1w``)
+     - 16 x 256
+     - 4,096
+     - no
+   * - Burst queue (records per burst)
+     - 4 x 3
+     - 12
+     - yes
+   * - Buffer pointers, occupancy, unbound count, last flag
+     - 4 + 4 + 6 + 5 + 5 + 1
+     - 25
+     - yes
+   * - Issue pointer, tail, next record address, limit, settle count
+     - 20 + 20 + 35 + 3 + 2
+     - 80
+     - yes
+   * - Burst pointers and counts, records in flight, beat in burst
+     - 3 x 2 + 3 + 3 + 5 + 4
+     - 21
+     - yes
+   * - Address register (valid, address, length)
+     - 1 + 40 + 8
+     - 49
+     - yes
+   * - W register (valid and last, data)
+     - 2 + 64
+     - 66
+     - valid and last only
+   * - Response register, state, discard flag, counts
+     - 2 + 2 + 1 + 10
+     - 15
+     - yes
+
+Records are not messages, posteriors, channel terms or priors, so the record buffer does not
+count against the storage limit.
+
+Credits and deadlock
+~~~~~~~~~~~~~~~~~~~~
+
+The sequencer moves a round into position 11 only while five record places are free in the
+record queue, so the frame unit never waits for the queue and nothing ahead of the queue
+waits for the DMA. The DMA in turn needs only the bus and the host to make progress, never
+the chain:
+
+* The beats of an issued burst are already in the buffer, so they need only ``wready``, and
+  its response needs only the slave.
+* Unbound records become a burst once ``L`` of them are buffered or the newest ends a
+  result. When fewer than ``L`` are buffered and the newest does not end a result, the rest
+  of that result is already in the record queue, because the frame unit pushes a result's
+  records in consecutive cycles. If the buffer is full, at least 13 of its records are
+  bound and leave through the W channel, so room appears and the rest is taken.
+* With the ring full (``L`` is 0), the buffer fills, then the queue, the sequencer runs out
+  of record credits and stops shifting, and the round queue fills until ``tready`` falls.
+  Nothing is lost, and a host write of ``RING_HEAD`` that frees room restarts the chain
+  through the same steps in reverse.
+* In the error state records are dropped as they arrive, so an error never stops the chain.
+  In ``RING_DRAIN`` the buffer can fill, and it drains once the owed responses have arrived.
+
+A full ring therefore holds back up to 32 records, 16 in the buffer and 16 in the queue,
+before the chain stops.
+
 Storage count
 -------------
 
@@ -665,8 +836,8 @@ arrays of the RAM wrappers among them (125,312 bits). Note that the r1 stage als
 copy of the strength for each lane (4 x 16 x 4 = 256 bits) and the issue register one
 strength (4 x 4 = 16 bits). They hold no message or prior and are not counted. Counted,
 they would bring the total to 130,908 bits, still within the limit. Bus staging registers
-that carry a table word only in passing, the syndromes, the faults and the residuals are not
-counted.
+that carry a table word only in passing, the syndromes, the faults, the residuals and the
+records (the record queue and the DMA's 4,096-bit record buffer) are not counted.
 
 Checkers
 --------
@@ -691,7 +862,10 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
      - ``pready`` low in reset, only in an access phase, ``pslverr`` only with ``pready``.
        The requester keeps setup, access and wait-state order. Table requests only in an
        access phase, responses only to a request. Soft clear and swap request are one-cycle
-       pulses, and ``irq`` follows status and enable.
+       pulses, and no soft clear while one is busy. A ring setting write while the ring is
+       not idle gets ``pslverr``, a restart only on an accepted ring write while idle, an
+       error clear only on a write of ERR_STATUS bit 6 that no new error meets. ``irq``
+       follows status and enable.
    * - ``cq_cfg_tables_checker``
      - ``cq_cfg_tables``
      - A swap only while pending, the active bank stable outside a swap, pending and busy
@@ -734,17 +908,26 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        push is wanted, the record queue within its depth. One transfer per result, at most
        five records per result, credits returned only for queued results. Abort transfers
        carry no flips and no final flag, and each taken transfer returns one credit.
+   * - ``cq_result_dma_checker``
+     - ``cq_result_dma``
+     - Ports closed in reset, address and beat held until ready, whole-record bursts inside
+       one page, beats only after their burst is issued, at most four bursts between
+       address handshake and response. Buffer occupancy within 16, unbound within the
+       occupancy, write and bind pointers equal to the read pointer plus those counts,
+       bound records covered by records in flight. Burst queue pointers, count, records in
+       flight equal to the queue's sum, busy level. Bursts only in the running state outside
+       a clear, within the limit and settled, and in the running state the issue pointer
+       ahead of the tail by the records in flight. The tail frozen in the error states, the
+       error state entered on a failing response, unbound records gone after a discard,
+       issuing resumed only with no burst owed, restart only while idle, counts in range.
 
 The binds are grouped by area in ``cq_binds_frontend.sv``, ``cq_binds_store.sv``,
-``cq_binds_proc.sv`` and ``cq_binds_chain.sv``. The FIFO, RAM wrappers, reset synchronizer
+``cq_binds_proc.sv``, ``cq_binds_chain.sv`` and ``cq_binds_dma.sv``. The FIFO, RAM wrappers, reset synchronizer
 and prior lookup have no checker of their own.
 
 Not built yet
 -------------
 
-The result DMA is not built. The top holds the AXI4 master idle and takes every record from
-the record queue at once, so records are formed and then dropped. The soft clear exists
-only in part. It empties the ingest and holds the sequencer for its cycle, but the window,
-the commit unit and the record queue are not cleared. Note that the dropped records still
-count as written in the counters and in ``IRQ_STATUS``. No formal proof is built yet, and the
-reduced build is only elaborated and simulated.
+The soft clear exists only in part. It empties the ingest and holds the sequencer for its
+cycle, but the window, the commit unit and the record queue are not cleared. No formal
+proof is built yet, and the reduced build is only elaborated and simulated.
