@@ -258,8 +258,8 @@ beat has been taken, as AXI4 requires.
 
 An OKAY write response advances ``RING_TAIL`` past the burst's records, in issue order,
 and sets ``IRQ_STATUS.record written``. The records written counter counts those records.
-For a response handshaken in cycle ``c``, the new ``RING_TAIL`` can be read from cycle
-``c + 2``, and the counter and the status bit change at the end of cycle ``c + 2``.
+For a response handshaken in cycle ``c``, ``RING_TAIL`` changes at the end of cycle
+``c + 1``, and the counter and the status bit at the end of cycle ``c + 2``.
 
 The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
 16, and the sequencer lets a round move into the oldest window position only while five

@@ -72,7 +72,11 @@ module cq_regs_checker
   else $error("soft clear longer than one cycle");
 
   assert_clear_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_clear |-> !clear_active)
+  assert property (@(posedge clk) disable iff (!rst_n) soft_clear |-> !$past(
+      clear_active
+  ) && !$past(
+      soft_clear
+  ))
   else $error("soft clear requested while a clear runs");
 
   assert_swap_pulse :

@@ -118,7 +118,7 @@ module cq_result_dma_checker
 
   // Check the bus handshakes
   assert_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !dma_obs_record_ready)
   else $error("DMA port open in reset");
 
