@@ -346,10 +346,18 @@ Shifts, flush and abort
 A round or marker enters as soon as it reaches the head of the round queue and the chain
 can shift. Without a flush the chain waits for input and never invents an empty round. A
 flush starts when a final round or a marker enters, and ends when any round enters. While
-flushing, and while no entry may enter, the chain shifts in an empty round once 320 cycles
-have passed since the last shift. Empty rounds therefore only appear behind the end of an
-experiment, never between two rounds of one experiment, and the decoded result does not
-depend on arrival timing.
+flushing, the chain shifts in an empty round when all of these hold:
+
+* no entry may enter,
+* 320 cycles have passed since the last shift,
+* some position from 0 to 11 holds a valid round or a marker.
+
+The flush therefore stops at the shift that takes the last valid round or marker out of
+position 11, which is the twelfth shift after a final round entered if no other round
+follows it. That round has already committed in its slot at position 11, because both of
+its phases and its commit run without a further shift. Empty rounds only appear behind the
+end of an experiment, never between two rounds of one experiment, and the decoded result
+does not depend on arrival timing.
 
 When a marker enters, every round at positions 1 to 11 after the shift that belongs to the
 marker's experiment loses its valid flag. The round that leaves at that shift has already

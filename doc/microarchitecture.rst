@@ -497,7 +497,10 @@ commit unit shows ``commit_seq_shift_ready``.
 
 A flush starts when a final round or a marker enters and ends when any other round
 enters. While flushing, and while no head may enter, the sequencer shifts an empty round
-once ``timer_q`` has reached 320. The timer restarts at 1 with every shift and saturates.
+once ``timer_q`` has reached 320, provided that the registered window flag
+(``window_empty_q``) shows a valid round or a marker somewhere in the window. The flag lags
+a shift by two cycles, which the 320-cycle interval hides. The timer restarts at 1 with
+every shift and saturates.
 
 When a marker is at the head, it enters only when the experiment comparison of every
 position (``head_match_q``), made one cycle earlier, is current, so a marker waits at least

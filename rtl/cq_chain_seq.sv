@@ -101,7 +101,11 @@ module cq_chain_seq
   assign head_held = head_round && ingest_seq_head.first_round && cfg_seq_swap_pending &&
       !swap_done_q;
   assign entry_waiting = ingest_seq_head_valid && !head_held;
-  assign flush_ready = flushing_q && !entry_waiting && (timer_q >= TIMER_W'(FLUSH_INTERVAL));
+
+  // Flush only while a valid round or a marker is left in the window. The registered empty flag
+  // lags a shift by two cycles, far less than the flush interval.
+  assign flush_ready = flushing_q && !window_empty_q && !entry_waiting &&
+      (timer_q >= TIMER_W'(FLUSH_INTERVAL));
 
   // Compare experiment numbers a cycle ahead to keep them off the shift path. A marker enters
   // only once the comparison matches the head and window it is used with.

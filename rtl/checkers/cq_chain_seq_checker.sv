@@ -281,7 +281,7 @@ module cq_chain_seq_checker
   a_flush_rule :
   assert property (@(posedge clk) disable iff (!checking)
       shift_fire && !seq_ingest_pop |->
-      flushing_q && (since_shift_q >= FLUSH_INTERVAL) && head_may_not_enter)
+      flushing_q && !shadow_idle && (since_shift_q >= FLUSH_INTERVAL) && head_may_not_enter)
   else $error("chain_seq: empty round outside a flush");
 
   a_swap_rule :
