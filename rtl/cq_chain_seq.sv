@@ -30,6 +30,10 @@ module cq_chain_seq
     input logic obs_seq_ff_taken,
     input logic obs_seq_records_taken,
     input logic obs_seq_idle,
+    input logic obs_seq_ff_valid,
+
+    output cq_clear_t seq_core_clear,
+    input  logic      dma_seq_busy,
 
     output logic               seq_regs_window_empty,
     output logic               seq_regs_slot_done,
@@ -38,6 +42,13 @@ module cq_chain_seq
 
   localparam int unsigned FF_CREDIT_W = $clog2(FF_DEPTH + 1);
   localparam int unsigned RECORD_CREDIT_W = $clog2(RECORD_QUEUE_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    CLEAR_IDLE  = 2'd0,
+    CLEAR_STOP  = 2'd1,
+    CLEAR_FLUSH = 2'd2,
+    CLEAR_BUS   = 2'd3
+  } cq_clear_state_e;
 
   // Window position, kept from entry to retirement
   typedef struct packed {
@@ -52,46 +63,84 @@ module cq_chain_seq
     logic [SLOT_W-1:0] slot;
   } cq_seq_pos_t;
 
-  cq_seq_pos_t [         WINDOW-1:0]             window_q;
-  cq_seq_pos_t [         WINDOW-1:0]             window_d;
-  cq_seq_pos_t                                   entry_pos;
+  cq_seq_pos_t     [         WINDOW-1:0]             window_q;
+  cq_seq_pos_t     [         WINDOW-1:0]             window_d;
+  cq_seq_pos_t                                       entry_pos;
 
-  logic        [         SLOT_W-1:0]             next_slot_q;
-  logic        [        TIMER_W-1:0]             timer_q;
-  logic                                          flushing_q;
-  logic                                          swap_done_q;
-  logic                                          seq_cfg_swap_q;
-  logic        [    FF_CREDIT_W-1:0]             ff_credit_q;
-  logic        [RECORD_CREDIT_W-1:0]             record_credit_q;
-  logic                                          store_shift_valid_q;
-  logic        [         SLOT_W-1:0]             store_shift_slot_q;
-  logic        [      NUM_SIDES-1:0][CHECKS-1:0] store_shift_events_q;
-  logic                                          retire_push_q;
-  logic                                          window_empty_q;
+  logic            [         SLOT_W-1:0]             next_slot_q;
+  logic            [        TIMER_W-1:0]             timer_q;
+  logic                                              flushing_q;
+  logic                                              swap_done_q;
+  logic                                              seq_cfg_swap_q;
+  logic            [    FF_CREDIT_W-1:0]             ff_credit_q;
+  logic            [RECORD_CREDIT_W-1:0]             record_credit_q;
+  logic                                              store_shift_valid_q;
+  logic            [         SLOT_W-1:0]             store_shift_slot_q;
+  logic            [      NUM_SIDES-1:0][CHECKS-1:0] store_shift_events_q;
+  logic                                              retire_push_q;
+  logic                                              window_empty_q;
+  cq_clear_state_e                                   clear_state_q;
+  logic                                              clear_hold;
+  logic                                              clear_busy;
+  logic                                              clear_flush;
+  logic                                              phase_idle;
 
-  logic                                          head_round;
-  logic                                          head_marker;
-  logic                                          head_held;
-  logic                                          entry_waiting;
-  logic                                          entry_ready;
-  logic        [         WINDOW-1:0]             head_match_d;
-  logic        [         WINDOW-1:0]             head_match_q;
-  logic                                          head_match_fresh_q;
-  logic                                          flush_ready;
-  logic                                          marker_clears_next;
-  logic                                          credit_needed;
-  logic                                          credit_ok;
-  logic                                          shift_allowed;
-  logic                                          shift_fire;
-  logic                                          entry_fire;
-  logic                                          window_idle;
-  logic                                          swap_fire;
-  logic                                          credit_reserve;
-  logic                                          phase_start;
-  cq_phase_e                                     phase_current;
-  logic                                          unused_ctrl;
+  logic                                              head_round;
+  logic                                              head_marker;
+  logic                                              head_held;
+  logic                                              entry_waiting;
+  logic                                              entry_ready;
+  logic            [         WINDOW-1:0]             head_match_d;
+  logic            [         WINDOW-1:0]             head_match_q;
+  logic                                              head_match_fresh_q;
+  logic                                              flush_ready;
+  logic                                              marker_clears_next;
+  logic                                              credit_needed;
+  logic                                              credit_ok;
+  logic                                              shift_allowed;
+  logic                                              shift_fire;
+  logic                                              entry_fire;
+  logic                                              window_idle;
+  logic                                              swap_fire;
+  logic                                              credit_reserve;
+  logic                                              phase_start;
+  cq_phase_e                                         phase_current;
+  logic                                              unused_ctrl;
 
   assign unused_ctrl = regs_seq_ctrl.fault_record_enable;
+
+  // Soft clear: stop, wait for the started phases to drain, flush, then wait for the bus
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_state_q <= CLEAR_IDLE;
+    end else begin
+      case (clear_state_q)
+        CLEAR_IDLE: begin
+          if (regs_seq_ctrl.soft_clear) begin
+            clear_state_q <= CLEAR_STOP;
+          end
+        end
+        CLEAR_STOP: begin
+          if (phase_idle) begin
+            clear_state_q <= CLEAR_FLUSH;
+          end
+        end
+        CLEAR_FLUSH: clear_state_q <= CLEAR_BUS;
+        default: begin
+          if (!dma_seq_busy) begin
+            clear_state_q <= CLEAR_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign clear_busy = (clear_state_q != CLEAR_IDLE);
+  assign clear_hold = regs_seq_ctrl.soft_clear || clear_busy;
+  assign clear_flush = (clear_state_q == CLEAR_FLUSH);
+
+  assign seq_core_clear.active = clear_hold;
+  assign seq_core_clear.flush = clear_flush;
 
   // Classify the FIFO head
   assign head_round = ingest_seq_head_valid && !ingest_seq_head.abort_marker;
@@ -136,7 +185,7 @@ module cq_chain_seq
 
   // Decide the shift
   assign shift_fire = regs_seq_ctrl.enable && !regs_seq_ctrl.soft_clear && shift_allowed &&
-      commit_seq_shift_ready && credit_ok && (entry_ready || flush_ready);
+      commit_seq_shift_ready && credit_ok && (entry_ready || flush_ready) && !clear_busy;
   assign entry_fire = shift_fire && entry_ready;
   assign credit_reserve = shift_fire && credit_needed;
   assign seq_ingest_pop = entry_fire;
@@ -151,7 +200,7 @@ module cq_chain_seq
     end
   end
 
-  assign swap_fire = head_held && window_idle && commit_seq_idle && obs_seq_idle;
+  assign swap_fire = head_held && window_idle && commit_seq_idle && obs_seq_idle && !clear_hold;
 
   // Build the entering position
   always_comb begin
@@ -169,10 +218,16 @@ module cq_chain_seq
     end
   end
 
-  // Move every position one older, clearing an aborted experiment
+  // Move every position one older, clearing an aborted experiment. A soft clear drops every
+  // flag but keeps the slot numbers, so that the slots stay in arrival order.
   always_comb begin
     window_d = window_q;
-    if (shift_fire) begin
+    if (clear_flush) begin
+      for (int pos = 0; pos < WINDOW; pos++) begin
+        window_d[pos] = '0;
+        window_d[pos].slot = window_q[pos].slot;
+      end
+    end else if (shift_fire) begin
       window_d[0] = entry_pos;
       for (int pos = 1; pos < WINDOW; pos++) begin
         window_d[pos] = window_q[pos-1];
@@ -186,7 +241,7 @@ module cq_chain_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
-    end else if (shift_fire) begin
+    end else if (shift_fire || clear_flush) begin
       window_q <= window_d;
     end
   end
@@ -195,6 +250,9 @@ module cq_chain_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_slot_q <= '0;
+      timer_q <= '0;
+      flushing_q <= 1'b0;
+    end else if (clear_flush) begin
       timer_q <= '0;
       flushing_q <= 1'b0;
     end else begin
@@ -219,8 +277,7 @@ module cq_chain_seq
       seq_cfg_swap_q <= swap_fire;
       if (swap_fire) begin
         swap_done_q <= 1'b1;
-      end else if (regs_seq_ctrl.soft_clear || (entry_fire && head_round &&
-                                                ingest_seq_head.first_round)) begin
+      end else if (clear_flush || (entry_fire && head_round && ingest_seq_head.first_round)) begin
         swap_done_q <= 1'b0;
       end
     end
@@ -232,6 +289,10 @@ module cq_chain_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ff_credit_q <= FF_CREDIT_W'(FF_DEPTH);
+      record_credit_q <= RECORD_CREDIT_W'(RECORD_QUEUE_DEPTH);
+    end else if (clear_flush) begin
+      // The frame unit keeps the transfer it presents, which still holds its credit
+      ff_credit_q <= FF_CREDIT_W'(FF_DEPTH) - FF_CREDIT_W'(obs_seq_ff_valid && !obs_seq_ff_taken);
       record_credit_q <= RECORD_CREDIT_W'(RECORD_QUEUE_DEPTH);
     end else begin
       if (credit_reserve != obs_seq_ff_taken) begin
@@ -292,11 +353,14 @@ module cq_chain_seq
       .clk                    (clk),
       .rst_n                  (rst_n),
       .seq_phase_shift        (shift_fire),
+      .seq_phase_hold         (clear_hold),
+      .seq_phase_clear        (clear_flush),
       .seq_phase_retire_valid (window_d[WINDOW-1].valid),
       .seq_phase_timer        (timer_q),
       .proc_seq_status        (proc_seq_status),
       .commit_seq_shift_ready (commit_seq_shift_ready),
       .phase_seq_shift_allowed(shift_allowed),
+      .phase_seq_idle         (phase_idle),
       .phase_proc_start_q     (phase_start),
       .phase_proc_phase_q     (phase_current),
       .seq_commit_drain_z_q   (seq_commit_drain_z),

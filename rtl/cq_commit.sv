@@ -7,6 +7,7 @@ module cq_commit
     input logic rst_n,
 
     input cq_cfg_active_t cfg_commit_active,
+    input cq_clear_t      seq_commit_clear,
 
     input  logic       seq_commit_retire_push,
     input  cq_retire_t seq_commit_retire,
@@ -61,6 +62,8 @@ module cq_commit
   logic tail_fold_pending;
   cq_retire_t head_desc;
   logic desc_pop;
+  logic clear_flush;
+  logic unused_clear;
 
   // Engine
   cq_engine_e state_q;
@@ -86,6 +89,10 @@ module cq_commit
 
   assign head_desc = desc_q[head_q];
 
+  // A soft clear empties the queue, the engine and the busy counters in its flush cycle
+  assign clear_flush = seq_commit_clear.flush;
+  assign unused_clear = seq_commit_clear.active;
+
   // Window slot arithmetic
   function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] slot);
     return (slot == SLOT_W'(WINDOW - 1)) ? '0 : slot + 1'b1;
@@ -100,6 +107,16 @@ module cq_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      desc_z_drained_q <= '0;
+      desc_x_drained_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      z_ptr_q <= '0;
+      x_ptr_q <= '0;
+      count_q <= '0;
+      job_count_q <= '0;
+      tail_z_owed_q <= 1'b0;
+    end else if (clear_flush) begin
       desc_z_drained_q <= '0;
       desc_x_drained_q <= '0;
       head_q <= '0;
@@ -169,6 +186,10 @@ module cq_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q <= ENG_IDLE;
+      head_x_done_q <= 1'b0;
+      commit_obs_valid_q <= 1'b0;
+    end else if (clear_flush) begin
       state_q <= ENG_IDLE;
       head_x_done_q <= 1'b0;
       commit_obs_valid_q <= 1'b0;
@@ -273,6 +294,7 @@ module cq_commit
       .clk                       (clk),
       .rst_n                     (rst_n),
       .cfg_commit_active         (cfg_commit_active),
+      .engine_walk_clear         (clear_flush),
       .engine_walk_start         (walk_start),
       .engine_walk_side          (capture_z),
       .engine_walk_slot          (head_desc.slot),
@@ -306,6 +328,8 @@ module cq_commit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      busy_count_q <= '0;
+    end else if (clear_flush) begin
       busy_count_q <= '0;
     end else begin
       for (int side = 0; side < NUM_SIDES; side++) begin

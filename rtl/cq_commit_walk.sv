@@ -8,6 +8,7 @@ module cq_commit_walk
 
     input cq_cfg_active_t cfg_commit_active,
 
+    input logic              engine_walk_clear,
     input logic              engine_walk_start,
     input logic              engine_walk_side,
     input logic [SLOT_W-1:0] engine_walk_slot,
@@ -101,6 +102,9 @@ module cq_commit_walk
       index_active_q <= 1'b0;
       row_q <= '0;
       entry_q <= '0;
+    end else if (engine_walk_clear) begin
+      running_q <= 1'b0;
+      index_active_q <= 1'b0;
     end else begin
       if (engine_walk_start) begin
         running_q <= 1'b1;
@@ -140,7 +144,7 @@ module cq_commit_walk
     if (!rst_n) begin
       entry_valid_q <= 1'b0;
     end else begin
-      entry_valid_q <= index_issue && row_entry.valid;
+      entry_valid_q <= index_issue && row_entry.valid && !engine_walk_clear;
     end
   end
 
@@ -173,7 +177,7 @@ module cq_commit_walk
     if (!rst_n) begin
       mask_valid_q <= 1'b0;
     end else begin
-      mask_valid_q <= entry_valid_q;
+      mask_valid_q <= entry_valid_q && !engine_walk_clear;
     end
   end
 
@@ -197,7 +201,7 @@ module cq_commit_walk
     if (!rst_n) begin
       fold_valid_q <= 1'b0;
     end else begin
-      fold_valid_q <= mask_valid_q &&
+      fold_valid_q <= mask_valid_q && !engine_walk_clear &&
           (((mask_coupling_q == COUPLING_W'(1)) && live_1_q) ||
            ((mask_coupling_q == COUPLING_W'(2)) && live_2_q));
     end

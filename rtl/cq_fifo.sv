@@ -1,13 +1,15 @@
 // First-word fall-through FIFO
 
 module cq_fifo #(
-    parameter  int unsigned WIDTH   = 8,
-    parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH            = 8,
+    parameter  int unsigned DEPTH            = 4,
+    parameter  bit          CLEAR_KEEPS_HEAD = 1'b0,
+    localparam int unsigned ADDR_W           = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LEVEL_W          = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
     input  logic               rst_n,
+    input  logic               clear,
     input  logic               push,
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
@@ -20,12 +22,18 @@ module cq_fifo #(
 
   logic [ ADDR_W-1:0] write_ptr_q;
   logic [ ADDR_W-1:0] read_ptr_q;
+  logic [ ADDR_W-1:0] read_ptr_step;
   logic [LEVEL_W-1:0] level_q;
   logic               push_ok;
   logic               pop_ok;
+  logic               keep_head;
 
-  assign push_ok = push && (level_q != LEVEL_W'(DEPTH));
-  assign pop_ok  = pop && (level_q != '0);
+  assign push_ok = push && !clear && (level_q != LEVEL_W'(DEPTH));
+  assign pop_ok = pop && (level_q != '0);
+  assign read_ptr_step = (read_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+
+  // A clear may keep an entry that is being presented and not taken
+  assign keep_head = CLEAR_KEEPS_HEAD && (level_q != '0) && !pop_ok;
 
   // Storage
   cq_ram_1r1w #(
@@ -47,14 +55,19 @@ module cq_fifo #(
       read_ptr_q <= '0;
       level_q <= '0;
     end else begin
-      if (push_ok) begin
-        write_ptr_q <= (write_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
-      end
       if (pop_ok) begin
-        read_ptr_q <= (read_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+        read_ptr_q <= read_ptr_step;
       end
-      if (push_ok != pop_ok) begin
-        level_q <= push_ok ? level_q + 1'b1 : level_q - 1'b1;
+      if (clear) begin
+        write_ptr_q <= (pop_ok || keep_head) ? read_ptr_step : read_ptr_q;
+        level_q <= LEVEL_W'(keep_head);
+      end else begin
+        if (push_ok) begin
+          write_ptr_q <= (write_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
+        end
+        if (push_ok != pop_ok) begin
+          level_q <= push_ok ? level_q + 1'b1 : level_q - 1'b1;
+        end
       end
     end
   end

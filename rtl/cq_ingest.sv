@@ -12,10 +12,7 @@ module cq_ingest
     output logic              s_axis_tready,
     input  logic              s_axis_tlast,
 
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the soft clear reaches the ingest
-    input cq_ctrl_t regs_ingest_ctrl,
-    // verilator lint_on UNUSEDSIGNAL
+    input cq_clear_t seq_ingest_clear,
 
     // Round FIFO head
     output logic            ingest_seq_head_valid,
@@ -49,8 +46,8 @@ module cq_ingest
   logic [NUM_SIDES-1:0][CHECKS-1:0] prev_syn_q;
 
   // Clear, staging and events
-  logic clearing_q;
   logic clear_active;
+  logic clear_flush;
   logic [1:0] stage_count_q;
   cq_round_entry_t [1:0] stage_entry_q;
   logic [1:0] stage_kept;
@@ -67,6 +64,7 @@ module cq_ingest
   logic round_fifo_full;
   logic [LEVEL_W-1:0] round_fifo_free;
   logic [LEVEL_W-1:0] round_fifo_level;
+  logic unused_level;
 
   // Beat decode
   logic beat_valid_q;
@@ -106,7 +104,8 @@ module cq_ingest
 
   // Accept beats only out of reset and outside a clear, with room for a marker and a round
   // beyond the entries staged in front of the FIFO and the two a registered beat may add
-  assign clear_active = regs_ingest_ctrl.soft_clear || clearing_q;
+  assign clear_active = seq_ingest_clear.active;
+  assign clear_flush = seq_ingest_clear.flush;
   assign s_axis_tready = rst_n && !clear_active &&
       ({1'b0, round_fifo_free} >= (LEVEL_W + 1)'(stage_count_q) +
        (LEVEL_W + 1)'({beat_valid_q, 1'b0}) + (LEVEL_W + 1)'(2));
@@ -201,7 +200,7 @@ module cq_ingest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_count_q <= '0;
-    end else if (clear_active) begin
+    end else if (clear_flush) begin
       stage_count_q <= '0;
     end else begin
       stage_count_q <= stage_kept + stage_produced;
@@ -224,7 +223,7 @@ module cq_ingest
       beat_index_q   <= '0;
       skip_to_last_q <= 1'b0;
       round_live_q   <= 1'b0;
-    end else if (clear_active) begin
+    end else if (clear_flush) begin
       beat_index_q   <= '0;
       skip_to_last_q <= 1'b0;
       round_live_q   <= 1'b0;
@@ -263,7 +262,7 @@ module cq_ingest
       experiment_next_q <= '0;
       last_seq_q <= '0;
       expected_seq_q <= '0;
-    end else if (clear_active) begin
+    end else if (clear_flush) begin
       experiment_open_q <= 1'b0;
     end else begin
       if (header_beat) begin
@@ -291,16 +290,7 @@ module cq_ingest
     end
   end
 
-  // Drain the FIFO during a clear
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clearing_q <= 1'b0;
-    end else begin
-      clearing_q <= clear_active && (round_fifo_level > LEVEL_W'(1));
-    end
-  end
-
-  assign round_fifo_pop = clear_active ? round_fifo_not_empty : seq_ingest_pop;
+  assign round_fifo_pop = seq_ingest_pop;
 
   cq_fifo #(
       .WIDTH(ENTRY_BITS),
@@ -308,6 +298,7 @@ module cq_ingest
   ) u_round_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear_flush),
       .push     (round_fifo_push),
       .push_data(round_fifo_push_entry),
       .pop      (round_fifo_pop),
@@ -317,6 +308,8 @@ module cq_ingest
       .free     (round_fifo_free),
       .level    (round_fifo_level)
   );
+
+  assign unused_level = ^round_fifo_level;
 
   assign ingest_seq_head_valid = round_fifo_not_empty && !clear_active;
   assign ingest_seq_head = cq_round_entry_t'(round_fifo_head);

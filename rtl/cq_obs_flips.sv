@@ -6,6 +6,7 @@ module cq_obs_flips
     input logic clk,
     input logic rst_n,
 
+    input logic                                frame_flips_clear,
     input logic                                frame_flips_start,
     input logic [NUM_SIDES-1:0][DATA_VARS-1:0] frame_flips_faults,
 
@@ -40,6 +41,10 @@ module cq_obs_flips
       request_active_q <= 1'b0;
       request_index_q <= '0;
       request_q <= '0;
+    end else if (frame_flips_clear) begin
+      running_q <= 1'b0;
+      request_active_q <= 1'b0;
+      request_q.valid <= 1'b0;
     end else begin
       if (frame_flips_start) begin
         running_q <= 1'b1;
@@ -66,6 +71,9 @@ module cq_obs_flips
   // Register the returned row
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      data_valid_q <= 1'b0;
+      row_valid_q  <= 1'b0;
+    end else if (frame_flips_clear) begin
       data_valid_q <= 1'b0;
       row_valid_q  <= 1'b0;
     end else begin

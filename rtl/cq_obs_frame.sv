@@ -6,7 +6,8 @@ module cq_obs_frame
     input logic clk,
     input logic rst_n,
 
-    input cq_ctrl_t regs_obs_ctrl,
+    input cq_ctrl_t  regs_obs_ctrl,
+    input cq_clear_t seq_obs_clear,
 
     input  logic       commit_obs_valid,
     output logic       obs_commit_ready,
@@ -114,13 +115,19 @@ module cq_obs_frame
   cq_event_t                                           event_q;
   logic                                                unused_queue;
   logic                                                unused_ctrl;
+  logic                                                clear_active;
+  logic                                                clear_flush;
 
   assign unused_queue = ^{ff_free, ff_level, record_free, record_level, tag_not_empty, tag_full,
                           tag_free, tag_level};
   assign unused_ctrl = regs_obs_ctrl.enable ^ regs_obs_ctrl.soft_clear;
 
+  // Hold records back during a soft clear and drop everything queued in its flush cycle
+  assign clear_active = seq_obs_clear.active;
+  assign clear_flush = seq_obs_clear.flush;
+
   // Take one commit result at a time
-  assign obs_commit_ready = (state_q == OBS_IDLE);
+  assign obs_commit_ready = (state_q == OBS_IDLE) && !clear_flush;
   assign obs_seq_idle = (state_q == OBS_IDLE);
   assign accept = commit_obs_valid && obs_commit_ready;
 
@@ -141,6 +148,7 @@ module cq_obs_frame
   cq_obs_flips u_obs_flips (
       .clk               (clk),
       .rst_n             (rst_n),
+      .frame_flips_clear (clear_flush),
       .frame_flips_start (accept && commit_obs_data.round_valid),
       .frame_flips_faults(data_faults),
       .obs_cfg_row_req   (obs_cfg_row_req),
@@ -154,6 +162,8 @@ module cq_obs_frame
   // Step through a result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q <= OBS_IDLE;
+    end else if (clear_flush) begin
       state_q <= OBS_IDLE;
     end else begin
       case (state_q)
@@ -203,6 +213,11 @@ module cq_obs_frame
       rounds_q <= '0;
       frame_experiment_q <= '0;
       frame_open_q <= 1'b0;
+    end else if (clear_flush) begin
+      frame_q <= '0;
+      rounds_q <= '0;
+      frame_experiment_q <= '0;
+      frame_open_q <= 1'b0;
     end else if (ff_push) begin
       if (result_q.round_valid) begin
         frame_q <= report_frame;
@@ -233,15 +248,18 @@ module cq_obs_frame
   end
 
   assign ff_wanted = (state_q == OBS_FRAME);
-  assign ff_push = ff_wanted && !ff_full;
+  assign ff_push = ff_wanted && !ff_full && !clear_flush;
   assign ff_pop = ff_valid && ff_ready;
 
+  // Keep the presented transfer through a clear, because ff_valid may not fall before ff_ready
   cq_fifo #(
-      .WIDTH(FF_W),
-      .DEPTH(FF_DEPTH)
+      .WIDTH           (FF_W),
+      .DEPTH           (FF_DEPTH),
+      .CLEAR_KEEPS_HEAD(1'b1)
   ) u_ff_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear_flush),
       .push     (ff_push),
       .push_data(ff_push_data),
       .pop      (ff_pop),
@@ -257,6 +275,8 @@ module cq_obs_frame
   // Plan the records of the result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      plan_q <= '0;
+    end else if (clear_flush) begin
       plan_q <= '0;
     end else if (ff_push) begin
       plan_q[STEP_FIRST] <= 1'b1;
@@ -281,7 +301,7 @@ module cq_obs_frame
   end
 
   assign record_wanted = (state_q == OBS_OUT);
-  assign record_push = record_wanted && !record_full;
+  assign record_push = record_wanted && !record_full && !clear_flush;
   assign record_push_last = record_push && (plan_rest == '0);
 
   // Form the record of the current step
@@ -341,6 +361,7 @@ module cq_obs_frame
   ) u_record_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear_flush),
       .push     (record_push),
       .push_data(record_push_data),
       .pop      (record_pop),
@@ -357,6 +378,7 @@ module cq_obs_frame
   ) u_record_tag_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear_flush),
       .push     (record_push),
       .push_data(record_push_last),
       .pop      (record_pop),
@@ -367,7 +389,7 @@ module cq_obs_frame
       .level    (tag_level)
   );
 
-  assign obs_dma_record_valid = record_not_empty;
+  assign obs_dma_record_valid = record_not_empty && !clear_active;
   assign obs_dma_record_last = tag_head;
   assign record_pop = obs_dma_record_valid && dma_obs_record_ready;
 

@@ -7,12 +7,15 @@ module cq_seq_phase
     input logic rst_n,
 
     input logic                           seq_phase_shift,
+    input logic                           seq_phase_hold,
+    input logic                           seq_phase_clear,
     input logic                           seq_phase_retire_valid,
     input logic            [ TIMER_W-1:0] seq_phase_timer,
     input cq_proc_status_t [NUM_PROC-1:0] proc_seq_status,
     input logic                           commit_seq_shift_ready,
 
     output logic      phase_seq_shift_allowed,
+    output logic      phase_seq_idle,
     output logic      phase_proc_start_q,
     output cq_phase_e phase_proc_phase_q,
 
@@ -67,7 +70,7 @@ module cq_seq_phase
   // Phase A starts with the shift itself
   assign phase_seq_shift_allowed = (stage_q == STAGE_B) && issue_clear &&
       drain_clear[PHASE_A] && !z_block;
-  assign start_b = (stage_q == STAGE_A) && issue_clear && drain_clear[PHASE_B];
+  assign start_b = (stage_q == STAGE_A) && issue_clear && drain_clear[PHASE_B] && !seq_phase_hold;
   assign start_any = seq_phase_shift || start_b;
   assign start_phase = start_b ? PHASE_B : PHASE_A;
 
@@ -107,9 +110,16 @@ module cq_seq_phase
 
   assign slot_done = phase_seq_shift_allowed && !slot_reported_q;
 
+  // Every started phase has issued and drained
+  assign phase_seq_idle = (issue_wait_q == '0) && (drain_wait_q == '0);
+
   // Slot stage and phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stage_q <= STAGE_B;
+      phase_proc_phase_q <= PHASE_B;
+      phase_proc_start_q <= 1'b0;
+    end else if (seq_phase_clear) begin
       stage_q <= STAGE_B;
       phase_proc_phase_q <= PHASE_B;
       phase_proc_start_q <= 1'b0;
@@ -132,6 +142,10 @@ module cq_seq_phase
       issue_wait_q   <= '0;
       drain_wait_q   <= '0;
       retire_valid_q <= 1'b0;
+    end else if (seq_phase_clear) begin
+      issue_wait_q   <= '0;
+      drain_wait_q   <= '0;
+      retire_valid_q <= 1'b0;
     end else begin
       for (int proc = 0; proc < NUM_PROC; proc++) begin
         if (start_any) begin
@@ -151,6 +165,8 @@ module cq_seq_phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       z_due_q <= 1'b0;
+    end else if (seq_phase_clear) begin
+      z_due_q <= 1'b0;
     end else if (drain_z && retire_valid_q) begin
       z_due_q <= 1'b1;
     end else if (commit_seq_shift_ready) begin
@@ -165,6 +181,11 @@ module cq_seq_phase
       seq_commit_drain_x_q <= 1'b0;
       seq_regs_slot_done_q <= 1'b0;
       seq_regs_slot_cycles_q <= '0;
+      slot_reported_q <= 1'b1;
+    end else if (seq_phase_clear) begin
+      seq_commit_drain_z_q <= 1'b0;
+      seq_commit_drain_x_q <= 1'b0;
+      seq_regs_slot_done_q <= 1'b0;
       slot_reported_q <= 1'b1;
     end else begin
       seq_commit_drain_z_q <= drain_z;

@@ -180,7 +180,7 @@ module cq_top
       .s_axis_tvalid        (s_axis_tvalid),
       .s_axis_tready        (s_axis_tready),
       .s_axis_tlast         (s_axis_tlast),
-      .regs_ingest_ctrl     (regs_core_ctrl),
+      .seq_ingest_clear     (seq_core_clear),
       .ingest_seq_head_valid(ingest_seq_head_valid),
       .ingest_seq_head      (ingest_seq_head),
       .seq_ingest_pop       (seq_ingest_pop),
@@ -209,6 +209,9 @@ module cq_top
       .obs_seq_ff_taken      (obs_seq_ff_taken),
       .obs_seq_records_taken (obs_seq_records_taken),
       .obs_seq_idle          (obs_seq_idle),
+      .obs_seq_ff_valid      (ff_valid),
+      .seq_core_clear        (seq_core_clear),
+      .dma_seq_busy          (dma_seq_busy),
       .seq_regs_window_empty (seq_regs_window_empty),
       .seq_regs_slot_done    (seq_regs_slot_done),
       .seq_regs_slot_cycles  (seq_regs_slot_cycles)
@@ -275,6 +278,7 @@ module cq_top
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
       .cfg_commit_active          (cfg_core_active),
+      .seq_commit_clear           (seq_core_clear),
       .seq_commit_retire_push     (seq_commit_retire_push),
       .seq_commit_retire          (seq_commit_retire),
       .seq_commit_drain_z         (seq_commit_drain_z),
@@ -299,6 +303,7 @@ module cq_top
       .clk                  (clk),
       .rst_n                (rst_n_sync),
       .regs_obs_ctrl        (regs_core_ctrl),
+      .seq_obs_clear        (seq_core_clear),
       .commit_obs_valid     (commit_obs_valid),
       .obs_commit_ready     (obs_commit_ready),
       .commit_obs_data      (commit_obs_data),
@@ -318,7 +323,6 @@ module cq_top
   );
 
   // Soft clear and ring settings, until the sequencer and registers drive them
-  assign seq_core_clear = '0;
   assign regs_dma_ring = '0;
 
   // Result DMA

@@ -17,6 +17,11 @@ bind cq_chain_seq cq_chain_seq_checker u_chain_seq_checker (
     .obs_seq_idle          (obs_seq_idle),
     .obs_seq_ff_taken      (obs_seq_ff_taken),
     .obs_seq_records_taken (obs_seq_records_taken),
+    .obs_seq_ff_valid      (obs_seq_ff_valid),
+    .soft_clear            (regs_seq_ctrl.soft_clear),
+    .seq_core_clear        (seq_core_clear),
+    .clear_busy            (clear_busy),
+    .dma_seq_busy          (dma_seq_busy),
     .shift_fire            (shift_fire),
     .ff_credit_q           (ff_credit_q),
     .record_credit_q       (record_credit_q)
@@ -26,6 +31,7 @@ bind cq_chain_seq cq_chain_seq_checker u_chain_seq_checker (
 bind cq_top cq_commit_checker u_commit_checker (
     .clk                      (clk),
     .rst_n                    (rst_n_sync),
+    .seq_core_clear           (seq_core_clear),
     .seq_commit_retire_push   (seq_commit_retire_push),
     .seq_commit_retire        (seq_commit_retire),
     .seq_commit_drain_z       (seq_commit_drain_z),
@@ -47,6 +53,7 @@ bind cq_top cq_commit_checker u_commit_checker (
 bind cq_obs_frame cq_obs_frame_checker u_obs_frame_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .seq_obs_clear        (seq_obs_clear),
     .commit_obs_valid     (commit_obs_valid),
     .obs_commit_ready     (obs_commit_ready),
     .commit_obs_data      (commit_obs_data),

@@ -8,12 +8,14 @@ bind cq_ingest cq_ingest_checker u_ingest_checker (
     .s_axis_tready        (s_axis_tready),
     .s_axis_tlast         (s_axis_tlast),
     .clear_active         (clear_active),
+    .clear_flush          (clear_flush),
     .ingest_seq_head_valid(ingest_seq_head_valid),
     .ingest_seq_head      (ingest_seq_head),
     .seq_ingest_pop       (seq_ingest_pop),
     .round_fifo_push      (round_fifo_push),
     .round_fifo_full      (round_fifo_full),
     .round_fifo_free      (round_fifo_free),
+    .stage_count_q        (stage_count_q),
     .stage_kept           (stage_kept),
     .stage_produced       (stage_produced)
 );

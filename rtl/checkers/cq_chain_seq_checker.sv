@@ -19,10 +19,19 @@ module cq_chain_seq_checker
     input logic                                               obs_seq_idle,
     input logic                                               obs_seq_ff_taken,
     input logic                                               obs_seq_records_taken,
+    input logic                                               obs_seq_ff_valid,
+    input logic                                               soft_clear,
+    input cq_clear_t                                          seq_core_clear,
+    input logic                                               clear_busy,
+    input logic                                               dma_seq_busy,
     input logic                                               shift_fire,
     input logic            [          $clog2(FF_DEPTH+1)-1:0] ff_credit_q,
     input logic            [$clog2(RECORD_QUEUE_DEPTH+1)-1:0] record_credit_q
 );
+
+  // Longest time from a soft clear request to its flush, from the phase bound in the
+  // microarchitecture
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 512;
 
   // Check only once a first reset has cleared the design. The flag starts at zero in
   // simulation, before any reset, so it carries an initial value on purpose.
@@ -69,11 +78,17 @@ module cq_chain_seq_checker
   int unsigned                 drained_count_q     [NUM_PROC];
   int unsigned                 starts_in_slot_q;
   logic                        shift_barrier_ok;
+  logic                        phases_drained;
   logic                        start_barrier_ok;
 
   // Output reservations
   int                          ff_reserved_q;
   int                          record_groups_q;
+
+  // Soft clear progress
+  logic                        clear_request;
+  logic                        clear_flushed_q;
+  int unsigned                 clear_wait_q;
 
   logic                        unused_fields;
 
@@ -83,6 +98,7 @@ module cq_chain_seq_checker
                            seq_commit_retire.first_round, seq_commit_retire.final_round};
 
   assign entry_marker = seq_ingest_pop && ingest_seq_head.abort_marker;
+  assign clear_request = soft_clear && !clear_busy;
 
   always_comb begin
     shadow_entry = '0;
@@ -126,6 +142,10 @@ module cq_chain_seq_checker
       flushing_q <= 1'b0;
       since_shift_q <= 0;
       expected_slot_q <= '0;
+    end else if (seq_core_clear.flush) begin
+      shadow_q <= '0;
+      flushing_q <= 1'b0;
+      since_shift_q <= 0;
     end else begin
       if (shift_fire) begin
         shadow_q <= shadow_d;
@@ -184,6 +204,8 @@ module cq_chain_seq_checker
       end
       if (shift_fire) begin
         starts_in_slot_q <= 0;
+      end else if (seq_core_clear.flush) begin
+        starts_in_slot_q <= 2;
       end else if (seq_proc_ctrl.start) begin
         starts_in_slot_q <= starts_in_slot_q + 1;
       end
@@ -201,11 +223,14 @@ module cq_chain_seq_checker
   // Count the pulses that each decision saw
   always_comb begin
     shift_barrier_ok = (starts_in_slot_q == 2);
+    phases_drained   = 1'b1;
     start_barrier_ok = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
       shift_barrier_ok &= (issued_count_q[proc] + (proc_seq_status[proc].issued ? 1 : 0) ==
                            start_count_q) &&
           (drained_count_q[proc] + (proc_seq_status[proc].drained ? 1 : 0) + 1 >= start_count_q);
+      phases_drained &= (issued_count_q[proc] == start_count_q) &&
+          (drained_count_q[proc] == start_count_q);
     end
   end
 
@@ -214,11 +239,32 @@ module cq_chain_seq_checker
     if (!rst_n) begin
       ff_reserved_q   <= 0;
       record_groups_q <= 0;
+    end else if (seq_core_clear.flush) begin
+      ff_reserved_q   <= (obs_seq_ff_valid && !obs_seq_ff_taken) ? 1 : 0;
+      record_groups_q <= 0;
     end else begin
       ff_reserved_q <= ff_reserved_q + ((shift_fire && moving_needs_credit) ? 1 : 0) -
           (obs_seq_ff_taken ? 1 : 0);
       record_groups_q <= record_groups_q + ((shift_fire && moving_needs_credit) ? 1 : 0) -
           (obs_seq_records_taken ? 1 : 0);
+    end
+  end
+
+  // Time each soft clear from its request to its flush
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_flushed_q <= 1'b0;
+      clear_wait_q <= 0;
+    end else if (clear_request) begin
+      clear_flushed_q <= 1'b0;
+      clear_wait_q <= 1;
+    end else begin
+      if (seq_core_clear.flush) begin
+        clear_flushed_q <= 1'b1;
+      end
+      if (clear_busy && !clear_flushed_q && !seq_core_clear.flush) begin
+        clear_wait_q <= clear_wait_q + 1;
+      end
     end
   end
 
@@ -304,5 +350,44 @@ module cq_chain_seq_checker
       (int'(ff_credit_q) == FF_DEPTH - ff_reserved_q) &&
       (int'(record_credit_q) == RECORD_QUEUE_DEPTH - RECORDS_PER_ROUND * record_groups_q))
   else $error("chain_seq: credits differ from the reservations");
+
+  a_clear_active :
+  assert property (@(posedge clk) disable iff (!checking)
+      (soft_clear || clear_busy) == seq_core_clear.active)
+  else $error("chain_seq: clear active differs from the request and the clear state");
+
+  a_clear_holds_chain :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_core_clear.active |-> !shift_fire && !seq_ingest_pop)
+  else $error("chain_seq: shift or pop during a soft clear");
+
+  a_clear_no_start :
+  assert property (@(posedge clk) disable iff (!checking) seq_core_clear.active && $past(
+      seq_core_clear.active
+  ) |-> !seq_proc_ctrl.start)
+  else $error("chain_seq: phase start during a soft clear");
+
+  a_clear_flush_once :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_core_clear.flush |-> clear_busy && !clear_flushed_q)
+  else $error("chain_seq: flush outside a soft clear or twice in one clear");
+
+  a_clear_flush_stopped :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_core_clear.flush |-> !seq_proc_ctrl.start && phases_drained)
+  else $error("chain_seq: flush before every started phase has drained");
+
+  a_clear_ends :
+  assert property (@(posedge clk) disable iff (!checking) $fell(
+      clear_busy
+  ) |-> clear_flushed_q && $past(
+      !dma_seq_busy
+  ))
+  else $error("chain_seq: soft clear ended without a flush or with the DMA busy");
+
+  a_clear_duration :
+  assert property (@(posedge clk) disable iff (!checking)
+      clear_busy && !clear_flushed_q |-> clear_wait_q <= CLEAR_FLUSH_LIMIT)
+  else $error("chain_seq: soft clear took more than %0d cycles to its flush", CLEAR_FLUSH_LIMIT);
 
 endmodule

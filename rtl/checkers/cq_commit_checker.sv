@@ -5,6 +5,7 @@ module cq_commit_checker
 (
     input logic                                     clk,
     input logic                                     rst_n,
+    input cq_clear_t                                seq_core_clear,
     input logic                                     seq_commit_retire_push,
     input cq_retire_t                               seq_commit_retire,
     input logic                                     seq_commit_drain_z,
@@ -129,8 +130,9 @@ module cq_commit_checker
     end
   end
 
+  // A soft clear empties the unit, so the history restarts with it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || seq_core_clear.flush) begin
       push_count_q <= 0;
       z_drain_count_q <= 0;
       x_drain_count_q <= 0;
@@ -267,7 +269,7 @@ module cq_commit_checker
   else $error("commit: result before both captures");
 
   a_result_held :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!checking || seq_core_clear.flush)
       commit_obs_valid && !obs_commit_ready |=> commit_obs_valid && $stable(
       commit_obs_data
   ))

@@ -1,11 +1,13 @@
 // FIFO checker
 
 module cq_fifo_checker #(
-    parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH            = 4,
+    parameter  bit          CLEAR_KEEPS_HEAD = 1'b0,
+    localparam int unsigned LEVEL_W          = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
     input logic               rst_n,
+    input logic               clear,
     input logic               push,
     input logic               pop,
     input logic               not_empty,
@@ -15,7 +17,7 @@ module cq_fifo_checker #(
 
   // Refuse overflow and underflow
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop))
+  assert property (@(posedge clk) disable iff (!rst_n) push && !clear |-> (!full || pop))
   else $error("fifo: push while full");
 
   a_no_pop_when_empty :
@@ -29,9 +31,17 @@ module cq_fifo_checker #(
 
   a_level_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (push && !full && !(pop && not_empty)) |=> (level == $past(
+      (push && !clear && !full && !(pop && not_empty)) |=> (level == $past(
       level
   ) + 1'b1))
   else $error("fifo: push not counted");
+
+  // Empty on a clear, apart from a head that is kept
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |=> (level == LEVEL_W'(CLEAR_KEEPS_HEAD && $past(
+      not_empty && !pop
+  ))))
+  else $error("fifo: entries left after a clear");
 
 endmodule

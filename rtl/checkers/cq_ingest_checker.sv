@@ -12,12 +12,14 @@ module cq_ingest_checker
     input logic                          s_axis_tready,
     input logic                          s_axis_tlast,
     input logic                          clear_active,
+    input logic                          clear_flush,
     input logic                          ingest_seq_head_valid,
     input cq_round_entry_t               ingest_seq_head,
     input logic                          seq_ingest_pop,
     input logic                          round_fifo_push,
     input logic                          round_fifo_full,
     input logic            [LEVEL_W-1:0] round_fifo_free,
+    input logic            [        1:0] stage_count_q,
     input logic            [        1:0] stage_kept,
     input logic            [        1:0] stage_produced
 );
@@ -72,5 +74,16 @@ module cq_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ({1'b0, stage_kept} + {1'b0, stage_produced}) <= 3'd2)
   else $error("staging registers overflow");
+
+  // Check the soft clear
+  assert_clear_holds_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_active |-> !round_fifo_push && !ingest_seq_head_valid)
+  else $error("round queue pushed or offered during a soft clear");
+
+  assert_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_flush |=> (round_fifo_free == LEVEL_W'(ROUND_FIFO_DEPTH)) && (stage_count_q == '0))
+  else $error("round queue or staging not empty after a soft clear flush");
 
 endmodule

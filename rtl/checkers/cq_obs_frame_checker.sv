@@ -5,6 +5,7 @@ module cq_obs_frame_checker
 (
     input logic           clk,
     input logic           rst_n,
+    input cq_clear_t      seq_obs_clear,
     input logic           commit_obs_valid,
     input logic           obs_commit_ready,
     input cq_commit_t     commit_obs_data,
@@ -54,7 +55,7 @@ module cq_obs_frame_checker
 
   // Count results, transfers and records
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || seq_obs_clear.flush) begin
       accepted_q <= 0;
       ff_pushed_q <= 0;
       groups_pushed_q <= 0;
@@ -90,7 +91,7 @@ module cq_obs_frame_checker
   else $error("obs_frame: feed-forward transfer dropped or changed before ready");
 
   a_record_held :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!checking || seq_obs_clear.active)
       obs_dma_record_valid && !dma_obs_record_ready |=>
       obs_dma_record_valid && $stable(
       obs_dma_record
@@ -133,5 +134,15 @@ module cq_obs_frame_checker
   assert property (@(posedge clk) disable iff (!checking)
       obs_seq_ff_taken == (ff_valid && ff_ready))
   else $error("obs_frame: feed-forward credit return without a transfer");
+
+  a_clear_holds_records :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_obs_clear.active |-> !obs_dma_record_valid)
+  else $error("obs_frame: record offered during a soft clear");
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_obs_clear.flush |=> obs_commit_ready && !obs_dma_record_valid && (records_queued_q == 0))
+  else $error("obs_frame: unit not idle and empty after a soft clear flush");
 
 endmodule
