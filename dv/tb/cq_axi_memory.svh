@@ -71,6 +71,8 @@ class cq_axi_memory;
   longint end_address_cycle[int];
   longint last_error_cycle = -1;
   longint last_address_cycle = -1;
+  cq_burst presented = null;
+  int unsigned address_waits = 0;
 
   function new(virtual cq_axi_if vif, cq_env env);
     this.vif = vif;
@@ -89,6 +91,7 @@ class cq_axi_memory;
   // Forget every burst and the ring, as rst_n does
   function void reset_state();
     flight.delete();
+    presented = null;
     buffered.delete();
     buffered_last.delete();
     exposed.delete();
@@ -172,7 +175,9 @@ class cq_axi_memory;
       end
       in_reset = 0;
       check_levels();
-      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) on_address();
+      // A burst is issued when awvalid rises, and its beats may start before awready
+      if (vif.awvalid === 1'b1 && presented == null) on_address();
+      if (vif.awvalid === 1'b1 && vif.awready === 1'b1) on_address_taken();
       if (vif.wvalid === 1'b1 && vif.wready === 1'b1) on_beat();
       if (vif.bvalid === 1'b1 && vif.bready === 1'b1) on_response();
     end
@@ -277,10 +282,20 @@ class cq_axi_memory;
     burst.first = issue_count;
     issue_count += burst.records;
     flight.push_back(burst);
+    presented = burst;
     if (env.cfg.verbose > 1) begin
       $display("[tb] %0d: burst %0d at %h, %0d records, ring index %0d, %0d in flight", env.cycle,
                burst.number, burst.addr, burst.records, burst.first % ring_records(), flight.size());
     end
+  endfunction
+
+  function void on_address_taken();
+    if (presented == null) return;
+    if (vif.awaddr !== presented.addr || (int'(vif.awlen) + 1) / RECORD_BEATS != presented.records) begin
+      env.fail($sformatf("burst %0d changed its address or length before awready", presented.number));
+    end
+    if (env.cycle != presented.aw_cycle) address_waits++;
+    presented = null;
   endfunction
 
   function void on_beat();

@@ -42,7 +42,7 @@ class cq_ring_host;
     longint available;
     longint take;
     polls++;
-    first_history = memory.tail_history.size() - 1;
+    first_history = (memory.tail_history.size() > 2) ? memory.tail_history.size() - 3 : 0;
     env.read(REG_RING_TAIL, tail_value);
     if (!env.probe.rst_n) return;
 
