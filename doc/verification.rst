@@ -202,10 +202,8 @@ that cannot change any output are proved equivalent with a proof file beside the
 Not covered yet
 ---------------
 
-The ring tests are listed in ``dv/known_issues.list`` until the result DMA and the soft
-clear are built, so their checks have not run against the block yet. The dropped count
-takes a record that leaves the frame unit in the cycle that an ``ERR_STATUS`` write clears
-the response error as dropped. A swap request that
+The dropped count takes a record that leaves the frame unit in the cycle that an
+``ERR_STATUS`` write clears the response error as dropped. A swap request that
 meets a first round already at the head of the round queue is not tested, because the model
 cannot see when a round reaches the head. The testbench therefore waits for the window to
 empty after a swap before it requests the next one. When a bound assertion fails, the
