@@ -162,7 +162,8 @@ of the cycles.
      - no unread record overwritten, the chain stops and resumes, no round lost
    * - ``top_ring_errors``
      - SLVERR and DECERR on the first, second and last of four bursts in flight, the error
-       cleared while later answers are owed
+       cleared while later answers are owed, and clears that complete in the cycle of a
+       failing answer or one cycle after it
      - ``ERR_STATUS``, ``IRQ_STATUS`` and ``irq``, the frozen tail, the records dropped
        counter, no record exposed unwritten, no address before the failed group has
        answered, the restart at ``RING_TAIL``

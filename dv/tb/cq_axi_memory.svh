@@ -26,6 +26,7 @@ class cq_axi_memory;
   int response_credit = -1;
   bit [1:0] planned_response[int unsigned];
   bit respond_with_head_write = 0;
+  time respond_time = 0;
   bit response_taken = 0;
 
   // Ring that software sets up, and the ring as the block holds it
@@ -70,6 +71,9 @@ class cq_axi_memory;
   longint end_port_cycle[int];
   longint end_address_cycle[int];
   longint last_error_cycle = -1;
+  time last_error_time = 0;
+  time last_edge = 0;
+  time period = 0;
   longint last_address_cycle = -1;
   cq_burst presented = null;
   int unsigned address_waits = 0;
@@ -157,6 +161,7 @@ class cq_axi_memory;
       return env.apb_vif.psel === 1'b1 && env.apb_vif.penable === 1'b1 && env.apb_vif.pwrite === 1'b1 &&
           env.apb_vif.paddr === REG_RING_HEAD && env.apb_vif.pready === 1'b1;
     end
+    if (respond_time != 0) return $time == respond_time;
     return 1;
   endfunction
 
@@ -174,6 +179,8 @@ class cq_axi_memory;
         continue;
       end
       in_reset = 0;
+      period = $time - last_edge;
+      last_edge = $time;
       check_levels();
       // A burst is issued when awvalid rises, and its beats may start before awready
       if (vif.awvalid === 1'b1 && presented == null) on_address();
@@ -393,6 +400,7 @@ class cq_axi_memory;
     buffered_last.delete();
     dma_error = 1;
     last_error_cycle = env.cycle;
+    last_error_time = $time;
     env.on_dma_error();
   endfunction
 
@@ -410,6 +418,13 @@ class cq_axi_memory;
   // Register writes that the ring follows
   function void on_error_clear();
     if (!dma_error) return;
+
+    // A clear that completes with or one cycle after a failing answer leaves the error set
+    if (last_error_time != 0 && $time - last_error_time <= period) begin
+      $display("[tb] %0d: response error clear meets a failing answer %0d cycles earlier, the error stays",
+               env.cycle, ($time - last_error_time) / period);
+      return;
+    end
     dma_error = 0;
     error_clear_time = $time;
     restart_wait = (stale_left != 0);

@@ -258,7 +258,10 @@ class cq_env;
   endfunction
 
   // Register callbacks
+  time last_apb_time = 0;
+
   function void on_apb(bit write, bit [15:0] addr, bit [31:0] wdata, bit [31:0] rdata, bit error);
+    last_apb_time = $time;
     if (write) begin
       progress();
       if (!error || !is_ring_setting(addr)) model.apb_write(addr, wdata);

@@ -204,6 +204,8 @@ class cq_ring_tests extends cq_tests;
     for (int n = 0; n < 6; n++) begin
       error_case(positions[n%3], (n < 3) ? RespSlverr : RespDecerr);
     end
+    clear_meets_failure(0);
+    clear_meets_failure(1);
     gen.experiment_rounds(10);
     stream_rounds();
     env.drain();
@@ -255,6 +257,65 @@ class cq_ring_tests extends cq_tests;
     env.axis.wait_done();
     env.drain();
     $display("[tb] %0d: %0d records dropped by this error", env.cycle, axi.expected_dropped - dropped_before);
+    axi.planned_response.delete();
+  endtask
+
+  // An ERR_STATUS write that completes with a failing answer, or one cycle after it
+  task clear_meets_failure(int unsigned cycles_after);
+    bit [31:0] value;
+    int unsigned access_cycles;
+    time start;
+    $display("[tb] %0d: error clear completing %0d cycles after a failing answer", env.cycle, cycles_after);
+    env.host_enabled = 0;
+    while (env.apb.locked) @(posedge env.probe.clk);
+
+    // Time a write of ERR_STATUS from its setup cycle to its completion
+    @(negedge env.probe.clk);
+    start = $time;
+    env.write(REG_ERR_STATUS, 32'h0, 0, 1);
+    access_cycles = (env.last_apb_time - start + axi.period - 1) / axi.period;
+
+    axi.hold_responses = 1;
+    gen.experiment_rounds(16);
+    env.send_all();
+    wait_until_flight(4, 1);
+    if (axi.flight.size() < 4) return;
+    axi.planned_response[axi.flight[0].number] = RespSlverr;
+    if (cycles_after == 0) begin
+      // The first answer fails, and the second fails as the clear completes
+      axi.planned_response[axi.flight[1].number] = RespDecerr;
+      axi.response_credit = 1;
+      axi.hold_responses = 0;
+      wait_for_error();
+      wait_cycles(10);
+    end
+
+    // Hold the next answer for the cycle that puts it the given number of cycles before completion
+    axi.respond_time = 1;
+    axi.response_credit = 1;
+    axi.hold_responses = 0;
+    @(negedge env.probe.clk);
+    axi.respond_time = $time + axi.period * (access_cycles - 1 - cycles_after);
+    env.write(REG_ERR_STATUS, 32'(1) << ERR_DMA_RESPONSE, 0, 1);
+    axi.respond_time = 0;
+    wait_cycles(4);
+    if (env.last_apb_time - axi.last_error_time != axi.period * cycles_after) begin
+      env.fail($sformatf("test timing: the clear completed %0t after the failing answer", env.last_apb_time -
+                                                                                          axi.last_error_time));
+    end
+    if (!axi.dma_error) env.fail("the failing answer did not meet the clear");
+    env.read(REG_ERR_STATUS, value);
+    if (!value[ERR_DMA_RESPONSE]) env.fail("ERR_STATUS.DMA response error is 0 after a failing answer met its clear");
+
+    // Stay in the error state for a while, then clear it once every answer is in
+    env.host_enabled = 1;
+    wait_cycles(1000);
+    axi.response_credit = -1;
+    while (axi.stale_left != 0) @(negedge env.probe.clk);
+    env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+    env.write(REG_IRQ_STATUS, 32'h1);
+    env.axis.wait_done();
+    env.drain();
     axi.planned_response.delete();
   endtask
 
