@@ -158,24 +158,26 @@ of the cycles.
        ``pslverr`` and ``STATUS.ring idle``
    * - ``top_ring_full``
      - a ring of 4 records and a host that takes one record every 4,000 cycles, then a fast
-       host
-     - no unread record overwritten, the chain stops and resumes, no round lost
+       host, then a soft clear with the ring full and the chain stopped
+     - no unread record overwritten, the chain stops and resumes, no round lost, the held
+       records dropped by the clear
    * - ``top_ring_errors``
      - SLVERR and DECERR on the first, second and last of four bursts in flight, the error
-       cleared while later answers are owed, and clears that complete in the cycle of a
-       failing answer or one cycle after it
+       cleared while later answers are owed, a failed group whose fourth address is not yet
+       accepted, and clears that complete in the cycle of a failing answer or one cycle
+       after it
      - ``ERR_STATUS``, ``IRQ_STATUS`` and ``irq``, the frozen tail, the records dropped
        counter, no record exposed unwritten, no address before the failed group has
        answered, the restart at ``RING_TAIL``
    * - ``top_ring_clear``
      - soft clear with W beats and answers owed, with a stalled feed-forward transfer,
-       while the window flushes, with a response error set and with a round partly
-       received
+       while the window flushes, with a response error set, while a failed group still owes
+       answers and with a round partly received
      - ``STATUS.clear busy``, ``tready`` low and no address during the clear, the stalled
        transfer kept, no output of the cleared experiment, a beat and an APB access in the
        first cycle after the clear, bit-exact next experiment
    * - ``top_ring_reset``
-     - ``rst_n`` with W beats owed and answers outstanding
+     - ``rst_n`` with W beats owed and answers outstanding, once during a soft clear
      - port behaviour in reset, no W beat after it without an address, bit-exact outputs
        after the new bring-up
    * - ``top_ring_flush_latency``

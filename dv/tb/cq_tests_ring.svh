@@ -186,6 +186,20 @@ class cq_ring_tests extends cq_tests;
     env.axis.wait_done();
     env.drain();
     counting = 0;
+
+    // Fill the ring with the host stopped, then clear with records held and the chain stopped
+    $display("[tb] %0d: soft clear with the ring full and the chain stopped", env.cycle);
+    host.enabled = 0;
+    gen.open_rounds(30);
+    env.send_all();
+    wait_cycles(14 * 480);
+    while (env.axis.pending.size() != 0) @(posedge env.probe.clk);
+    env.axis.wait_done();
+    wait_cycles(2000);
+    soft_clear();
+    host.enabled = 1;
+    host.period = 300;
+    next_experiment();
     if (axi.full_ring_waits == 0) env.fail("no burst was cut at the host's head");
     env.finish_checks();
   endtask
@@ -204,6 +218,7 @@ class cq_ring_tests extends cq_tests;
     for (int n = 0; n < 6; n++) begin
       error_case(positions[n%3], (n < 3) ? RespSlverr : RespDecerr);
     end
+    error_case(0, RespSlverr, 1);
     clear_meets_failure(0);
     clear_meets_failure(1);
     gen.experiment_rounds(10);
@@ -212,18 +227,29 @@ class cq_ring_tests extends cq_tests;
     env.finish_checks();
   endtask
 
-  task error_case(int unsigned position, bit [1:0] response);
+  task error_case(int unsigned position, bit [1:0] response, bit hold_last_address = 0);
     bit [31:0] value;
     longint tail_at_error;
     int unsigned dropped_before = axi.expected_dropped;
-    $display("[tb] %0d: %s on burst %0d of four in flight", env.cycle, response == RespSlverr ? "SLVERR" : "DECERR",
-             position);
+    $display("[tb] %0d: %s on burst %0d of four in flight%s", env.cycle,
+             response == RespSlverr ? "SLVERR" : "DECERR", position,
+             hold_last_address ? ", the fourth address not yet accepted" : "");
 
     // Hold four bursts, answer up to the failing one, and keep the rest owed
     axi.hold_responses = 1;
     gen.experiment_rounds(16);
     env.send_all();
+    // Drop awready once three addresses are taken, so that the fourth stays presented
+    if (hold_last_address) begin
+      longint start = env.cycle;
+      while (axi.flight.size() < 3 || axi.presented != null) begin
+        @(posedge env.probe.clk);
+        if (env.cycle - start > 40000) break;
+      end
+      axi.hold_address = 1;
+    end
     wait_until_flight(4, 1);
+    if (hold_last_address && axi.presented == null) env.fail("the fourth address was taken while awready was low");
     if (axi.flight.size() <= position) return;
     axi.planned_response[axi.flight[position].number] = response;
     axi.response_credit = position + 1;
@@ -248,6 +274,7 @@ class cq_ring_tests extends cq_tests;
     env.write(REG_ERR_STATUS, 32'(1) << ERR_DMA_RESPONSE);
     wait_cycles(1500);
     host.poll();
+    axi.hold_address = 0;
     axi.response_credit = -1;
     while (axi.restart_wait) @(negedge env.probe.clk);
     env.write(REG_ERR_STATUS, 32'(1) << ERR_RECORDS_DROPPED);
@@ -380,6 +407,32 @@ class cq_ring_tests extends cq_tests;
     stream_rounds();
     env.drain();
 
+    $display("[tb] %0d: soft clear while a failed group still owes answers", env.cycle);
+    axi.hold_responses = 1;
+    gen.open_rounds(18);
+    env.send_all();
+    wait_until_flight(4, 1);
+    if (axi.flight.size() == DMA_MAX_BURSTS) axi.planned_response[axi.flight[0].number] = RespDecerr;
+    axi.response_credit = 1;
+    axi.hold_responses = 0;
+    wait_for_error();
+    env.axis.wait_done();
+    fork
+      begin
+        wait_cycles(700);
+        axi.response_credit = -1;
+      end
+    join_none
+    soft_clear();
+    env.read(REG_ERR_STATUS, value);
+    if (!value[ERR_DMA_RESPONSE]) env.fail("the soft clear cleared ERR_STATUS.DMA response error");
+    next_experiment();
+    env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+    env.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    gen.experiment_rounds(10);
+    stream_rounds();
+    env.drain();
+
     $display("[tb] %0d: soft clear with a round partly received", env.cycle);
     gen.open_rounds(16);
     stream_rounds();
@@ -468,8 +521,8 @@ class cq_ring_tests extends cq_tests;
     table_image = code(cfg.code_file);
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
-    for (int n = 0; n < 3; n++) begin
-      $display("[tb] %0d: rst_n with W beats owed", env.cycle);
+    for (int n = 0; n < 4; n++) begin
+      $display("[tb] %0d: rst_n with W beats owed%s", env.cycle, (n == 3) ? " during a soft clear" : "");
       gen.experiment_rounds(24);
       env.send_all();
       env.watchdog_on = 1;
@@ -483,6 +536,11 @@ class cq_ring_tests extends cq_tests;
       wait_cycles($urandom_range(40, 2));
       env.host_enabled = 0;
       while (env.apb.locked) @(posedge env.probe.clk);
+      if (n == 3) begin
+        env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable});
+        wait_cycles($urandom_range(200, 20));
+        if (!env.clear_requested) env.fail("the soft clear ended with W beats held");
+      end
       $display("[tb] %0d: reset with %0d W beats and %0d responses owed", env.cycle, axi.beats_owed(),
                axi.responses_owed());
       env.watchdog_on = 0;
