@@ -250,8 +250,8 @@ cycles later at the earliest.
 At most four bursts are in flight, counted from the cycle that the address is issued to the
 write response, so at most four lie between an address handshake and its response. The W
 beats of a burst follow in burst order, one beat per cycle while ``wready`` is high, and
-they never wait for a record. They can start in the cycle that the burst's address is
-presented and do not wait for ``awready``, because an AXI4 slave may hold ``awready`` low
+they never wait for a record. They can start in the cycle after the burst's address is
+first presented and do not wait for ``awready``, because an AXI4 slave may hold ``awready`` low
 until it sees ``wvalid``. Every valid stays high with a stable payload until
 its ready is seen. ``bid`` is ignored, and a response arrives only for a burst whose last
 beat has been taken, as AXI4 requires.
@@ -303,11 +303,10 @@ test is made in the cycle that the write completes. A write at another time, or 
 changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
 pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. A record that the
 DMA takes in the cycle of the write is the first record of the new ring. The error state
-is kept. After reset
-``RING_SIZE`` is 0, which leaves no room, so software must set up the ring before it sets
-``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that frees room takes
-effect for the next burst, and a value that claims more records than were written gives
-undefined ring contents.
+is kept. After reset ``RING_SIZE`` is 0, which leaves no room, so software must set up the
+ring before it sets ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that
+frees room is used by the burst decisions from the second cycle after the write completes,
+and a value that claims more records than were written gives undefined ring contents.
 
 Registers
 ---------

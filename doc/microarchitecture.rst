@@ -733,7 +733,8 @@ pop the burst queue and add to the 20-bit tail.
    * - Record handshake
      - counted as unbound in ``c + 1``, address valid from ``c + 2`` at the earliest
    * - Burst issued (``awvalid`` rises)
-     - first beat valid in the same cycle at the earliest, next burst from ``c + 3``
+     - first beat valid from ``c + 1`` at the earliest, before or after the address
+       handshake, and the next burst from ``c + 3``
    * - Response handshake
      - tail, error state and error pulse in ``c + 1``, counts to the registers in ``c + 2``
 

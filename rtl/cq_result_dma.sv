@@ -120,6 +120,7 @@ module cq_result_dma
   logic w_burst_last;
   logic record_freed;
   logic [BURST_SIZE_W-1:0] write_records;
+  logic [BURST_BEAT_W-1:0] write_last_beat;
   logic [BURST_SIZE_W-1:0] response_records;
   logic response_seen;
   logic response_ok;
@@ -135,6 +136,13 @@ module cq_result_dma
   function automatic logic [BURST_SIZE_W-1:0] clip_burst(input logic [RING_INDEX_W-1:0] count);
     return (count >= RING_INDEX_W'(BURST_RECORDS)) ? BURST_SIZE_W'(BURST_RECORDS) :
         count[BURST_SIZE_W-1:0];
+  endfunction
+
+  // Saturate one more than a record count at one burst, without an adder
+  function automatic logic [BURST_SIZE_W-1:0] clip_burst_above(
+      input logic [RING_INDEX_W-1:0] count);
+    return (count >= RING_INDEX_W'(BURST_RECORDS - 1)) ? BURST_SIZE_W'(BURST_RECORDS) :
+        count[BURST_SIZE_W-1:0] + 1'b1;
   endfunction
 
   // Take records, dropping them in the error state and refusing them during a clear
@@ -168,9 +176,8 @@ module cq_result_dma
     page_left_minus_one = ~next_record_addr_q[PAGE_INDEX_W-1:0];
     ring_left_minus_one = ~issue_index_q & ring_mask;
     free_room = (regs_dma_ring.head + ~issue_index_q) & ring_mask;
-    page_limit = clip_burst(RING_INDEX_W'(page_left_minus_one) + RING_INDEX_W'(1));
-    ring_limit = (ring_left_minus_one >= RING_INDEX_W'(BURST_RECORDS - 1)) ?
-        BURST_SIZE_W'(BURST_RECORDS) : ring_left_minus_one[BURST_SIZE_W-1:0] + 1'b1;
+    page_limit = clip_burst_above(RING_INDEX_W'(page_left_minus_one));
+    ring_limit = clip_burst_above(ring_left_minus_one);
     free_limit = clip_burst(free_room);
     limit_next = page_limit;
     if (ring_limit < limit_next) begin
@@ -234,7 +241,10 @@ module cq_result_dma
 
   // Track issued bursts
   assign write_records = burst_records_q[burst_write_q];
-  assign w_burst_last = (burst_beat_q == {2'(write_records - 1'b1), BEAT_W'(RECORD_BEATS - 1)});
+  assign write_last_beat = {
+    (BURST_BEAT_W - BEAT_W)'(write_records - 1'b1), BEAT_W'(RECORD_BEATS - 1)
+  };
+  assign w_burst_last = (burst_beat_q == write_last_beat);
   assign w_load = (write_bursts_q != '0) && (!w_valid_q || m_axi_wready);
 
   always_ff @(posedge clk or negedge rst_n) begin
