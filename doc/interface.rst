@@ -277,7 +277,7 @@ A write response other than OKAY (SLVERR or DECERR) sets ``ERR_STATUS.DMA respon
 and ``IRQ_STATUS.error`` at the end of the cycle after its handshake. ``RING_TAIL`` is
 frozen at the record of the failed burst. The records of every burst in flight at that
 moment, the failed one and one whose address is issued but not yet accepted included, are
-counted as dropped in that cycle. The buffered records not yet in a burst are discarded and
+counted as dropped together. The buffered records not yet in a burst are discarded and
 counted one cycle later. While the error bit is set, every new record is taken from the
 record queue at once, dropped and counted, and ``ERR_STATUS.records dropped`` is set with
 each drop. The later responses of bursts issued before the error do not move
