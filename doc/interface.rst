@@ -251,10 +251,10 @@ At most four bursts are in flight, counted from the cycle that the address is is
 write response, so at most four lie between an address handshake and its response. The W
 beats of a burst follow in burst order, one beat per cycle while ``wready`` is high, and
 they never wait for a record. They can start in the cycle after the burst's address is
-first presented and do not wait for ``awready``, because an AXI4 slave may hold ``awready`` low
-until it sees ``wvalid``. Every valid stays high with a stable payload until
-its ready is seen. ``bid`` is ignored, and a response arrives only for a burst whose last
-beat has been taken, as AXI4 requires.
+first presented and do not wait for ``awready``, because an AXI4 slave may hold
+``awready`` low until it sees ``wvalid``. Every valid stays high with a stable payload
+until its ready is seen. ``bid`` is ignored, and a response must arrive only for a burst
+whose last beat has been taken, as AXI4 requires.
 
 An OKAY write response advances ``RING_TAIL`` past the burst's records, in issue order,
 and sets ``IRQ_STATUS.record written``. The records written counter counts those records.
