@@ -122,12 +122,12 @@ module cq_obs_frame
                           tag_free, tag_level};
   assign unused_ctrl = regs_obs_ctrl.enable ^ regs_obs_ctrl.soft_clear;
 
-  // Hold records back during a soft clear and drop everything queued in its flush cycle
+  // Form nothing new during a soft clear and drop what is queued in its flush cycle
   assign clear_active = seq_obs_clear.active;
   assign clear_flush = seq_obs_clear.flush;
 
   // Take one commit result at a time
-  assign obs_commit_ready = (state_q == OBS_IDLE) && !clear_flush;
+  assign obs_commit_ready = (state_q == OBS_IDLE) && !clear_active;
   assign obs_seq_idle = (state_q == OBS_IDLE);
   assign accept = commit_obs_valid && obs_commit_ready;
 
@@ -248,7 +248,7 @@ module cq_obs_frame
   end
 
   assign ff_wanted = (state_q == OBS_FRAME);
-  assign ff_push = ff_wanted && !ff_full && !clear_flush;
+  assign ff_push = ff_wanted && !ff_full && !clear_active;
   assign ff_pop = ff_valid && ff_ready;
 
   // Keep the presented transfer through a clear, because ff_valid may not fall before ff_ready
@@ -301,7 +301,7 @@ module cq_obs_frame
   end
 
   assign record_wanted = (state_q == OBS_OUT);
-  assign record_push = record_wanted && !record_full && !clear_flush;
+  assign record_push = record_wanted && !record_full && !clear_active;
   assign record_push_last = record_push && (plan_rest == '0);
 
   // Form the record of the current step

@@ -65,6 +65,7 @@ bind cq_obs_frame cq_obs_frame_checker u_obs_frame_checker (
     .obs_dma_record       (obs_dma_record),
     .obs_seq_ff_taken     (obs_seq_ff_taken),
     .obs_seq_records_taken(obs_seq_records_taken),
+    .obs_seq_idle         (obs_seq_idle),
     .ff_wanted            (ff_wanted),
     .ff_full              (ff_full),
     .ff_push              (ff_push),

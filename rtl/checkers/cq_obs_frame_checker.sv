@@ -17,6 +17,7 @@ module cq_obs_frame_checker
     input cq_record_t     obs_dma_record,
     input logic           obs_seq_ff_taken,
     input logic           obs_seq_records_taken,
+    input logic           obs_seq_idle,
     input logic           ff_wanted,
     input logic           ff_full,
     input logic           ff_push,
@@ -137,12 +138,13 @@ module cq_obs_frame_checker
 
   a_clear_holds_records :
   assert property (@(posedge clk) disable iff (!checking)
-      seq_obs_clear.active |-> !obs_dma_record_valid)
-  else $error("obs_frame: record offered during a soft clear");
+      seq_obs_clear.active |-> !obs_dma_record_valid && !accept && !ff_push && !record_push)
+  else
+    $error("obs_frame: result taken, or transfer or record formed or offered during a soft clear");
 
   a_clear_empties :
   assert property (@(posedge clk) disable iff (!checking)
-      seq_obs_clear.flush |=> obs_commit_ready && !obs_dma_record_valid && (records_queued_q == 0))
+      seq_obs_clear.flush |=> obs_seq_idle && !obs_dma_record_valid && (records_queued_q == 0))
   else $error("obs_frame: unit not idle and empty after a soft clear flush");
 
 endmodule
