@@ -469,7 +469,8 @@ and the counters. It runs in three steps:
 
 #. From the cycle after the write, ``STATUS.clear busy`` is set, ``tready`` is low, no
    round enters the window, no new burst address is issued, and the processors finish the
-   phase that they are in. No new phase starts.
+   phase that they are in. No new phase starts, and no new feed-forward transfer or record
+   is formed. Transfers already queued are still presented and may be taken.
 #. Once the processors have stopped, the window, the round queue, the partly received
    round in the ingest, the commit unit, the frame unit's record queue and the records in
    the DMA buffer that no issued burst needs are emptied in one cycle. The open experiment
@@ -479,10 +480,14 @@ and the counters. It runs in three steps:
    ``ff_ready`` takes it.
 #. The bursts already issued complete their W beats and B responses, because AXI4 does not
    allow an issued address to be abandoned. Their OKAY responses move ``RING_TAIL`` as
-   usual. When the last response has arrived, ``STATUS.clear busy`` falls and ``tready``
-   may rise again in the next cycle.
+   usual. Once the flush is done and the last response has arrived, ``STATUS.clear busy``
+   falls, and ``tready`` may rise from that cycle on.
 
-The records dropped by a soft clear are not counted and set no error bit. A pending table
+Every beat taken up to the cycle of the write belongs to the cleared stream, so a round
+whose last beat was taken by then is dropped with the clear. The records dropped by a soft
+clear are not counted and set no error bit. The counters keep what they have counted,
+including rounds that were counted as committed before the clear dropped their transfer or
+records. A pending table
 swap stays pending and binds to the next first round after the clear. A DMA response error
 that is set stays set, so new records are still dropped until software clears it. A write
 of ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
@@ -518,5 +523,9 @@ Where requests meet
      - the swap stays pending, and the error stays set
    * - soft clear while a feed-forward transfer is presented and not taken
      - the transfer stays presented until taken, and the clear does not wait for it
+   * - soft clear in the same CTRL write as a change of ``enable``
+     - both take effect, and the clear runs whether or not the chain is enabled
+   * - soft clear while the first round of an experiment waits at the head for a pending swap
+     - the round is dropped, and the swap stays pending for the next first round
    * - counter read in the cycle that it increments
      - the read returns the value before the increment

@@ -44,7 +44,7 @@ Units
    * - Chain and termination sequencer
      - ``cq_chain_seq.sv``, ``cq_seq_phase.sv``
      - Window flags, shift decision, flush, abort clear, swap hold, phases, barriers,
-       credits
+       credits, soft clear
    * - Commit and residual unit
      - ``cq_commit.sv``, ``cq_commit_walk.sv``
      - Captures, residual syndromes, folds, fold-busy flags, results in retire order
@@ -90,6 +90,8 @@ Syndrome ingest
      - Pulse, only with a valid head, only in a shift cycle
    * - ``ingest_regs_event``
      - Registered event pulses (round accepted, gap, short, long, early first, dropped)
+   * - ``seq_ingest_clear``
+     - Soft clear from the sequencer (``cq_clear_t``)
 
 A beat is registered at the port (``beat_valid_q``), decoded in the next cycle, and the
 entries that it produces (at most a marker and a round) wait in two staging registers
@@ -97,6 +99,13 @@ entries that it produces (at most a marker and a round) wait in two staging regi
 after the beat's handshake. ``s_axis_tready`` is high only out of reset, outside a clear,
 and while the queue has room for the staged entries, two per registered beat, and two
 more.
+
+While ``seq_ingest_clear.active`` is high the ingest holds ``tready`` low, ignores a beat
+registered just before, pushes nothing into the round queue and shows no head, so its
+state stays as it was. In the flush cycle it empties the round queue and the staging
+registers, drops the partly received round and closes the open experiment, with no marker
+and no event. The experiment counter keeps its value, so the next first round takes the
+next number, and a round without the first flag is dropped and counted.
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +479,15 @@ Chain and termination sequencer
    * - ``obs_seq_ff_taken``, ``obs_seq_records_taken``, ``obs_seq_idle``
      - Credit returns per transfer and per result's last record, and the frame unit's idle
        level
+   * - ``obs_seq_ff_valid``
+     - The feed-forward port's ``ff_valid``, read only in the flush cycle of a soft clear
+   * - ``regs_seq_ctrl``
+     - ``CTRL.enable`` level and the ``CTRL.soft_clear`` pulse
+   * - ``seq_core_clear``
+     - Soft clear to the ingest, commit unit, frame unit and result DMA (``cq_clear_t``):
+       ``active`` from the request cycle to the end of the clear, ``flush`` for one cycle
+   * - ``dma_seq_busy``
+     - Level from the result DMA, high while issued bursts still owe beats or responses
 
 Each position holds occupied, valid, first, final and abort flags with the cause,
 experiment, sequence number and slot (``window_q``). ``cq_seq_phase`` holds the slot stage
@@ -481,7 +499,7 @@ open phase first.
 A phase B start needs every processor's ``issued`` of phase A, every drain of the previous
 phase B, and no Z capture owed. A shift needs all of these:
 
-* ``CTRL.enable`` set and no soft clear,
+* ``CTRL.enable`` set, and no soft clear requested or running,
 * stage B, every processor's ``issued`` of phase B, and every drain of phase A,
 * no Z capture owed,
 * ``commit_seq_shift_ready``,
@@ -533,6 +551,81 @@ In the shipped build only processor 3 writes variables at position 11, so the Z 
 comes a phase early and the X capture can follow the next shift. In the reduced build the
 span does not exceed the coupling memory, so processor 0 also writes position 3.
 
+Soft clear
+~~~~~~~~~~
+
+The sequencer runs the soft clear with a four-state machine (``clear_state_q``). A
+``CTRL.soft_clear`` pulse in ``CLEAR_IDLE`` starts it, and a pulse in any other state is
+ignored. ``seq_core_clear.active`` is the pulse itself or any state but ``CLEAR_IDLE``, so
+every unit sees the request in the cycle that it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Action
+   * - ``CLEAR_STOP``
+     - No shift, no pop of the round queue, no phase B start and no swap. The phases already
+       started run on. The state ends once ``cq_seq_phase`` shows no issue-wait and no
+       drain-wait bit (``phase_seq_idle``), so every started phase has issued and drained.
+   * - ``CLEAR_FLUSH``
+     - One cycle, ``seq_core_clear.flush``. Every unit empties in this cycle, as listed
+       below.
+   * - ``CLEAR_BUS``
+     - Waits until ``dma_seq_busy`` is low, then returns to ``CLEAR_IDLE``.
+
+In the flush cycle the sequencer clears the flags, experiment and sequence numbers of every
+position but keeps their slot numbers, so the slots go on in arrival order. The flush
+state, the timer, the swap hold and the phase state (stage B, no wait bits, no Z capture
+owed, no drain pulse) return to their reset values, and the record credits return to 16.
+The frame unit keeps the feed-forward transfer that it presents, so the feed-forward credit
+becomes 4 minus one when ``obs_seq_ff_valid`` is high and ``obs_seq_ff_taken`` low in
+that cycle. The transfer returns that credit when it is taken.
+
+The store is not cleared. Once every started phase has drained, each read of the
+processors has had its write-back, so no scoreboard bit is set. A round that enters a slot
+later sets the slot's column blocks and check rows FRESH and writes its syndromes at its
+shift, as after reset. A fold that leaves the commit walk in the flush cycle still lands,
+in a slot that no round holds after the flush, and the walk sends none after it.
+
+The time from the request to the flush is set by the longest phase of one processor,
+because no phase starts after the request and the wait ends two cycles after the last
+drained pulse. The bound below adds the stalls that the processor can meet in the shipped
+build at 48 circulants per side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Cycles
+   * - Start pulse to the first read, for a start decided in the cycle before the request
+     - 4
+   * - Reads of one phase, three check rounds of one side, one a cycle
+     - 144
+   * - Wait of each of the 14 later layers for the previous layer's last write-back (three
+       cycles plus ten write-backs)
+     - 182
+   * - Wait of the first layer for the other side's write-back of the previous phase
+     - 13
+   * - Walk stalls, one cycle per layer at most
+     - 15
+   * - Commit unit, which the fold-busy flags and the capture interlock wait for: the rest of
+       the older round's Z walk (53), its X drain (15), its X capture (1) and its X walk (53)
+     - 122
+   * - Last write-back and the drained pulse
+     - 14
+   * - Drained pulse to the flush cycle
+     - 2
+   * - Total, request to flush
+     - 496
+
+The chain checker asserts this bound on every clear. The commit unit never waits for the
+frame unit here, because a shift needs the Z capture of the newest round, so the round
+before it has already left the engine. The third step lasts as long as ``dma_seq_busy`` stays high, and with no burst in flight
+``active`` falls two cycles after the flush.
+
 Commit and residual unit
 ------------------------
 
@@ -547,6 +640,8 @@ Commit and residual unit
        fold is live, cleared the cycle after the side's walk ends
    * - ``commit_obs_valid``, ``obs_commit_ready``, ``commit_obs_data``
      - One result per valid round and per marker in retire order, held until taken
+   * - ``seq_commit_clear``
+     - Soft clear from the sequencer, only ``flush`` is used
 
 ``commit_seq_shift_ready`` is high when the descriptor queue has fewer than four entries,
 the newest descriptor's Z side has been captured (when it is valid), and no fold is still
@@ -589,6 +684,11 @@ stage, and H1 and H2 masks leave the fold stage into the rows of slot r + 1 and 
 count (at least 1), a side takes N + 5 cycles from its capture to the next step, 53 cycles
 at 48 circulants. A valid round with both drains already seen takes 2N + 14 cycles in the
 engine, 110 cycles at the largest configuration, if the frame unit is idle.
+
+During a soft clear the unit runs on, since the processors still drain and the captures and
+walks have to keep pace with them, but the frame unit takes no result. In the flush cycle
+the descriptor queue, its drain flags and pointers, the engine, the walk pipeline and the
+fold-busy counters return to their reset values. With an empty queue no bank is blocked.
 
 .. list-table::
    :header-rows: 1
@@ -658,6 +758,14 @@ The queues never refuse a push, because the sequencer reserved their room at the
 that moved the round into position 11. The record tag marks the last record of a result,
 and its pop returns five record credits.
 
+While ``seq_obs_clear.active`` is high the unit takes no result, pushes no transfer or
+record, and offers no record to the DMA, so ``obs_dma_record_valid`` falls without a
+handshake. Queued transfers are still presented and taken. In the flush cycle the unit
+returns to its idle state, closes its frame, stops the flip product and empties the
+record queue with its tags. The feed-forward queue keeps only the transfer that
+``ff_valid`` presents, unless ``ff_ready`` takes it in that cycle, because a presented
+transfer may not be withdrawn (``cq_fifo`` with ``CLEAR_KEEPS_HEAD``).
+
 Storage count
 -------------
 
@@ -689,6 +797,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
      - ``tready`` low in reset and during a clear, high only with two free entries. The
        master holds a refused beat. No push into a full queue, no pop without a head, the
        head stable until popped, no events on a marker, staging never over two entries.
+       No push and no head during a clear, and queue and staging empty after its flush.
    * - ``cq_regs_checker``
      - ``cq_regs``
      - ``pready`` low in reset, only in an access phase, ``pslverr`` only with ``pready``.
@@ -722,32 +831,42 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        lies between two rounds of one experiment. Pops only at a shift. Retiring rounds
        and their fold flags in entry order. Every shift gives a store pulse and a retire
        push, with slots in arrival order. Shifts only after the phase B barrier, phase
-       starts in order. Empty rounds only under the flush rule, swaps only with an idle
-       window and units. Credits in range and equal to the reservations.
+       starts in order. Empty rounds only under the flush rule, which needs a valid round
+       or a marker in the copy, swaps only with an idle window and units. Credits in range
+       and equal to the reservations, the copy and the reservations emptied by a soft
+       clear flush apart from a kept transfer. During a clear no shift, no pop and no
+       phase start after its first cycle. One flush per clear, only once every started
+       phase has issued and drained, at most 496 cycles after the request, and the clear
+       ends only after its flush with ``dma_seq_busy`` low.
    * - ``cq_commit_checker``
      - ``cq_commit``
      - Drain pulses only for queued descriptors. Each capture after its drain and of the
        right bank, X after Z. The retired X bank blocked until its capture, the Z bank
        never. No shift while the newest round owes its Z capture. Fold targets busy the
        cycle after the drain and while folded, and every fold lands before its target slot
-       is reused. Results in retire order, after both captures, held until taken.
+       is reused. Results in retire order, after both captures, held until taken or
+       flushed. The history restarts at a soft clear flush.
    * - ``cq_obs_frame_checker``
      - ``cq_obs_frame``
      - Feed-forward transfers and records held until taken. Room in both queues whenever a
        push is wanted, the record queue within its depth. One transfer per result, at most
        five records per result, credits returned only for queued results. Abort transfers
        carry no flips and no final flag, and each taken transfer returns one credit.
+       During a soft clear no result taken, nothing formed and no record offered, and after
+       its flush the unit idle with an empty record queue.
+   * - ``cq_fifo_checker``
+     - ``cq_fifo``
+     - No push when full, no pop when empty, the level within the depth and counting every
+       push, and after a clear an empty queue or only the kept head.
 
-The binds are grouped by area in ``cq_binds_frontend.sv``, ``cq_binds_store.sv``,
-``cq_binds_proc.sv`` and ``cq_binds_chain.sv``. The FIFO, RAM wrappers, reset synchronizer
-and prior lookup have no checker of their own.
+The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
+``cq_binds_store.sv``, ``cq_binds_proc.sv`` and ``cq_binds_chain.sv``. The RAM wrappers,
+reset synchronizer and prior lookup have no checker of their own.
 
 Not built yet
 -------------
 
 The result DMA is not built. The top holds the AXI4 master idle and takes every record from
-the record queue at once, so records are formed and then dropped. The soft clear exists
-only in part. It empties the ingest and holds the sequencer for its cycle, but the window,
-the commit unit and the record queue are not cleared. Note that the dropped records still
-count as written in the counters and in ``IRQ_STATUS``. No formal proof is built yet, and the
+the record queue at once, so records are formed and then dropped. Note that the dropped
+records still count as written in the counters and in ``IRQ_STATUS``. No formal proof is built yet, and the
 reduced build is only elaborated and simulated.

@@ -31,7 +31,7 @@ module cq_chain_seq_checker
 
   // Longest time from a soft clear request to its flush, from the phase bound in the
   // microarchitecture
-  localparam int unsigned CLEAR_FLUSH_LIMIT = 512;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 496;
 
   // Check only once a first reset has cleared the design. The flag starts at zero in
   // simulation, before any reset, so it carries an initial value on purpose.
