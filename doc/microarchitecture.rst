@@ -734,9 +734,18 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        push is wanted, the record queue within its depth. One transfer per result, at most
        five records per result, credits returned only for queued results. Abort transfers
        carry no flips and no final flag, and each taken transfer returns one credit.
+   * - ``cq_axi_master_checker``
+     - ``cq_result_dma``
+     - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
+       burst of 1 to 4 records (``awlen`` 3, 7, 11 or 15) with ``awsize`` 3, INCR, ID 0 and
+       the fixed cache and protection bits, inside one 4 KiB page and inside the ring of
+       ``regs_dma_ring``. At most four bursts from address handshake to response, no
+       response without a burst in flight, no W beat beyond what accepted addresses owe,
+       ``wlast`` exactly on the last beat, all strobes set, and address and W payloads held
+       until ready.
 
 The binds are grouped by area in ``cq_binds_frontend.sv``, ``cq_binds_store.sv``,
-``cq_binds_proc.sv`` and ``cq_binds_chain.sv``. The FIFO, RAM wrappers, reset synchronizer
+``cq_binds_proc.sv``, ``cq_binds_chain.sv`` and ``cq_binds_axi.sv``. The FIFO, RAM wrappers, reset synchronizer
 and prior lookup have no checker of their own.
 
 Not built yet

@@ -24,9 +24,20 @@ and runs the sequential schedule of :doc:`decoder`. Its own test (``model_selfte
 compares it with the NumPy model (``dv/scripts/cq_decoder.py``) on the committed stimulus
 files.
 
-The store and the window processor have unit testbenches of their own, each with a model of
-its unit written from the interface contract. The other units are covered by the top-level
-tests. Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every
+The store, the window processor and the result DMA have unit testbenches of their own, each
+with a model of its unit written from the interface contract. The other units are covered by
+the top-level tests.
+
+The result DMA testbench (``dv/unit/result_dma``) drives the record port with results of one
+to five records, the ring settings and head as the register block and the host would, and
+the soft clear as the sequencer does. Its AXI4 slave holds ``awready`` and ``wready`` low at
+random (up to half the cycles), delays each write response by up to a few hundred cycles,
+and answers chosen bursts with SLVERR or DECERR. The model (``cq_result_dma_model_pkg``) is
+written from :doc:`interface` (Record ring). It binds buffered records to each new address,
+checks the address, the size and the reason for a short burst, every W beat, the tail, the
+written, dropped and error counts, ``idle`` and ``dma_seq_busy``. It also fails a test when a
+burst that the rules allow waits more than 16 cycles with the bus free. A host process reads
+the ring up to the tail and compares every record with the one the model expects there. Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every
 handshake, queue, the scoreboard and the barriers, and they are on in every test.
 
 Tests
@@ -52,6 +63,14 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
      - single layers, layers that share columns, every block state, every dead-edge rule,
        saturation, fold-busy hold, a random table at the largest size
      - bank contents and messages after each phase against a layer model
+   * - ``result_dma``
+     - bursts cut by every 4 KiB offset, the ring end and 0 to 3 free records, results
+       ending inside a burst, rings of 4 to 2^20 records, the head written as the tail moves,
+       a full ring, SLVERR and DECERR on the first, second and last of four bursts in flight,
+       the error cleared with responses owed and in the cycle of another failure, soft
+       clears with bursts in flight and with the error set, reset in mid-burst, ring restarts
+     - every burst, beat and record read by the host against the DMA model, the tail, counts,
+       ``idle`` and ``dma_seq_busy``, exact drop counts and tail after each error
    * - ``top_smoke``
      - small code, two experiments
      - bit-exact outputs

@@ -202,6 +202,7 @@ package cq_result_dma_tb_pkg;
     int unsigned             heads              [$];
     bit                      restart_request;
     bit                      error_clear_request;
+    bit                      clear_on_error;
     int unsigned             read_percent;
     int unsigned             read_hold;
     bit                      chase_tail;
@@ -240,6 +241,7 @@ package cq_result_dma_tb_pkg;
     int unsigned             count_decerr;
     int unsigned             count_error_drop;
     int unsigned             count_restart_wait;
+    int unsigned             count_clear_collision;
     int unsigned             count_soft_clear;
     int unsigned             count_clear_in_flight;
     int unsigned             count_clear_discard;
@@ -260,6 +262,7 @@ package cq_result_dma_tb_pkg;
       head = 0;
       restart_request = 1'b0;
       error_clear_request = 1'b0;
+      clear_on_error = 1'b0;
       read_percent = 0;
       read_hold = 0;
       chase_tail = 1'b0;
@@ -279,6 +282,7 @@ package cq_result_dma_tb_pkg;
       count_decerr = 0;
       count_error_drop = 0;
       count_restart_wait = 0;
+      count_clear_collision = 0;
       count_soft_clear = 0;
       count_clear_in_flight = 0;
       count_clear_discard = 0;
@@ -364,7 +368,8 @@ package cq_result_dma_tb_pkg;
         restart_request = 1'b0;
         read_hold = 3;
       end
-      if (error_clear_request && !source.valid) begin
+      if (error_clear_request && !source.valid &&
+          (!clear_on_error || slave.bvalid && slave.bresp != AXI_RESP_OKAY)) begin
         ring.error_clear = 1'b1;
         error_clear_request = 1'b0;
       end
@@ -404,8 +409,8 @@ package cq_result_dma_tb_pkg;
       if (flush_now) source.empty_queue();
       source.hold = clear_flushed || restart_request || error_clear_request;
       source.drive(record_valid, record, record_last);
-      drive_ring(ring);
       slave.drive(awready, wready, bvalid, bresp);
+      drive_ring(ring);
 
       vif.regs_dma_ring = ring;
       vif.seq_dma_clear = clear;
@@ -510,7 +515,12 @@ package cq_result_dma_tb_pkg;
 
       // Ring settings, soft clear and records
       if (ring.restart) model.restart(base_address, size_log2);
-      if (ring.error_clear) model.error_clear();
+      // A failing response in the cycle of the clear keeps the error set
+      if (ring.error_clear && b_fire && vif.m_axi_bresp != AXI_RESP_OKAY) begin
+        count_clear_collision++;
+      end else if (ring.error_clear) begin
+        model.error_clear();
+      end
       if (clear.flush) begin
         if (model.buffer.size() != 0) count_clear_discard++;
         model.flush();
@@ -730,6 +740,16 @@ package cq_result_dma_tb_pkg;
       drain("random results");
     endtask
 
+    task case_heavy_backpressure();
+      $display("tb_result_dma: half the ready cycles low and long response delays");
+      set_bus(50, 50, 300);
+      set_ring(longint'(64'h0f_0000_0f00), 5);
+      source.gap_percent = 5;
+      read_percent = 10;
+      source.add_random_results(500);
+      drain("heavy backpressure");
+    endtask
+
     task case_page_boundary();
       $display("tb_result_dma: 4 KiB boundary at every record offset");
       set_bus(0, 0, 4);
@@ -890,6 +910,40 @@ package cq_result_dma_tb_pkg;
       slave.resp_plan.delete();
     endtask
 
+    // Software clears the error in the cycle that a later burst fails
+    task case_error_clear_collision();
+      int unsigned first_burst;
+      $display("tb_result_dma: error clear in the cycle of another failed response");
+      set_bus(0, 0, 0);
+      read_percent = 100;
+      source.gap_percent = 0;
+      set_ring(longint'(64'h0e_0000_0000), 6);
+      first_burst = slave.bursts_seen;
+      slave.hold_responses = 1'b1;
+      slave.resp_plan[first_burst] = 2'b10;
+      slave.resp_plan[first_burst+1] = 2'b11;
+      repeat (3) source.add_result(4);
+      wait_until_bursts(3, "error clear collision");
+      slave.response_credit = 1;
+      slave.hold_responses = 1'b0;
+      while (!model.error_set) cycle();
+      run(5);
+      clear_on_error = 1'b1;
+      error_clear_request = 1'b1;
+      slave.response_credit = 1;
+      while (error_clear_request) cycle();
+      clear_on_error = 1'b0;
+      check(model.error_set, "error state left by a clear that met a failed response");
+      source.add_random_results(12);
+      slave.response_credit = -1;
+      drain("records dropped after the lost clear");
+      error_clear();
+      source.add_random_results(12);
+      drain("records written after the second clear");
+      check(model.tail == 12, $sformatf("tail %0d after the second clear, expected 12", model.tail));
+      slave.resp_plan.delete();
+    endtask
+
     task case_soft_clear();
       longint unsigned discarded_start;
       $display("tb_result_dma: soft clear with bursts in flight");
@@ -1005,7 +1059,8 @@ package cq_result_dma_tb_pkg;
       case_clear_with_error();
       case_reset();
       case_restart_idle();
-      case_basic();
+      case_error_clear_collision();
+      case_heavy_backpressure();
     endtask
 
     function void require(string name, int unsigned count);
@@ -1036,6 +1091,7 @@ package cq_result_dma_tb_pkg;
       require("DECERR responses", count_decerr);
       require("records dropped on arrival", count_error_drop);
       require("cycles waiting for a restart", count_restart_wait);
+      require("error clears meeting a failed response", count_clear_collision);
       require("soft clears", count_soft_clear);
       require("soft clears with bursts in flight", count_clear_in_flight);
       require("flushes that discarded records", count_clear_discard);
