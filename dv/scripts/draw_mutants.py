@@ -40,7 +40,10 @@ FILES = {
     "cq_fifo.sv": ("common", "top_continuous"),
     "cq_ram_1r1w.sv": ("common", "top_continuous"),
     "cq_reset_sync.sv": ("common", "top_reset"),
+    "cq_result_dma.sv": ("result_dma", "result_dma"),
 }
+# Every part of the result DMA takes its unit test
+DMA_PREFIX = "cq_dma_"
 EXCLUDED = {"cq_pkg.sv", "cq_proc_pkg.sv", "cq_top.sv"}
 
 # Classification words
@@ -70,6 +73,12 @@ SKIP_LINE = re.compile(
     r"for|always_ff|always_comb|always_latch|initial|final|assert|assume|cover|`)\b"
     r"|^\s*\.|\$\w+|\bunused\w*\s*(=|<=)|\bbegin\s*:\s*g_|^\s*(end\s+else\s+)?if\s*\(\s*!\s*rst_n\s*\)")
 TYPED_DECL = re.compile(r"^\s*(\w+::)?\w+_[te]\b")
+
+
+def unit_of(name):
+    if name.startswith(DMA_PREFIX):
+        return ("result_dma", "result_dma")
+    return FILES.get(name)
 
 
 def code_part(text):
@@ -287,7 +296,8 @@ OPERATORS = [
 def candidates(rtl):
     """Every candidate line with its class and the faults that apply to it."""
     files = sorted(path.name for path in rtl.glob("cq_*.sv"))
-    unknown = [name for name in files if name not in FILES and name not in EXCLUDED]
+    unknown = [name for name in files
+               if unit_of(name) is None and name not in EXCLUDED]
     if unknown:
         sys.exit(f"draw: no unit is known for {', '.join(unknown)}")
     result = []
@@ -430,10 +440,13 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--add", action="store_true", help="append rows to an existing table")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
+    parser.add_argument("--unit", help="draw only from the files of this unit")
     args = parser.parse_args()
 
     # Collect the candidates
     pool = candidates(args.rtl)
+    if args.unit:
+        pool = [item for item in pool if unit_of(item[0])[0] == args.unit]
     by_key = {f"{name}:{number}": (name, number, line, kind, faults)
               for name, number, line, kind, faults in pool}
     for kind in ("control", "datapath"):
@@ -468,7 +481,7 @@ def main():
         name, number, line, kind, faults = by_key[key]
         row_id = f"M{next_id:02d}"
         operator, new = fault_for(args.seed, row_id, name, line, faults)
-        unit, test = FILES[name]
+        unit, test = unit_of(name)
         new_rows.append({"id": row_id, "file": f"rtl/{name}", "line": str(number),
                          "unit": unit, "class": kind, "operator": operator, "old": line.strip(),
                          "new": new, "test": test, "note": ""})
