@@ -37,6 +37,8 @@ module cq_axi_master_checker
   localparam int unsigned SPAN_W = AXI_ADDR_W + 1;
 
   logic                aw_fire;
+  logic                aw_new;
+  logic                address_waiting_q;
   logic                w_fire;
   logic                b_fire;
   logic [FLIGHT_W-1:0] in_flight_q;
@@ -57,6 +59,7 @@ module cq_axi_master_checker
   logic                unused_inputs;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign aw_new = m_axi_awvalid && !address_waiting_q;
   assign w_fire = m_axi_wvalid && m_axi_wready;
   assign b_fire = m_axi_bvalid && m_axi_bready;
   assign unused_inputs = ^{m_axi_bid, m_axi_bresp, regs_dma_ring.head, regs_dma_ring.restart,
@@ -71,23 +74,26 @@ module cq_axi_master_checker
   assign burst_end_record = (ring_offset >> RECORD_SHIFT) + SPAN_W'(burst_records);
   assign ring_records = SPAN_W'(1) << regs_dma_ring.size;
 
-  // Track bursts in flight and the W beats that their addresses owe
+  // Track bursts in flight and the W beats owed. A burst owes its beats from the cycle that
+  // its address is presented, because the beats need not wait for awready.
   assign current_length = (queue_level_q == '0) ? m_axi_awlen : length_queue_q[queue_read_q];
   assign last_expected = (beat_index_q == current_length);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_flight_q   <= '0;
-      beats_owed_q  <= '0;
-      beat_index_q  <= '0;
+      in_flight_q <= '0;
+      address_waiting_q <= 1'b0;
+      beats_owed_q <= '0;
+      beat_index_q <= '0;
       queue_write_q <= '0;
-      queue_read_q  <= '0;
+      queue_read_q <= '0;
       queue_level_q <= '0;
     end else begin
       in_flight_q <= in_flight_q + FLIGHT_W'(aw_fire) - FLIGHT_W'(b_fire);
-      beats_owed_q <= beats_owed_q + (aw_fire ? OWED_W'(m_axi_awlen) + OWED_W'(1) : '0) -
+      address_waiting_q <= m_axi_awvalid && !m_axi_awready;
+      beats_owed_q <= beats_owed_q + (aw_new ? OWED_W'(m_axi_awlen) + OWED_W'(1) : '0) -
           OWED_W'(w_fire);
-      if (aw_fire) begin
+      if (aw_new) begin
         length_queue_q[queue_write_q] <= m_axi_awlen;
         queue_write_q <= queue_write_q + QUEUE_W'(1);
       end
@@ -97,18 +103,30 @@ module cq_axi_master_checker
           queue_read_q <= queue_read_q + QUEUE_W'(1);
         end
       end
-      queue_level_q <= queue_level_q + (QUEUE_W + 1)'(aw_fire) -
+      queue_level_q <= queue_level_q + (QUEUE_W + 1)'(aw_new) -
           (QUEUE_W + 1)'(w_fire && last_expected);
     end
   end
 
-  // Check the ports in reset
+  // Check the ports in reset once a reset edge has cleared the flops. The flag starts at zero
+  // in simulation, before any reset, so it carries an initial value on purpose.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   assert_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
   else $error("axi master: awvalid, wvalid or bready high in reset");
 
   assert_bready_out_of_reset :
-  assert property (@(posedge clk) rst_n |-> m_axi_bready)
+  assert property (@(posedge clk) rst_n && reset_seen_q |-> m_axi_bready)
   else $error("axi master: bready low out of reset");
 
   // Check the fixed burst attributes
@@ -156,8 +174,8 @@ module cq_axi_master_checker
   else $error("axi master: write response accepted with no burst in flight");
 
   assert_beat_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (beats_owed_q != '0) || aw_fire)
-  else $error("axi master: W beat with no address owing it");
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (beats_owed_q != '0) || aw_new)
+  else $error("axi master: W beat with no presented address owing it");
 
   assert_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (m_axi_wlast == last_expected))

@@ -253,9 +253,7 @@ package cq_result_dma_model_pkg;
 
     function int unsigned beats_owed();
       int unsigned count = 0;
-      foreach (bursts[i]) begin
-        if (bursts[i].accepted) count += bursts[i].beats() - bursts[i].beats_sent;
-      end
+      foreach (bursts[i]) count += bursts[i].beats() - bursts[i].beats_sent;
       return count;
     endfunction
 
@@ -271,8 +269,8 @@ package cq_result_dma_model_pkg;
       dma_burst    burst;
       int unsigned index;
       burst = beat_owner();
-      if (burst == null || !burst.accepted) begin
-        return "W beat with no accepted address owing it";
+      if (burst == null) begin
+        return "W beat with no presented address owing it";
       end
       index = burst.beats_sent;
       burst.beats_sent++;
@@ -315,10 +313,12 @@ package cq_result_dma_model_pkg;
         end
         return "";
       end
+      // A failure enters the error state, also one from before an error clear that arrives
+      // before the restart, which then drops the records buffered since the clear
       response_errors++;
-      if (!burst.stale && !error_set) begin
+      if (!error_set) begin
         error_set = 1'b1;
-        dropped += burst.records.size();
+        if (!burst.stale) dropped += burst.records.size();
         foreach (bursts[i]) begin
           if (!bursts[i].stale) begin
             dropped += bursts[i].records.size();
@@ -348,11 +348,11 @@ package cq_result_dma_model_pkg;
     function void restart(longint unsigned base, int unsigned size);
       base_address = base;
       size_log2 = size;
+      if (tail != 0) tail_steps.push_back(0);
       tail = 0;
       issue = 0;
       ring.delete();
       ring_valid.delete();
-      tail_steps.push_back(0);
     endfunction
 
     // Soft clear: drop the records that no presented burst needs, without counting them

@@ -13,6 +13,8 @@ package cq_result_dma_tb_pkg;
   localparam int unsigned STATUS_LAG = 2;
   localparam int unsigned HEAD_HISTORY = 4;
   localparam int unsigned RESULT_RECORDS_MAX = 5;
+  localparam int unsigned TAIL_LAG = 3;
+  localparam int unsigned ISSUE_SPACING = 3;
 
   // Record source in front of the DMA: results of 1 to 5 records, the last one flagged
   class dma_record_source;
@@ -94,6 +96,8 @@ package cq_result_dma_tb_pkg;
     } slave_burst_t;
 
     slave_burst_t                 queue          [$];
+    logic         [AXI_DATA_W-1:0] early_beats   [$];
+    bit                           awready_after_w;
     logic         [AXI_DATA_W-1:0] memory        [longint unsigned];
     logic         [          1:0] resp_plan      [int unsigned];
     int unsigned                  awready_low_percent;
@@ -111,6 +115,7 @@ package cq_result_dma_tb_pkg;
       wready_low_percent = 0;
       b_delay_max = 0;
       hold_responses = 1'b0;
+      awready_after_w = 1'b0;
       response_credit = -1;
       bursts_seen = 0;
       reset();
@@ -118,13 +123,15 @@ package cq_result_dma_tb_pkg;
 
     function void reset();
       queue.delete();
+      early_beats.delete();
       bvalid = 1'b0;
       bresp  = AXI_RESP_OKAY;
     endfunction
 
     function void drive(output logic awready, output logic wready, output logic out_bvalid,
                         output logic [1:0] out_bresp);
-      awready = $urandom_range(99) >= awready_low_percent;
+      awready = $urandom_range(99) >= awready_low_percent &&
+          (!awready_after_w || early_beats.size() != 0);
       wready  = $urandom_range(99) >= wready_low_percent;
       if (!bvalid && queue.size() != 0 && !hold_responses && response_credit != 0) begin
         if (queue[0].beats_done == queue[0].beats && now >= queue[0].due) begin
@@ -148,17 +155,18 @@ package cq_result_dma_tb_pkg;
         bursts_seen++;
         queue.push_back(burst);
       end
-      if (w_fire) begin
-        foreach (queue[i]) begin
-          if (queue[i].beats_done < queue[i].beats) begin
-            if (queue[i].resp == AXI_RESP_OKAY) begin
-              memory[queue[i].address+longint'(queue[i].beats_done*(AXI_DATA_W/8))] = wdata;
-            end
-            queue[i].beats_done++;
-            if (queue[i].beats_done == queue[i].beats) begin
-              queue[i].due = now + longint'($urandom_range(b_delay_max));
-            end
-            break;
+      // Hold beats that come before their address, then give them to bursts in order
+      if (w_fire) early_beats.push_back(wdata);
+      foreach (queue[i]) begin
+        while (queue[i].beats_done < queue[i].beats && early_beats.size() != 0) begin
+          logic [AXI_DATA_W-1:0] data;
+          data = early_beats.pop_front();
+          if (queue[i].resp == AXI_RESP_OKAY) begin
+            memory[queue[i].address+longint'(queue[i].beats_done*(AXI_DATA_W/8))] = data;
+          end
+          queue[i].beats_done++;
+          if (queue[i].beats_done == queue[i].beats) begin
+            queue[i].due = now + longint'($urandom_range(b_delay_max));
           end
         end
       end
@@ -180,7 +188,7 @@ package cq_result_dma_tb_pkg;
     endfunction
 
     function bit idle();
-      return queue.size() == 0 && !bvalid;
+      return queue.size() == 0 && early_beats.size() == 0 && !bvalid;
     endfunction
   endclass
 
@@ -203,6 +211,11 @@ package cq_result_dma_tb_pkg;
     bit                      restart_request;
     bit                      error_clear_request;
     bit                      clear_on_error;
+    bit                      restart_with_record;
+    bit                      clear_after_failure;
+    bit                      failing_before;
+    longint unsigned         ring_base_active;
+    int unsigned             ring_size_active;
     int unsigned             read_percent;
     int unsigned             read_hold;
     bit                      chase_tail;
@@ -222,6 +235,9 @@ package cq_result_dma_tb_pkg;
     bit                      owed_history       [STATUS_LAG+1];
     bit                      empty_history      [STATUS_LAG+1];
     int unsigned             issue_wait;
+    longint unsigned         last_issue;
+    int unsigned             error_cycles;
+    longint unsigned         tail_deadlines     [$];
     int unsigned             w_gap;
     longint unsigned         written_seen;
     longint unsigned         dropped_seen;
@@ -242,6 +258,8 @@ package cq_result_dma_tb_pkg;
     int unsigned             count_error_drop;
     int unsigned             count_restart_wait;
     int unsigned             count_clear_collision;
+    int unsigned             count_clear_after_failure;
+    int unsigned             count_restart_with_record;
     int unsigned             count_soft_clear;
     int unsigned             count_clear_in_flight;
     int unsigned             count_clear_discard;
@@ -263,6 +281,11 @@ package cq_result_dma_tb_pkg;
       restart_request = 1'b0;
       error_clear_request = 1'b0;
       clear_on_error = 1'b0;
+      restart_with_record = 1'b0;
+      clear_after_failure = 1'b0;
+      failing_before = 1'b0;
+      ring_base_active = 0;
+      ring_size_active = 0;
       read_percent = 0;
       read_hold = 0;
       chase_tail = 1'b0;
@@ -283,6 +306,8 @@ package cq_result_dma_tb_pkg;
       count_error_drop = 0;
       count_restart_wait = 0;
       count_clear_collision = 0;
+      count_clear_after_failure = 0;
+      count_restart_with_record = 0;
       count_soft_clear = 0;
       count_clear_in_flight = 0;
       count_clear_discard = 0;
@@ -317,6 +342,9 @@ package cq_result_dma_tb_pkg;
       owed_history = '{default: 1'b0};
       empty_history = '{default: 1'b1};
       issue_wait = 0;
+      last_issue = 0;
+      error_cycles = 0;
+      tail_deadlines.delete();
       w_gap = 0;
       written_seen = 0;
       dropped_seen = 0;
@@ -359,17 +387,23 @@ package cq_result_dma_tb_pkg;
         host_read($urandom_range(unread, 1));
       end
       tail_seen = tail_now;
+      // New settings appear the cycle after the restart pulse, as the register block gives them
       ring = '0;
-      ring.base = base_address[AXI_ADDR_W-1:5];
-      ring.size = RING_SIZE_W'(size_log2);
+      ring.base = ring_base_active[AXI_ADDR_W-1:5];
+      ring.size = RING_SIZE_W'(ring_size_active);
       ring.head = RING_INDEX_W'(head);
-      if (restart_request && !source.valid) begin
+      if (restart_request && (source.valid == restart_with_record)) begin
         ring.restart = 1'b1;
         restart_request = 1'b0;
         read_hold = 3;
+        ring_base_active = base_address;
+        ring_size_active = size_log2;
       end
+
+      // Clear the error only where software would see the bit clear, unless a meeting is wanted
       if (error_clear_request && !source.valid &&
-          (!clear_on_error || slave.bvalid && slave.bresp != AXI_RESP_OKAY)) begin
+          (!clear_on_error || slave.bvalid && slave.bresp != AXI_RESP_OKAY) &&
+          (failing_before == clear_after_failure)) begin
         ring.error_clear = 1'b1;
         error_clear_request = 1'b0;
       end
@@ -407,7 +441,7 @@ package cq_result_dma_tb_pkg;
 
       drive_clear(clear, flush_now);
       if (flush_now) source.empty_queue();
-      source.hold = clear_flushed || restart_request || error_clear_request;
+      source.hold = clear_flushed || restart_request && !restart_with_record || error_clear_request;
       source.drive(record_valid, record, record_last);
       slave.drive(awready, wready, bvalid, bresp);
       drive_ring(ring);
@@ -469,6 +503,9 @@ package cq_result_dma_tb_pkg;
       // Present a new address
       if (aw_new) begin
         check(!clear_active_before, "new burst address during a soft clear");
+        check(last_issue == 0 || now - last_issue >= ISSUE_SPACING, $sformatf(
+              "burst issued %0d cycles after the previous one", now - last_issue));
+        last_issue = now;
         message = model.present(vif.m_axi_awaddr, vif.m_axi_awlen, heads, burst);
         check(message == "", message);
         if (burst != null) begin
@@ -491,7 +528,7 @@ package cq_result_dma_tb_pkg;
       if (!vif.m_axi_wvalid && owner != null && owner.beats_sent != 0) begin
         fail($sformatf("W beats paused inside the burst at %h", owner.address));
       end
-      if (!vif.m_axi_wvalid && owner != null && owner.accepted) begin
+      if (!vif.m_axi_wvalid && owner != null) begin
         w_gap++;
         check(w_gap <= W_GAP_LIMIT, $sformatf("the W beats of the burst at %h wait %0d cycles",
                                               owner.address, w_gap));
@@ -503,6 +540,19 @@ package cq_result_dma_tb_pkg;
         check(message == "", message);
       end
 
+      // Ring settings, then responses, soft clear and records. An error clear in the cycle
+      // of a failing response is followed by the error state again.
+      if (ring.restart) model.restart(base_address, size_log2);
+      // A clear in the cycle after a failing response leaves the error set
+      if (ring.error_clear && failing_before) begin
+        count_clear_after_failure++;
+      end else if (ring.error_clear) begin
+        model.error_clear();
+      end
+      if (ring.error_clear && b_fire && vif.m_axi_bresp != AXI_RESP_OKAY) begin
+        count_clear_collision++;
+      end
+      if (ring.restart && record_fire) count_restart_with_record++;
       // Write responses
       tail_before = model.tail;
       if (b_fire) begin
@@ -513,18 +563,14 @@ package cq_result_dma_tb_pkg;
         if (model.tail < tail_before) count_ring_wrap[model.size_log2]++;
       end
 
-      // Ring settings, soft clear and records
-      if (ring.restart) model.restart(base_address, size_log2);
-      // A failing response in the cycle of the clear keeps the error set
-      if (ring.error_clear && b_fire && vif.m_axi_bresp != AXI_RESP_OKAY) begin
-        count_clear_collision++;
-      end else if (ring.error_clear) begin
-        model.error_clear();
-      end
       if (clear.flush) begin
         if (model.buffer.size() != 0) count_clear_discard++;
         model.flush();
       end
+      check(!(record_fire && clear_active_before), "record taken during a soft clear");
+      error_cycles = model.error_set ? error_cycles + 1 : 0;
+      check(!(error_cycles > 2 && vif.obs_dma_record_valid && !vif.dma_obs_record_ready),
+            "record held while the response error is set");
       if (record_fire) begin
         dma_record_t item;
         item.record = vif.obs_dma_record;
@@ -539,7 +585,7 @@ package cq_result_dma_tb_pkg;
       // An issuable burst must go out soon once nothing holds the bus
       ready_count = model.ready_burst(head, stop);
       free_to_issue = !vif.m_axi_awvalid && !clear.active && !clear_active_before &&
-          model.bursts_accepted() < DMA_MAX_BURSTS && model.beats_owed() == 0;
+          model.bursts.size() < DMA_MAX_BURSTS && model.beats_owed() == 0;
       if (free_to_issue && ready_count != 0) begin
         issue_wait++;
         check(issue_wait <= ISSUE_WAIT_LIMIT, $sformatf(
@@ -564,15 +610,27 @@ package cq_result_dma_tb_pkg;
             "%0d response errors reported, the model has %0d", response_errors_seen,
             model.response_errors));
 
-      // The tail moves only to a value that an OKAY response gave
+      // The tail moves only to a value that an OKAY response gave, and soon after it
+      while (tail_deadlines.size() < model.tail_steps.size()) begin
+        tail_deadlines.push_back(now + TAIL_LAG);
+      end
       if (int'(status.tail) != tail_checked) begin
         int position = -1;
         foreach (model.tail_steps[i]) begin
           if (position < 0 && model.tail_steps[i] == int'(status.tail)) position = i;
         end
         check(position >= 0, $sformatf("tail moved to %0d, which no response gave", status.tail));
-        for (int i = 0; i <= position; i++) void'(model.tail_steps.pop_front());
+        for (int i = 0; i <= position; i++) begin
+          void'(model.tail_steps.pop_front());
+          void'(tail_deadlines.pop_front());
+        end
         tail_checked = status.tail;
+      end
+      if (tail_deadlines.size() != 0 && tail_deadlines[0] <= now) begin
+        fail($sformatf("tail not at %0d %0d cycles after its response", model.tail_steps[0],
+                       TAIL_LAG));
+        void'(model.tail_steps.pop_front());
+        void'(tail_deadlines.pop_front());
       end
 
       // Keep the history for the next cycle
@@ -583,6 +641,7 @@ package cq_result_dma_tb_pkg;
       owed_history[0] = vif.m_axi_awvalid && !aw_fire || model.bursts.size() != 0;
       empty_history[0] = model.empty();
       awvalid_before = vif.m_axi_awvalid;
+      failing_before = b_fire && vif.m_axi_bresp != AXI_RESP_OKAY;
       awready_before = vif.m_axi_awready;
       busy_before = vif.dma_seq_busy;
       clear_active_before = clear.active;
@@ -602,6 +661,7 @@ package cq_result_dma_tb_pkg;
             "%s: %0d response errors, expected %0d", label, response_errors_seen,
             model.response_errors));
       model.tail_steps.delete();
+      tail_deadlines.delete();
     endfunction
 
     task run(int unsigned cycles);
@@ -653,6 +713,7 @@ package cq_result_dma_tb_pkg;
     // Set new ring settings while the block is idle, as an accepted register write does
     task set_ring(longint unsigned base, int unsigned size);
       check(vif.dma_regs_status.idle, "ring settings written while not idle");
+      check(model.empty(), "ring settings written with records buffered");
       base_address = base;
       size_log2 = size;
       restart_request = 1'b1;
@@ -709,10 +770,11 @@ package cq_result_dma_tb_pkg;
       error_clear_request = 1'b0;
       head = 0;
       forget_history();
+      failing_before = 1'b0;
       repeat (cycles) begin
         vif.regs_dma_ring = '0;
-        vif.regs_dma_ring.base = base_address[AXI_ADDR_W-1:5];
-        vif.regs_dma_ring.size = RING_SIZE_W'(size_log2);
+        vif.regs_dma_ring.base = ring_base_active[AXI_ADDR_W-1:5];
+        vif.regs_dma_ring.size = RING_SIZE_W'(ring_size_active);
         vif.seq_dma_clear = '0;
         vif.obs_dma_record_valid = 1'b0;
         vif.obs_dma_record = '0;
@@ -922,6 +984,7 @@ package cq_result_dma_tb_pkg;
       slave.hold_responses = 1'b1;
       slave.resp_plan[first_burst] = 2'b10;
       slave.resp_plan[first_burst+1] = 2'b11;
+      slave.resp_plan[first_burst+2] = 2'b10;
       repeat (3) source.add_result(4);
       wait_until_bursts(3, "error clear collision");
       slave.response_credit = 1;
@@ -934,6 +997,13 @@ package cq_result_dma_tb_pkg;
       while (error_clear_request) cycle();
       clear_on_error = 1'b0;
       check(model.error_set, "error state left by a clear that met a failed response");
+      run(5);
+      clear_after_failure = 1'b1;
+      error_clear_request = 1'b1;
+      slave.response_credit = 1;
+      while (error_clear_request) cycle();
+      clear_after_failure = 1'b0;
+      check(model.error_set, "error state left by a clear in the cycle after a failure");
       source.add_random_results(12);
       slave.response_credit = -1;
       drain("records dropped after the lost clear");
@@ -942,6 +1012,56 @@ package cq_result_dma_tb_pkg;
       drain("records written after the second clear");
       check(model.tail == 12, $sformatf("tail %0d after the second clear, expected 12", model.tail));
       slave.resp_plan.delete();
+    endtask
+
+    // A burst from before the error clear fails while new records wait for the restart
+    task case_error_after_clear();
+      int unsigned first_burst;
+      longint unsigned dropped_start;
+      $display("tb_result_dma: failure from before an error clear, during the restart wait");
+      set_bus(0, 0, 0);
+      read_percent = 100;
+      source.gap_percent = 0;
+      set_ring(longint'(64'h10_0000_0000), 6);
+      dropped_start = model.dropped;
+      first_burst = slave.bursts_seen;
+      slave.hold_responses = 1'b1;
+      slave.resp_plan[first_burst] = 2'b10;
+      slave.resp_plan[first_burst+2] = 2'b11;
+      repeat (4) source.add_result(4);
+      wait_until_bursts(4, "error after clear");
+      slave.response_credit = 1;
+      slave.hold_responses = 1'b0;
+      while (!model.error_set) cycle();
+      error_clear();
+      source.add_result(4);
+      source.add_result(2);
+      run(40);
+      check(model.buffer.size() == 6, "records since the clear not buffered");
+      slave.response_credit = -1;
+      drain("failure during the restart wait");
+      check(model.error_set, "no error state after a late failure");
+      check(model.dropped - dropped_start == 22, $sformatf(
+            "%0d records dropped, expected 16 in flight and 6 buffered since the clear",
+            model.dropped - dropped_start));
+      error_clear();
+      source.add_random_results(10);
+      drain("records written after the second clear");
+      check(model.tail == 10, $sformatf("tail %0d, expected 10", model.tail));
+      slave.resp_plan.delete();
+    endtask
+
+    // The slave takes an address only after a beat of its burst
+    task case_awready_after_w();
+      $display("tb_result_dma: awready held until W beats arrive");
+      set_bus(20, 20, 20);
+      slave.awready_after_w = 1'b1;
+      read_percent = 40;
+      source.gap_percent = 10;
+      set_ring(longint'(64'h11_0000_0f80), 5);
+      source.add_random_results(120);
+      drain("awready after W");
+      slave.awready_after_w = 1'b0;
     endtask
 
     task case_soft_clear();
@@ -995,6 +1115,10 @@ package cq_result_dma_tb_pkg;
       check(model.error_set, "error cleared by the soft clear");
       source.add_random_results(10);
       drain("records dropped after the clear");
+      set_ring(longint'(64'h09_0001_0000), 4);
+      check(model.error_set, "error cleared by a ring restart");
+      source.add_random_results(5);
+      drain("records dropped after a ring restart");
       error_clear();
       source.add_random_results(20);
       drain("records written after the error clear");
@@ -1040,6 +1164,11 @@ package cq_result_dma_tb_pkg;
       source.add_random_results(10);
       read_percent = 30;
       drain("restart with unread records");
+      source.add_result(3);
+      restart_with_record = 1'b1;
+      set_ring(longint'(64'h0d_0001_0000), 3);
+      restart_with_record = 1'b0;
+      drain("restart in the cycle a record is taken");
     endtask
 
     task run_all();
@@ -1060,6 +1189,8 @@ package cq_result_dma_tb_pkg;
       case_reset();
       case_restart_idle();
       case_error_clear_collision();
+      case_error_after_clear();
+      case_awready_after_w();
       case_heavy_backpressure();
     endtask
 
@@ -1092,6 +1223,8 @@ package cq_result_dma_tb_pkg;
       require("records dropped on arrival", count_error_drop);
       require("cycles waiting for a restart", count_restart_wait);
       require("error clears meeting a failed response", count_clear_collision);
+      require("error clears the cycle after a failure", count_clear_after_failure);
+      require("ring restarts meeting a record", count_restart_with_record);
       require("soft clears", count_soft_clear);
       require("soft clears with bursts in flight", count_clear_in_flight);
       require("flushes that discarded records", count_clear_discard);
