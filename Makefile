@@ -23,7 +23,7 @@ TESTS ?=
 TEST ?=
 TEST_TIMEOUT ?= 900
 LONG_TIMEOUT ?= 36000
-MUTANT_UNITS ?= store window_proc
+MUTANT_UNITS ?= store window_proc result_dma
 
 # Modules that synthesis lint keeps as black boxes
 ELAB_BLACKBOXES ?=
@@ -76,7 +76,7 @@ help:
 	@echo "make test-long     the long regression of dv/tests_long.list (hours)"
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
 	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
-	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store and window_proc)"
+	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store, window_proc and result_dma)"
 	@echo "make tool-versions versions of the tools in use"
 
 # File lists must name only files that exist
