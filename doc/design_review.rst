@@ -45,14 +45,16 @@ names are those of ``dv/tests.list``.
        underflow the count, and the feed-forward valid drops before ready.
      - High
      - The clear finishes issued bursts and holds a presented feed-forward transfer.
-     - Not yet built (result DMA and soft clear). The rule is in :doc:`interface`.
+     - ``result_dma`` for the DMA side (soft clears with bursts in flight, owed beats and
+       held responses). The held feed-forward transfer has no test of its own.
    * - R5
      - The ring-full test uses the tail, so bursts in flight overwrite unread records, and
        an error response followed by OKAY exposes unwritten records.
      - High
      - An issue pointer advanced at AW decides fullness, and an error response freezes the
        tail.
-     - Not yet built (result DMA)
+     - ``result_dma`` (full ring, free room of 0 to 3 records, an error on the first, second
+       or last of four bursts in flight followed by OKAY responses)
    * - R6
      - The commit unit waits on the scoreboard bit that processor 0 set in the reused bank,
        while processor 0 waits on the commit: deadlock.
@@ -119,9 +121,10 @@ names are those of ``dv/tests.list``.
      - Clearing a DMA error with bursts outstanding lets a late OKAY move the tail over
        unwritten records.
      - High
-     - Not yet built (result DMA). The DMA will restart only after every burst issued
-       before the restart has answered.
-     - Not yet built
+     - The DMA restarts at the tail only after every burst issued before the clear has
+       answered, and none of those responses moves the tail.
+     - ``result_dma`` (error cleared with three responses owed, and a late failure during
+       the wait)
    * - S5
      - A table with two entries on one column in one row, or a write-back order that is not
        a permutation, hangs the scoreboard.

@@ -67,8 +67,10 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
      - bursts cut by every 4 KiB offset, the ring end and 0 to 3 free records, results
        ending inside a burst, rings of 4 to 2^20 records, the head written as the tail moves,
        a full ring, SLVERR and DECERR on the first, second and last of four bursts in flight,
-       the error cleared with responses owed and in the cycle of another failure, soft
-       clears with bursts in flight and with the error set, reset in mid-burst, ring restarts
+       the error cleared with responses owed, in and after the cycle of another failure, a
+       late failure during the restart wait, ``awready`` held until W beats arrive, soft
+       clears with bursts in flight and with the error set, reset in mid-burst, ring
+       restarts while idle, in the error state and in the cycle a record is taken
      - every burst, beat and record read by the host against the DMA model, the tail, counts,
        ``idle`` and ``dma_seq_busy``, exact drop counts and tail after each error
    * - ``top_smoke``
@@ -145,9 +147,9 @@ that cannot change any output are proved equivalent with a proof file beside the
 Not covered yet
 ---------------
 
-The result DMA, the record ring and the soft clear are not built, so the review cases R4,
-R5 and S4 have no test, and the end record's write after a final round is not timed. The
-testbench's ring memory model and burst checks exist but have never run. A swap request that
+The review cases R4, R5 and S4 are tested on the DMA alone (``result_dma``). The end
+record's write after a final round is not timed, and the held feed-forward transfer of R4
+has no test of its own. A swap request that
 meets a first round already at the head of the round queue is not tested, because the model
 cannot see when a round reaches the head. The testbench therefore waits for the window to
 empty after a swap before it requests the next one. When a bound assertion fails, the
