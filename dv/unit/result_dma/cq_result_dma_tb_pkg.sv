@@ -14,6 +14,7 @@ package cq_result_dma_tb_pkg;
   localparam int unsigned HEAD_HISTORY = 4;
   localparam int unsigned RESULT_RECORDS_MAX = 5;
   localparam int unsigned TAIL_LAG = 3;
+  localparam int unsigned COUNT_LAG = 4;
   localparam int unsigned ISSUE_SPACING = 3;
 
   // Record source in front of the DMA: results of 1 to 5 records, the last one flagged
@@ -238,6 +239,9 @@ package cq_result_dma_tb_pkg;
     longint unsigned         last_issue;
     int unsigned             error_cycles;
     longint unsigned         tail_deadlines     [$];
+    longint unsigned         written_before     [$];
+    longint unsigned         dropped_before     [$];
+    longint unsigned         errors_before      [$];
     int unsigned             w_gap;
     longint unsigned         written_seen;
     longint unsigned         dropped_seen;
@@ -345,6 +349,9 @@ package cq_result_dma_tb_pkg;
       last_issue = 0;
       error_cycles = 0;
       tail_deadlines.delete();
+      written_before.delete();
+      dropped_before.delete();
+      errors_before.delete();
       w_gap = 0;
       written_seen = 0;
       dropped_seen = 0;
@@ -455,7 +462,7 @@ package cq_result_dma_tb_pkg;
       vif.m_axi_wready = wready;
       vif.m_axi_bvalid = bvalid;
       vif.m_axi_bresp = bresp;
-      vif.m_axi_bid = '0;
+      vif.m_axi_bid = AXI_ID_W'($urandom());
       #1;
       score(ring, clear);
       @(posedge vif.clk);
@@ -609,6 +616,23 @@ package cq_result_dma_tb_pkg;
       check(response_errors_seen <= model.response_errors, $sformatf(
             "%0d response errors reported, the model has %0d", response_errors_seen,
             model.response_errors));
+      // Counts catch up with the model within a few cycles
+      written_before.push_back(model.written);
+      dropped_before.push_back(model.dropped);
+      errors_before.push_back(model.response_errors);
+      if (written_before.size() > COUNT_LAG) begin
+        longint unsigned written_due;
+        longint unsigned dropped_due;
+        longint unsigned errors_due;
+        written_due = written_before.pop_front();
+        dropped_due = dropped_before.pop_front();
+        errors_due  = errors_before.pop_front();
+        check(written_seen >= written_due && dropped_seen >= dropped_due &&
+              response_errors_seen >= errors_due, $sformatf(
+              "counts %0d written, %0d dropped, %0d errors still below %0d, %0d, %0d after %0d cycles",
+              written_seen, dropped_seen, response_errors_seen, written_due, dropped_due,
+              errors_due, COUNT_LAG));
+      end
 
       // The tail moves only to a value that an OKAY response gave, and soon after it
       while (tail_deadlines.size() < model.tail_steps.size()) begin
@@ -1157,6 +1181,7 @@ package cq_result_dma_tb_pkg;
       set_ring(longint'(64'h0c_0000_0fa0), 3);
       source.add_random_results(21);
       drain("after the restart");
+      host_read(model.wrap(longint'(vif.dma_regs_status.tail) + model.ring_records() - head));
       read_percent = 0;
       source.add_random_results(3);
       drain("unread records");
