@@ -1045,8 +1045,18 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        ahead of the tail by the records in flight. The tail frozen in the error states, the
        error state entered on a failing response, unbound records gone after a discard,
        issuing resumed only with no burst owed, restart only while idle, counts in range.
+   * - ``cq_axi_master_checker``
+     - ``cq_result_dma``
+     - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
+       burst of 1 to 4 records (``awlen`` 3, 7, 11 or 15) with ``awsize`` 3, INCR, ID 0 and
+       the fixed cache and protection bits, inside one 4 KiB page and inside the ring of
+       ``regs_dma_ring``. At most four bursts from address handshake to response, no
+       response without a burst in flight, no W beat beyond what accepted addresses owe,
+       ``wlast`` exactly on the last beat, all strobes set, and address and W payloads held
+       until ready.
 
 The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
-``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv`` and ``cq_binds_dma.sv``.
-The RAM wrappers, reset synchronizer and prior lookup have no checker of their own.
+``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv`` and
+``cq_binds_axi.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
+their own.
 

@@ -10,6 +10,7 @@ checkers/cq_commit_checker.sv
 checkers/cq_obs_frame_checker.sv
 checkers/cq_result_dma_checker.sv
 checkers/cq_fifo_checker.sv
+checkers/cq_axi_master_checker.sv
 
 // Binds
 checkers/cq_binds_common.sv
@@ -18,3 +19,4 @@ checkers/cq_binds_store.sv
 checkers/cq_binds_proc.sv
 checkers/cq_binds_chain.sv
 checkers/cq_binds_dma.sv
+checkers/cq_binds_axi.sv
