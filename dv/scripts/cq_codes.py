@@ -43,7 +43,11 @@ other scripts read) and <code>.apb (the APB writes that load the shadow bank,
 one "AAAA DDDDDDDD" pair in hexadecimal a line). The .apb file does not
 request the swap.
 
-Usage: cq_codes.py [--output DIR]
+With --reduced the script writes only the code of the reduced build
+(reduced.json and reduced.apb, circulants of 4), described at
+reduced_code().
+
+Usage: cq_codes.py [--output DIR] [--reduced]
 """
 
 import argparse
@@ -325,12 +329,143 @@ def write_files(code, output):
     print("  wrote {} and {}".format(json_path, apb_path))
 
 
+# Sizes of the reduced build (CQ_REDUCED in cq_pkg)
+REDUCED_CIRC = 4
+REDUCED_BLOCK_ROWS = 2
+REDUCED_DATA_BLOCKS = 2
+REDUCED_MEAS_BLOCKS = 1
+REDUCED_LAYER_MAX = 4
+REDUCED_SIDE_CIRC_MAX = 8
+REDUCED_NUM_OBS = 4
+
+
+def reduced_code():
+    """Code of the reduced build, with p = 1 + y^2 over circulants of 4.
+
+    H_X = diag(p, p) and H_Z = [[p, y p], [y p, p]], so every product of an X
+    row and a Z row is a multiple of p^2 = 0. Side X carries the measurement
+    block (column block 2) in H0 and H1 of both block rows. Side Z has four
+    data entries a row and no room for measurement entries. Each side fills
+    its 8 circulants, and H1 and H2 both appear on both sides. k = 2.
+    """
+    rows_x = [
+        [(0, 0, 0), (0, 2, 0), (1, 0, 2), (1, 2, 0)],
+        [(0, 1, 0), (0, 2, 0), (1, 2, 0), (2, 1, 2)],
+    ]
+    rows_z = [
+        [(0, 0, 0), (0, 1, 1), (1, 0, 2), (2, 1, 3)],
+        [(0, 0, 1), (0, 1, 0), (1, 1, 2), (2, 0, 3)],
+    ]
+    circ = REDUCED_CIRC
+    data_blocks = REDUCED_DATA_BLOCKS
+    print("code reduced: {} block rows, {} data and {} measurement column blocks, circulants of {}".format(
+        REDUCED_BLOCK_ROWS, data_blocks, REDUCED_MEAS_BLOCKS, circ))
+
+    # Check the table limits of the reduced build
+    for side, rows in (("x", rows_x), ("z", rows_z)):
+        if sum(len(entries) for entries in rows) > REDUCED_SIDE_CIRC_MAX:
+            sys.exit("reduced: too many circulants on side {}".format(side))
+        for entries in rows:
+            keys = [(coupling, block) for coupling, block, _ in entries]
+            if len(entries) > REDUCED_LAYER_MAX or len(set(keys)) != len(keys) or keys != sorted(keys):
+                sys.exit("reduced: side {} breaks the row rules: {}".format(side, entries))
+            for coupling, block, shift in entries:
+                if coupling > 2 or not 0 <= shift < circ or block >= data_blocks + REDUCED_MEAS_BLOCKS:
+                    sys.exit("reduced: bad entry {} on side {}".format((coupling, block, shift), side))
+
+    # Check H_X H_Z^T = 0 over GF(2) on the static code
+    def static(rows):
+        matrix = np.zeros((len(rows) * circ, data_blocks * circ), dtype=np.uint8)
+        for row, entries in enumerate(rows):
+            for _, block, shift in entries:
+                if block < data_blocks:
+                    for lane in range(circ):
+                        matrix[row * circ + lane, block * circ + (lane + shift) % circ] ^= 1
+        return GF2(matrix)
+
+    static_x = static(rows_x)
+    static_z = static(rows_z)
+    if np.count_nonzero(static_x @ static_z.T):
+        sys.exit("reduced: H_X H_Z^T is not zero")
+    rank_x = np.linalg.matrix_rank(static_x)
+    rank_z = np.linalg.matrix_rank(static_z)
+    dimension = data_blocks * circ - rank_x - rank_z
+    print("  galois: H_X H_Z^T = 0 over GF(2), rank H_X {}, rank H_Z {}, k = {}".format(rank_x, rank_z, dimension))
+    obs_x = logical_basis(static_z, static_x)
+    obs_z = logical_basis(static_x, static_z)
+    if not 0 < dimension <= REDUCED_NUM_OBS or obs_x.shape[0] != dimension or obs_z.shape[0] != dimension:
+        sys.exit("reduced: k = {} and logical bases {} and {} do not fit".format(
+            dimension, obs_x.shape[0], obs_z.shape[0]))
+    if np.count_nonzero(static_x @ obs_z.T) or np.count_nonzero(static_z @ obs_x.T):
+        sys.exit("reduced: a logical operator fails its own checks")
+
+    prior = common.quantized_prior(DESIGN_RATE)
+    return {
+        "name": "reduced",
+        "generated_by": "dv/scripts/cq_codes.py --reduced, do not edit",
+        "title": "reduced build, two block rows, circulants of 4",
+        "error_rate": DESIGN_RATE,
+        "prior_scale": common.PRIOR_SCALE,
+        "block_rows": REDUCED_BLOCK_ROWS,
+        "data_blocks": data_blocks,
+        "meas_blocks": REDUCED_MEAS_BLOCKS,
+        "norm": NORM,
+        "strength": STRENGTH_ON,
+        "prior_class": [0] * data_blocks + [1] * REDUCED_MEAS_BLOCKS,
+        "prior_x": [prior, prior, 0, 0],
+        "prior_z": [prior, prior, 0, 0],
+        "observables": dimension,
+        "circulants_per_side": [8, 8],
+        "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
+        "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
+        "obs_x": [common.to_hex(np.asarray(row, dtype=np.uint8), 2) for row in obs_x],
+        "obs_z": [common.to_hex(np.asarray(row, dtype=np.uint8), 2) for row in obs_z],
+    }
+
+
+def write_reduced(output):
+    """Write reduced.json and reduced.apb, which load only the rows and words of the reduced build."""
+    code = reduced_code()
+    writes = []
+    for address, data, group in register_writes(code):
+        word = (address - REG_CIRC_BASE) // 4
+        if address >= REG_OBS_BASE:
+            word = (address - REG_OBS_BASE) // 4
+            if word // 8 % 16 >= REDUCED_NUM_OBS or word % 8 != 0:
+                continue
+        elif address >= REG_CIRC_BASE:
+            if word // 16 % 8 >= REDUCED_BLOCK_ROWS or word % 16 >= REDUCED_LAYER_MAX:
+                continue
+        writes.append((address, data, group))
+    json_path = output / "reduced.json"
+    with open(json_path, "w") as handle:
+        json.dump(code, handle, indent=1)
+        handle.write("\n")
+    apb_path = output / "reduced.apb"
+    with open(apb_path, "w") as handle:
+        handle.write("# Generated by dv/scripts/cq_codes.py --reduced, do not edit: shadow bank load for code reduced\n")
+        handle.write("# {}, error rate {}, priors {}, norm {}\n".format(
+            code["title"], code["error_rate"], code["prior_x"][0], code["norm"]))
+        handle.write("# format: address data, both hexadecimal, one APB write a line\n")
+        previous_group = None
+        for address, data, group in writes:
+            if group != previous_group:
+                handle.write("# {}\n".format(group))
+                previous_group = group
+            handle.write("{:04X} {:08X}\n".format(address, data))
+    print("  wrote {} and {}".format(json_path, apb_path))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--output", default=str(common.CASES))
+    parser.add_argument("--reduced", action="store_true", help="write only the reduced build's code")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
+    if args.reduced:
+        write_reduced(output)
+        return
 
     # Build, check and write every code
     codes = [

@@ -62,7 +62,7 @@ class cq_code_table;
       side = word / 128;
       obs = (word / 8) % 16;
       index = word % 8;
-      if (side < NUM_SIDES && index < 5) obs_word[side][obs][index] = data;
+      if (side < NUM_SIDES && obs < NUM_OBS && index < 5) obs_word[side][obs][index] = data;
       return 1;
     end
     return 0;
@@ -156,9 +156,9 @@ class cq_code_table;
   function bit [NUM_OBS-1:0] observe(int side, bit [VARS-1:0] faults);
     bit [NUM_OBS-1:0] result = '0;
     for (int o = 0; o < NUM_OBS; o++) begin
-      bit [DATA_VARS-1:0] row;
+      bit [159:0] row;
       for (int w = 0; w < 5; w++) row[32*w+:32] = obs_word[side][o][w];
-      result[o] = ^(row & faults[DATA_VARS-1:0]);
+      result[o] = ^(row[DATA_VARS-1:0] & faults[DATA_VARS-1:0]);
     end
     return result;
   endfunction

@@ -357,8 +357,8 @@ class cq_tests;
         env.fail("final round with idle input never reached the feed-forward port");
       end else begin
         env.final_latency.add(final_round.ff_cycle - final_round.accept_cycle);
-        $display("[tb] final round with idle input: %0d cycles from its last beat to its feed-forward transfer (12 x 320 = 3840 plus the ingest delay)",
-                 final_round.ff_cycle - final_round.accept_cycle);
+        $display("[tb] final round with idle input: %0d cycles from its last beat to its feed-forward transfer (%0d x 320 = %0d plus the ingest delay)",
+                 final_round.ff_cycle - final_round.accept_cycle, WINDOW, WINDOW * FLUSH_INTERVAL);
       end
     end
     env.drain();
