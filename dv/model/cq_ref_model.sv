@@ -743,13 +743,23 @@ class cq_ref_model;
     end
   endfunction
 
+  // Even processors take side X in phase A and side Z in phase B, odd ones the reverse
   function void run_phase(int proc, cq_phase_e phase);
-    int side = int'(proc_side(proc, phase));
+    int side = (proc % 2) ^ int'(phase == PHASE_B);
     for (int row = 0; row < BLOCK_ROWS; row++) begin
       for (int step = 0; step < SPAN; step++) begin
-        run_layer(side, SPAN * proc + int'(phase_offset(phase, step)), row);
+        run_layer(side, SPAN * proc + span_offset(phase, step), row);
       end
     end
+  endfunction
+
+  // Check-round offsets in the order that a phase takes them
+  function int span_offset(cq_phase_e phase, int step);
+    int shipped_a[3] = '{1, 0, 2};
+    int shipped_b[3] = '{2, 1, 0};
+    int reduced[2] = '{1, 0};
+    if (SPAN == 2) return reduced[step];
+    return (phase == PHASE_A) ? shipped_a[step] : shipped_b[step];
   endfunction
 
   // Layer
