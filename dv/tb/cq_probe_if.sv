@@ -13,4 +13,5 @@ interface cq_probe_if (
   logic       record_valid;
   logic       record_ready;
   cq_record_t record_data;
+  logic       store_shift_valid;
 endinterface

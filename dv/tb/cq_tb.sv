@@ -69,6 +69,7 @@ module cq_tb;
   assign probe_if.record_valid = dut.obs_dma_record_valid;
   assign probe_if.record_ready = dut.dma_obs_record_ready;
   assign probe_if.record_data  = dut.obs_dma_record;
+  assign probe_if.store_shift_valid = dut.seq_store_shift.valid;
 
   // Run the selected test
   initial begin

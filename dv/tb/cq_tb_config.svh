@@ -26,6 +26,7 @@ class cq_tb_config;
   bit          poll_registers = 0;
   bit          ff_bursts = 0;
   int          drop_h0_block = -1;
+  int unsigned event_permille = 80;
 
   // Read plusargs
   function void parse();
@@ -51,6 +52,7 @@ class cq_tb_config;
     poll_registers = $test$plusargs("poll_registers");
     ff_bursts = $test$plusargs("ff_bursts");
     void'($value$plusargs("drop_h0_block=%d", drop_h0_block));
+    void'($value$plusargs("event_permille=%d", event_permille));
   endfunction
 
   // Apply per-test defaults where no plusarg was given

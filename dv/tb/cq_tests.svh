@@ -17,7 +17,11 @@ class cq_tests;
   task run();
     $display("[tb] test %s", cfg.test);
     env.axis.idle_max = cfg.beat_gap;
+    gen.event_permille = cfg.event_permille;
     env.start();
+    fork
+      count_shifts();
+    join_none
     case (cfg.test)
       "smoke": smoke();
       "continuous": continuous();
@@ -27,6 +31,8 @@ class cq_tests;
       "back_to_back": back_to_back();
       "errors": errors();
       "swap": swap();
+      "swap_at_head": swap_at_head();
+      "flush_stop": flush_stop();
       "reset": reset();
       "stim": stim();
       default: env.fail($sformatf("unknown test %s", cfg.test));
@@ -609,6 +615,178 @@ class cq_tests;
     gen.experiment_rounds(5);
     stream_rounds();
     env.drain();
+    env.finish_checks();
+  endtask
+
+  // Shifts of the window, counted at the store's shift port
+  longint shift_count = 0;
+
+  task count_shifts();
+    forever begin
+      @(posedge env.probe.clk);
+      if (env.probe.rst_n === 1'b1 && env.probe.store_shift_valid === 1'b1) shift_count++;
+    end
+  endtask
+
+  // Wait for the commit of a round, or of an experiment's abort marker, and return the shift count then
+  task wait_commit(int experiment, bit [SEQ_W-1:0] seq, bit marker, output longint shifts_then);
+    forever begin
+      @(posedge env.probe.clk);
+      if (env.probe.commit_valid === 1'b1 && env.probe.commit_ready === 1'b1 &&
+          env.probe.commit_data.experiment == EXP_W'(experiment) &&
+          env.probe.commit_data.abort_marker == marker && (marker || env.probe.commit_data.seq == seq)) begin
+        break;
+      end
+    end
+    shifts_then = shift_count;
+  endtask
+
+  // Move the swap that the testbench holds as pending onto a first round already accepted
+  function void bind_swap(cq_round head);
+    env.shadow = env.active;
+    env.active = env.pending_table;
+    env.pending_table = null;
+    head.code = env.active;
+  endfunction
+
+  // Wait until a swap request goes out at once, without the settling time of request_swap
+  task settle_swap_request();
+    env.wait_swap_applied();
+    while (env.cycle < env.last_swap_applied + longint'(ROUND_FIFO_DEPTH * FLUSH_INTERVAL + 200)) begin
+      @(posedge env.probe.clk);
+    end
+  endtask
+
+  // Swap requests that meet a first round already at the head of the round queue
+  task swap_at_head();
+    cq_code_table table_a, table_b;
+    cq_round head;
+    bit accepted;
+    longint shifts_before;
+    longint request_cycle;
+    longint entered_cycle;
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    table_a = code(cfg.code_file);
+    table_b = table_a.copy({table_a.name, " with shifts moved by 5"});
+    table_b.offset_shifts(5);
+
+    // Rounds held at the head wait longer than the latency limit allows
+    env.enforce_latency = 0;
+    apply_reset(8);
+    env.bring_up(table_a, 1);
+    gen.experiment_rounds(6);
+    stream_rounds();
+
+    // Hold the chain, queue a first round, and let the check finish before it may enter
+    $display("[tb] %0d: swap request with a held first round at the head, check first", env.cycle);
+    env.load_table(table_b);
+    settle_swap_request();
+    env.set_ctrl(0, env.fault_records);
+    wait_cycles(2 * FLUSH_INTERVAL);
+    shifts_before = shift_count;
+    head = gen.next(1, 0);
+    env.send_and_wait();
+    wait_cycles(20);
+    env.request_swap(1, accepted);
+    if (shift_count != shifts_before) begin
+      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - shifts_before));
+    end
+    bind_swap(head);
+    $display("[tb] %0d: check done with %s held at the head, so the swap binds to it", env.cycle, head.describe());
+    env.set_ctrl(1, env.fault_records);
+    for (int i = 1; i < 6; i++) void'(gen.next(0, i == 5));
+    stream_rounds();
+
+    // Let a held first round in, then request the swap before the round's experiment ends
+    $display("[tb] %0d: swap request just after a held first round is let in, round first", env.cycle);
+    env.load_table(table_a);
+    settle_swap_request();
+    env.set_ctrl(0, env.fault_records);
+    wait_cycles(2 * FLUSH_INTERVAL);
+    shifts_before = shift_count;
+    head = gen.next(1, 0);
+    env.send_and_wait();
+    wait_cycles(20);
+    if (shift_count != shifts_before) begin
+      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - shifts_before));
+    end
+    entered_cycle = -1;
+    fork
+      begin
+        wait (shift_count != shifts_before);
+        entered_cycle = env.cycle;
+      end
+    join_none
+    env.set_ctrl(1, env.fault_records);
+    request_cycle = env.cycle;
+    env.request_swap(1, accepted);
+
+    // The write takes at least three cycles and the check stays busy past the next STATUS read
+    if (entered_cycle < 0 || entered_cycle > request_cycle + 5) begin
+      env.fail($sformatf("held first round entered at cycle %0d, too late for a swap request started at %0d",
+                         entered_cycle, request_cycle));
+    end
+    $display("[tb] %0d: %s entered at cycle %0d, swap requested at %0d, so the swap binds to the next first round",
+             env.cycle, head.describe(), entered_cycle, request_cycle);
+    for (int i = 1; i < 5; i++) void'(gen.next(0, i == 4));
+    stream_rounds();
+
+    // The next experiment takes the new table
+    $display("[tb] %0d: next experiment after the swap", env.cycle);
+    gen.experiment_rounds(6);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Idle input after the end of an experiment, and the shifts that the flush makes
+  task flush_stop();
+    int unsigned idle_intervals = 50;
+    cq_round last;
+    longint shifts_at_end;
+    longint shifts_after;
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    env.enforce_latency = 0;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+
+    for (int ending = 0; ending < 2; ending++) begin
+      if (ending == 0) begin
+        $display("[tb] %0d: final round, then idle input for %0d flush intervals", env.cycle, idle_intervals);
+        gen.experiment_rounds(7);
+        last = gen.out[gen.out.size()-1];
+      end else begin
+        $display("[tb] %0d: aborted experiment, then idle input for %0d flush intervals", env.cycle,
+                 idle_intervals);
+        gen.open_rounds(7);
+        last = gen.error_round(ROUND_GAP);
+      end
+      fork
+        wait_commit(last.experiment, last.seq, ending == 1, shifts_at_end);
+        stream_rounds();
+      join
+      $display("[tb] %0d: %s of experiment %0d committed, %0d shifts so far", env.cycle,
+               (ending == 0) ? "final round" : "abort marker", last.experiment, shifts_at_end);
+
+      // One more shift may push the committed entry out of the window
+      wait_cycles(idle_intervals * FLUSH_INTERVAL);
+      shifts_after = shift_count - shifts_at_end;
+      $display("[tb] %0d: %0d shifts in %0d idle flush intervals after the commit", env.cycle, shifts_after,
+               idle_intervals);
+      if (shifts_after > 1) begin
+        env.fail($sformatf("the flush made %0d shifts after the window emptied, at most 1 expected", shifts_after));
+      end
+
+      // The next experiment decodes bit-exact
+      $display("[tb] %0d: next experiment after the idle input", env.cycle);
+      gen.experiment_rounds(8);
+      stream_rounds();
+      env.drain();
+    end
     env.finish_checks();
   endtask
 
