@@ -385,6 +385,7 @@ module tb_model;
     cq_ff_payload_t transfer;
     cq_record_t record;
     int commits;
+    int unsigned slots;
 
     $display("tb_model: abort checks");
 
@@ -499,6 +500,26 @@ module tb_model;
     push_round(16'h1, 1, 0, '0, '0);
     model.idle_flush();
     expect_equal("open experiment: no commit", model.commit_expected.size(), 0);
+
+    // The flush stops once no valid round or marker is left, one slot after the last commit
+    void'(start_code(case_dir, "small"));
+    push_round(16'h1, 1, 0, '0, '0);
+    push_round(16'h2, 0, 1, '0, '0);
+    slots = model.slots_run;
+    model.idle_flush();
+    expect_equal("flush: slots after the final round", model.slots_run - slots, WINDOW);
+    expect_equal("flush: results", model.commit_expected.size(), 2);
+    slots = model.slots_run;
+    model.idle_flush();
+    expect_equal("flush: no slot on an empty window", model.slots_run - slots, 0);
+    push_round(16'h3, 1, 0, '0, '0);
+    push_round(16'h5, 0, 0, '0, '0);
+    slots = model.slots_run;
+    model.idle_flush();
+    expect_equal("flush: slots after a marker", model.slots_run - slots, WINDOW);
+    slots = model.slots_run;
+    model.idle_flush();
+    expect_equal("flush: no slot after the marker has left", model.slots_run - slots, 0);
   endtask
 
   initial begin
