@@ -12,9 +12,10 @@ Environment
 The top-level testbench (``dv/tb``) is class-based and self-checking. It contains a round
 generator, an AXI4-Stream driver with random idle beats and arrival jitter around the
 nominal 480-cycle round period, an APB driver that loads code tables from
-``dv/tests/cases/*.apb``, a feed-forward monitor with random ready backpressure, and two
+``dv/tests/cases/*.apb``, a feed-forward monitor with random ready backpressure, and three
 internal monitors. One watches the commit result between the commit unit and the frame
-unit, and the other watches the record port in front of the result DMA. The scoreboard
+unit, one watches the record port in front of the result DMA, and one counts the window
+shifts at the store's shift port (``seq_store_shift``). The scoreboard
 compares every feed-forward transfer, commit result and record bit for bit with the
 model's queues, and checks the residual invariant and that every accepted round commits
 once, in order. A cycle watchdog fails a test that stops making progress.
@@ -22,7 +23,20 @@ once, in order. A cycle watchdog fails a test that stops making progress.
 The reference model (``dv/model``) takes every APB write and every accepted stream beat,
 and runs the sequential schedule of :doc:`decoder`. Its own test (``model_selftest``)
 compares it with the NumPy model (``dv/scripts/cq_decoder.py``) on the committed stimulus
-files.
+files of the shipped build.
+
+The model lets every accepted entry enter at once while ``CTRL.enable`` is set, so it cannot
+see when a round reaches the head of the round queue. A swap request in the tests
+therefore waits until no first round can be queued, except in ``top_swap_at_head``. That
+test holds the first round at the head with ``CTRL.enable`` cleared, so that the order of
+the table check and the round's entry follows from the ports.
+
+The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
+code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
+model takes its window, span and phase offsets from ``cq_pkg`` and the layer order of
+:doc:`decoder`, and it commits both sides after phase B in both builds. On the reduced
+build the latency limit of the scoreboard is still the shipped figure, so the bit-exact
+checks are what bind there.
 
 The store and the window processor have unit testbenches of their own, each with a model of
 its unit written from the interface contract. The other units are covered by the top-level
@@ -107,6 +121,21 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
    * - ``top_enable_toggle``
      - ``CTRL.enable`` switched off and on, registers polled under traffic
      - bit-exact outputs, counters
+   * - ``top_swap_at_head``, ``top_reduced_swap_at_head``
+     - a first round held at the head of the round queue with ``CTRL.enable`` cleared, a
+       swap request whose check ends before the round may enter, then a held first round
+       let in just before the next swap request
+     - no shift while held, the first swap bound to the held round and the second to the
+       next first round, bit-exact outputs with the right table
+   * - ``top_flush_stop``, ``top_reduced_flush_stop``
+     - idle input for 50 flush intervals after a final round and after an abort
+     - at most one shift after the last commit, then none, and the next experiment
+       bit-exact
+   * - ``top_reduced_smoke``, ``top_reduced_back_to_back``, ``top_reduced_errors``,
+       ``top_reduced_continuous``
+     - the reduced build with its own code, 20 % event rate: two experiments, back-to-back
+       experiments and idle input, every input error, 400 random rounds with errors
+     - bit-exact outputs, invariants, abort transfers and error records
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``).
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
@@ -129,9 +158,11 @@ Not covered yet
 The result DMA, the record ring and the soft clear are not built, so the review cases R4,
 R5 and S4 have no test, and the end record's write after a final round is not timed. The
 testbench's ring memory model and burst checks exist but have never run. A swap request that
-meets a first round already at the head of the round queue is not tested, because the model
-cannot see when a round reaches the head. The testbench therefore waits for the window to
-empty after a swap before it requests the next one. When a bound assertion fails, the
+meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
+with one held by feed-forward backpressure or by a slot still running, because the model
+cannot tell when such a round enters. The flush tests fail until the flush stops on an
+empty window, and they are listed in ``dv/known_issues.list``. The reduced build has no
+comparison with the NumPy model, which knows only the shipped sizes. When a bound assertion fails, the
 testbench still prints its own verdict, and only the simulator's exit status marks the
 failure, which the test runner reads. Line, branch and cover-point coverage are not
 measured yet, and no formal proof has been written.

@@ -127,7 +127,9 @@ The latency and acceptance figures were taken with random feed-forward backpress
 ## Known issues
 
 Tests that fail for a known reason are listed in `dv/known_issues.list`, one a line with
-the reason. The list is empty. Other known issues:
+the reason. It holds `top_flush_stop` and `top_reduced_flush_stop`, which fail because the
+flush goes on shifting empty rounds every 320 cycles after the window has emptied. Other
+known issues:
 
 - The result DMA is not built. The AXI4 master ports are driven idle, records are formed
   and dropped at the internal record port, the ring registers only hold their values, and
@@ -148,8 +150,9 @@ the reason. The list is empty. Other known issues:
   is limited to 11 after normalization, so the variable cannot flip without the memory
   term. The code set has no construction at the largest limits with every column of
   weight 3 or more.
-- A swap request that meets a first round already at the head of the round queue is
-  specified but not tested.
+- A swap request that meets a first round at the head of the round queue is tested only
+  with the round held there by `CTRL.enable` (`top_swap_at_head`), not with one held by
+  feed-forward backpressure or a running slot.
 - Mutant M34 of `dv/mutants/mutants.tsv` survives `make mutants`. It changes the default
   class of the prior lookup, which only a column block index of 15 reaches, and the table
   check never lets such an entry reach the processors. No test can observe it, both waivers
@@ -157,6 +160,8 @@ the reason. The list is empty. Other known issues:
   written yet. Of the other rows, 24 are killed, M21, M30 and M33 are proved equivalent,
   and M26 and M27 are waived with their reasons in the table. `make mutants-ci` (store and
   window processor rows) passes and runs in CI.
-- Only the store unit test runs on the reduced build. The top-level tests use the shipped
-  code tables and are not run on the reduced build.
+- On the reduced build the store unit test and the top-level smoke, back-to-back, error,
+  continuous, swap and flush tests run (`top_reduced_*`, with the code
+  `dv/tests/cases/reduced.apb`). The other top-level tests and the comparison with the
+  NumPy model run on the shipped build only.
 - `make test-long` (20,000 rounds, about 3 minutes alone on this machine) is not part of CI.
