@@ -29,7 +29,10 @@ The model lets every accepted entry enter at once while ``CTRL.enable`` is set, 
 see when a round reaches the head of the round queue. A swap request in the tests
 therefore waits until no first round can be queued, except in ``top_swap_at_head``. That
 test holds the first round at the head with ``CTRL.enable`` cleared, so that the order of
-the table check and the round's entry follows from the ports.
+the table check and the round's entry follows from the ports. When one write sets
+``CTRL.enable`` and requests a swap, the model lets the head in before it takes the
+request, because the check is still busy at the next STATUS read. Entries behind the head
+race with the check, so the test keeps one entry queued.
 
 The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
 code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
@@ -122,11 +125,13 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
      - ``CTRL.enable`` switched off and on, registers polled under traffic
      - bit-exact outputs, counters
    * - ``top_swap_at_head``, ``top_reduced_swap_at_head``
-     - a first round held at the head of the round queue with ``CTRL.enable`` cleared, a
-       swap request whose check ends before the round may enter, then a held first round
-       let in just before the next swap request
-     - no shift while held, the first swap bound to the held round and the second to the
-       next first round, bit-exact outputs with the right table
+     - a first round held at the head of the round queue with ``CTRL.enable`` cleared and
+       a swap request whose check ends before the round may enter, then a held first round
+       let in by a write just before the swap request, and one let in by the write that
+       requests the swap
+     - no shift while held, the first swap bound to the held round and the others to the
+       next first round, the round seen entering while the check is busy, bit-exact outputs
+       with the right table
    * - ``top_flush_stop``, ``top_reduced_flush_stop``
      - idle input for 50 flush intervals after a final round and after an abort
      - at most one shift after the last commit, then none, and the next experiment

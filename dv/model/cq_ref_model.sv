@@ -251,8 +251,15 @@ class cq_ref_model;
     addr[1:0] = 2'b00;
     case (addr)
       REG_CTRL: begin
+        bit starting = data[0] && !ctrl_enable;
         ctrl_enable = data[0];
         ctrl_fault_record_enable = data[1];
+
+        // A head let in by the same write enters before the table check can end. Entries
+        // behind it race with the check, so tests keep one entry queued for this case.
+        if (data[2] && starting && !swap_pending) begin
+          drain_fifo(1);
+        end
         if (data[2]) begin
           request_swap();
         end
@@ -626,12 +633,14 @@ class cq_ref_model;
     return 0;
   endfunction
 
-  // Shift in every entry that may enter
-  function void drain_fifo();
+  // Shift in every entry that may enter, or at most limit entries
+  function void drain_fifo(int limit = -1);
     cq_round_entry_t empty = '0;
     cq_round_entry_t head;
-    while (ctrl_enable && round_fifo.size() > 0) begin
+    int entered = 0;
+    while (ctrl_enable && round_fifo.size() > 0 && entered != limit) begin
       head = round_fifo.pop_front();
+      entered++;
 
       // Hold a first round for a pending swap until the window is empty
       if (swap_pending && !head.abort_marker && head.first_round) begin

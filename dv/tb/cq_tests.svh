@@ -649,6 +649,27 @@ class cq_tests;
     head.code = env.active;
   endfunction
 
+  // Request a swap and return the cycle of the first STATUS read, which must still show the check busy
+  task request_swap_timed(output longint busy_cycle);
+    bit [31:0] status;
+    int unsigned polls = 0;
+    env.write(REG_CTRL, {28'd0, 1'b0, 1'b1, env.fault_records, env.enable});
+    env.read(REG_STATUS, status);
+    busy_cycle = env.cycle;
+    if (!status[3]) env.fail("STATUS.table check busy is 0 right after the swap request");
+    while (status[3] && polls < 2000) begin
+      env.read(REG_STATUS, status);
+      polls++;
+    end
+    if (!status[0]) begin
+      env.fail($sformatf("swap request not pending after the check, STATUS %h", status));
+      return;
+    end
+    env.pending_table = env.shadow.copy(env.shadow.name);
+    env.swap_outstanding = 1;
+    $display("[tb] %0d: swap request accepted, check busy at the read ending in cycle %0d", env.cycle, busy_cycle);
+  endtask
+
   // Wait until a swap request goes out at once, without the settling time of request_swap
   task settle_swap_request();
     env.wait_swap_applied();
@@ -663,7 +684,7 @@ class cq_tests;
     cq_round head;
     bit accepted;
     longint shifts_before;
-    longint request_cycle;
+    longint busy_cycle;
     longint entered_cycle;
     cfg.defaults(LargestCode, 0, 20);
     env.ff.stall_percent = cfg.ff_stall_percent;
@@ -720,21 +741,50 @@ class cq_tests;
       end
     join_none
     env.set_ctrl(1, env.fault_records);
-    request_cycle = env.cycle;
-    env.request_swap(1, accepted);
-
-    // The write takes at least three cycles and the check stays busy past the next STATUS read
-    if (entered_cycle < 0 || entered_cycle > request_cycle + 5) begin
-      env.fail($sformatf("held first round entered at cycle %0d, too late for a swap request started at %0d",
-                         entered_cycle, request_cycle));
+    request_swap_timed(busy_cycle);
+    if (entered_cycle < 0 || entered_cycle > busy_cycle) begin
+      env.fail($sformatf("held first round entered at cycle %0d, not before the check was seen busy at %0d",
+                         entered_cycle, busy_cycle));
     end
-    $display("[tb] %0d: %s entered at cycle %0d, swap requested at %0d, so the swap binds to the next first round",
-             env.cycle, head.describe(), entered_cycle, request_cycle);
+    $display("[tb] %0d: %s entered at cycle %0d, before the end of the check, so the swap binds to the next first round",
+             env.cycle, head.describe(), entered_cycle);
     for (int i = 1; i < 5; i++) void'(gen.next(0, i == 4));
     stream_rounds();
+    $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
+    gen.experiment_rounds(5);
+    stream_rounds();
 
-    // The next experiment takes the new table
-    $display("[tb] %0d: next experiment after the swap", env.cycle);
+    // Let a held first round in with the swap request in the same write
+    $display("[tb] %0d: swap request in the write that lets a held first round in, round first", env.cycle);
+    env.load_table(table_b);
+    settle_swap_request();
+    env.set_ctrl(0, env.fault_records);
+    wait_cycles(2 * FLUSH_INTERVAL);
+    shifts_before = shift_count;
+    head = gen.next(1, 0);
+    env.send_and_wait();
+    wait_cycles(20);
+    if (shift_count != shifts_before) begin
+      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - shifts_before));
+    end
+    entered_cycle = -1;
+    fork
+      begin
+        wait (shift_count != shifts_before);
+        entered_cycle = env.cycle;
+      end
+    join_none
+    env.enable = 1;
+    request_swap_timed(busy_cycle);
+    if (entered_cycle < 0 || entered_cycle > busy_cycle) begin
+      env.fail($sformatf("held first round entered at cycle %0d, not before the check was seen busy at %0d",
+                         entered_cycle, busy_cycle));
+    end
+    $display("[tb] %0d: %s entered at cycle %0d, before the end of the check, so the swap binds to the next first round",
+             env.cycle, head.describe(), entered_cycle);
+    for (int i = 1; i < 4; i++) void'(gen.next(0, i == 3));
+    stream_rounds();
+    $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
     gen.experiment_rounds(6);
     stream_rounds();
     env.drain();
