@@ -141,6 +141,11 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
      - the reduced build with its own code, 20 % event rate: two experiments, back-to-back
        experiments and idle input, every input error, 400 random rounds with errors
      - bit-exact outputs, invariants, abort transfers and error records
+   * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
+       ``top_reduced_swap``, ``top_reduced_reset``
+     - the shipped tests of the same names on the reduced build. Its rows are full, so
+       ``top_reduced_swap`` has no table over the side limit.
+     - as for the shipped build
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``).
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point

@@ -487,11 +487,11 @@ class cq_tests;
       end
       1: begin
         broken = good.copy("coupling 3");
-        broken.circ_word[SIDE_X][2][0][9:8] = 2'd3;
+        broken.circ_word[SIDE_X][2%BLOCK_ROWS][0][9:8] = 2'd3;
       end
       2: begin
         broken = good.copy("write-back position used twice");
-        broken.circ_word[SIDE_X][3][1][19:16] = broken.circ_word[SIDE_X][3][0][19:16];
+        broken.circ_word[SIDE_X][3%BLOCK_ROWS][1][19:16] = broken.circ_word[SIDE_X][3%BLOCK_ROWS][0][19:16];
       end
       3: begin
         int unsigned rank;
@@ -596,6 +596,13 @@ class cq_tests;
     // A refused table leaves the active one in place
     $display("[tb] %0d: invalid tables are refused", env.cycle);
     for (int variant = 0; variant < 6; variant++) begin
+
+      // Skip the side limit where full rows cannot exceed it, as in the reduced build
+      if (variant == 5 && BLOCK_ROWS * LAYER_MAX <= SIDE_CIRC_MAX) begin
+        $display("[tb] %0d: rows of %0d entries cannot pass the side limit of %0d, no table over it", env.cycle,
+                 LAYER_MAX, SIDE_CIRC_MAX);
+        continue;
+      end
       broken = invalid_table(table_b, variant);
       env.load_table(broken);
       env.request_swap(0, accepted);

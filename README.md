@@ -160,8 +160,8 @@ known issues:
   written yet. Of the other rows, 24 are killed, M21, M30 and M33 are proved equivalent,
   and M26 and M27 are waived with their reasons in the table. `make mutants-ci` (store and
   window processor rows) passes and runs in CI.
-- On the reduced build the store unit test and the top-level smoke, back-to-back, error,
-  continuous, swap and flush tests run (`top_reduced_*`, with the code
-  `dv/tests/cases/reduced.apb`). The other top-level tests and the comparison with the
-  NumPy model run on the shipped build only.
+- On the reduced build the store unit test and most top-level tests run (`top_reduced_*`,
+  with the code `dv/tests/cases/reduced.apb`). The stimulus-file tests, the saturation,
+  backlog and enable tests and the comparison with the NumPy model run on the shipped
+  build only.
 - `make test-long` (20,000 rounds, about 3 minutes alone on this machine) is not part of CI.
