@@ -645,6 +645,9 @@ class cq_tests;
         break;
       end
     end
+
+    // Count a shift in the commit cycle as before the commit
+    @(negedge env.probe.clk);
     shifts_then = shift_count;
   endtask
 
@@ -677,22 +680,61 @@ class cq_tests;
     $display("[tb] %0d: swap request accepted, check busy at the read ending in cycle %0d", env.cycle, busy_cycle);
   endtask
 
-  // Wait until a swap request goes out at once, without the settling time of request_swap
-  task settle_swap_request();
+  // Load the shadow bank and wait until a swap request goes out at once
+  task prepare_swap(cq_code_table table_image);
+    env.load_table(table_image);
     env.wait_swap_applied();
     while (env.cycle < env.last_swap_applied + longint'(ROUND_FIFO_DEPTH * FLUSH_INTERVAL + 200)) begin
       @(posedge env.probe.clk);
     end
   endtask
 
+  longint held_shifts;
+  longint entered_cycle;
+
+  // Stop the chain with CTRL.enable and queue a first round, which then waits at the head
+  task hold_first_round(output cq_round head);
+    env.set_ctrl(0, env.fault_records);
+    wait_cycles(2 * FLUSH_INTERVAL);
+    held_shifts = shift_count;
+    head = gen.next(1, 0);
+    env.send_and_wait();
+    wait_cycles(20);
+    check_held();
+  endtask
+
+  function void check_held();
+    if (shift_count != held_shifts) begin
+      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - held_shifts));
+    end
+  endfunction
+
+  // Note the cycle of the first shift after the hold
+  task watch_entry();
+    entered_cycle = -1;
+    fork
+      begin
+        wait (shift_count != held_shifts);
+        entered_cycle = env.cycle;
+      end
+    join_none
+  endtask
+
+  function void check_entered_first(cq_round head, longint busy_cycle);
+    if (entered_cycle < 0 || entered_cycle > busy_cycle) begin
+      env.fail($sformatf("held first round entered at cycle %0d, not before the check was seen busy at %0d",
+                         entered_cycle, busy_cycle));
+    end
+    $display("[tb] %0d: %s entered at cycle %0d, before the end of the check, so the swap binds to the next first round",
+             env.cycle, head.describe(), entered_cycle);
+  endfunction
+
   // Swap requests that meet a first round already at the head of the round queue
   task swap_at_head();
     cq_code_table table_a, table_b;
     cq_round head;
     bit accepted;
-    longint shifts_before;
     longint busy_cycle;
-    longint entered_cycle;
     cfg.defaults(LargestCode, 0, 20);
     env.ff.stall_percent = cfg.ff_stall_percent;
     gen.jitter = cfg.jitter;
@@ -707,88 +749,40 @@ class cq_tests;
     gen.experiment_rounds(6);
     stream_rounds();
 
-    // Hold the chain, queue a first round, and let the check finish before it may enter
+    // Request the swap while the chain holds a first round, so the check ends first
     $display("[tb] %0d: swap request with a held first round at the head, check first", env.cycle);
-    env.load_table(table_b);
-    settle_swap_request();
-    env.set_ctrl(0, env.fault_records);
-    wait_cycles(2 * FLUSH_INTERVAL);
-    shifts_before = shift_count;
-    head = gen.next(1, 0);
-    env.send_and_wait();
-    wait_cycles(20);
+    prepare_swap(table_b);
+    hold_first_round(head);
     env.request_swap(1, accepted);
-    if (shift_count != shifts_before) begin
-      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - shifts_before));
-    end
+    check_held();
     bind_swap(head);
     $display("[tb] %0d: check done with %s held at the head, so the swap binds to it", env.cycle, head.describe());
     env.set_ctrl(1, env.fault_records);
     for (int i = 1; i < 6; i++) void'(gen.next(0, i == 5));
     stream_rounds();
 
-    // Let a held first round in, then request the swap before the round's experiment ends
+    // Let the held round in with one write and request the swap with the next
     $display("[tb] %0d: swap request just after a held first round is let in, round first", env.cycle);
-    env.load_table(table_a);
-    settle_swap_request();
-    env.set_ctrl(0, env.fault_records);
-    wait_cycles(2 * FLUSH_INTERVAL);
-    shifts_before = shift_count;
-    head = gen.next(1, 0);
-    env.send_and_wait();
-    wait_cycles(20);
-    if (shift_count != shifts_before) begin
-      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - shifts_before));
-    end
-    entered_cycle = -1;
-    fork
-      begin
-        wait (shift_count != shifts_before);
-        entered_cycle = env.cycle;
-      end
-    join_none
+    prepare_swap(table_a);
+    hold_first_round(head);
+    watch_entry();
     env.set_ctrl(1, env.fault_records);
     request_swap_timed(busy_cycle);
-    if (entered_cycle < 0 || entered_cycle > busy_cycle) begin
-      env.fail($sformatf("held first round entered at cycle %0d, not before the check was seen busy at %0d",
-                         entered_cycle, busy_cycle));
-    end
-    $display("[tb] %0d: %s entered at cycle %0d, before the end of the check, so the swap binds to the next first round",
-             env.cycle, head.describe(), entered_cycle);
+    check_entered_first(head, busy_cycle);
     for (int i = 1; i < 5; i++) void'(gen.next(0, i == 4));
     stream_rounds();
     $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
     gen.experiment_rounds(5);
     stream_rounds();
 
-    // Let a held first round in with the swap request in the same write
+    // Let the held round in with the write that requests the swap
     $display("[tb] %0d: swap request in the write that lets a held first round in, round first", env.cycle);
-    env.load_table(table_b);
-    settle_swap_request();
-    env.set_ctrl(0, env.fault_records);
-    wait_cycles(2 * FLUSH_INTERVAL);
-    shifts_before = shift_count;
-    head = gen.next(1, 0);
-    env.send_and_wait();
-    wait_cycles(20);
-    if (shift_count != shifts_before) begin
-      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - shifts_before));
-    end
-    entered_cycle = -1;
-    fork
-      begin
-        wait (shift_count != shifts_before);
-        entered_cycle = env.cycle;
-      end
-    join_none
+    prepare_swap(table_b);
+    hold_first_round(head);
+    watch_entry();
     env.enable = 1;
     request_swap_timed(busy_cycle);
-    if (entered_cycle < 0 || entered_cycle > busy_cycle) begin
-      env.fail($sformatf("held first round entered at cycle %0d, not before the check was seen busy at %0d",
-                         entered_cycle, busy_cycle));
-    end
-    $display("[tb] %0d: %s entered at cycle %0d, before the end of the check, so the swap binds to the next first round",
-             env.cycle, head.describe(), entered_cycle);
+    check_entered_first(head, busy_cycle);
     for (int i = 1; i < 4; i++) void'(gen.next(0, i == 3));
     stream_rounds();
     $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
