@@ -134,8 +134,8 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
        with the right table
    * - ``top_flush_stop``, ``top_reduced_flush_stop``
      - idle input for 50 flush intervals after a final round and after an abort
-     - at most one shift after the last commit, then none, and the next experiment
-       bit-exact
+     - one shift after the last commit, which takes the committed entry out of the window,
+       then none, and the next experiment bit-exact
    * - ``top_reduced_smoke``, ``top_reduced_back_to_back``, ``top_reduced_errors``,
        ``top_reduced_continuous``
      - the reduced build with its own code, 20 % event rate: two experiments, back-to-back
@@ -170,8 +170,7 @@ R5 and S4 have no test, and the end record's write after a final round is not ti
 testbench's ring memory model and burst checks exist but have never run. A swap request that
 meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
 with one held by feed-forward backpressure or by a slot still running, because the model
-cannot tell when such a round enters. The flush tests fail until the flush stops on an
-empty window, and they are listed in ``dv/known_issues.list``. The reduced build has no
+cannot tell when such a round enters. The reduced build has no
 comparison with the NumPy model, which knows only the shipped sizes. When a bound assertion fails, the
 testbench still prints its own verdict, and only the simulator's exit status marks the
 failure, which the test runner reads. Line, branch and cover-point coverage are not

@@ -823,13 +823,22 @@ class cq_tests;
       $display("[tb] %0d: %s of experiment %0d committed, %0d shifts so far", env.cycle,
                (ending == 0) ? "final round" : "abort marker", last.experiment, shifts_at_end);
 
-      // One more shift may push the committed entry out of the window
-      wait_cycles(idle_intervals * FLUSH_INTERVAL);
+      // Expect the one shift that takes the committed entry out of position WINDOW - 1
+      wait_cycles(2 * FLUSH_INTERVAL);
       shifts_after = shift_count - shifts_at_end;
-      $display("[tb] %0d: %0d shifts in %0d idle flush intervals after the commit", env.cycle, shifts_after,
-               idle_intervals);
-      if (shifts_after > 1) begin
-        env.fail($sformatf("the flush made %0d shifts after the window emptied, at most 1 expected", shifts_after));
+      $display("[tb] %0d: %0d shifts in the two flush intervals after the commit", env.cycle, shifts_after);
+      if (shifts_after != 1) begin
+        env.fail($sformatf("the flush made %0d shifts after the commit, 1 expected", shifts_after));
+      end
+
+      // Expect no shift on the empty window
+      shifts_at_end = shift_count;
+      wait_cycles((idle_intervals - 2) * FLUSH_INTERVAL);
+      shifts_after = shift_count - shifts_at_end;
+      $display("[tb] %0d: %0d shifts in the next %0d idle flush intervals", env.cycle, shifts_after,
+               idle_intervals - 2);
+      if (shifts_after != 0) begin
+        env.fail($sformatf("the flush made %0d shifts on an empty window", shifts_after));
       end
 
       // The next experiment decodes bit-exact

@@ -127,9 +127,7 @@ The latency and acceptance figures were taken with random feed-forward backpress
 ## Known issues
 
 Tests that fail for a known reason are listed in `dv/known_issues.list`, one a line with
-the reason. It holds `top_flush_stop` and `top_reduced_flush_stop`, which fail because the
-flush goes on shifting empty rounds every 320 cycles after the window has emptied. Other
-known issues:
+the reason. The list is empty. Other known issues:
 
 - The result DMA is not built. The AXI4 master ports are driven idle, records are formed
   and dropped at the internal record port, the ring registers only hold their values, and
