@@ -36,8 +36,8 @@ race with the check, so the test keeps one entry queued.
 
 The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
 code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
-model takes its window, span and phase offsets from ``cq_pkg`` and the layer order of
-:doc:`decoder`, and it commits both sides after phase B in both builds. On the reduced
+model takes its window and span from ``cq_pkg`` and its phase offsets and sides from
+:doc:`decoder` (Layers), and it commits both sides after phase B in both builds. On the reduced
 build the latency limit of the scoreboard is still the shipped figure, so the bit-exact
 checks are what bind there.
 
@@ -170,8 +170,8 @@ R5 and S4 have no test, and the end record's write after a final round is not ti
 testbench's ring memory model and burst checks exist but have never run. A swap request that
 meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
 with one held by feed-forward backpressure or by a slot still running, because the model
-cannot tell when such a round enters. The reduced build has no
-comparison with the NumPy model, which knows only the shipped sizes. When a bound assertion fails, the
-testbench still prints its own verdict, and only the simulator's exit status marks the
-failure, which the test runner reads. Line, branch and cover-point coverage are not
+cannot tell when such a round enters. The reduced build has no comparison with the NumPy
+model, which knows only the shipped sizes. When a bound assertion fails, the testbench
+still prints its own verdict, and only the simulator's exit status marks the failure,
+which the test runner reads. Line, branch and cover-point coverage are not
 measured yet, and no formal proof has been written.
