@@ -26,6 +26,7 @@ class cq_tb_config;
   bit          poll_registers = 0;
   bit          ff_bursts = 0;
   int          drop_h0_block = -1;
+  int unsigned event_permille = 80;
 
   // Result bus and host
   bit          ring_checks = 0;
@@ -63,6 +64,7 @@ class cq_tb_config;
     void'($value$plusargs("bus_ready=%d", bus_ready_percent));
     void'($value$plusargs("response_delay=%d", response_delay));
     void'($value$plusargs("host_period=%d", host_period));
+    void'($value$plusargs("event_permille=%d", event_permille));
   endfunction
 
   // Apply per-test defaults where no plusarg was given

@@ -148,8 +148,9 @@ the reason. The list is empty. Other known issues:
   is limited to 11 after normalization, so the variable cannot flip without the memory
   term. The code set has no construction at the largest limits with every column of
   weight 3 or more.
-- A swap request that meets a first round already at the head of the round queue is
-  specified but not tested.
+- A swap request that meets a first round at the head of the round queue is tested only
+  with the round held there by `CTRL.enable` (`top_swap_at_head`), not with one held by
+  feed-forward backpressure or a running slot.
 - Mutant M34 of `dv/mutants/mutants.tsv` survives `make mutants`. It changes the default
   class of the prior lookup, which only a column block index of 15 reaches, and the table
   check never lets such an entry reach the processors. No test can observe it, both waivers
@@ -158,6 +159,8 @@ the reason. The list is empty. Other known issues:
   and M26 and M27 are waived with their reasons in the table. The result DMA rows (M37 to M40)
   are killed by `result_dma`. `make mutants-ci` (store, window processor and result DMA
   rows) runs in CI.
-- Only the store unit test runs on the reduced build. The top-level tests use the shipped
-  code tables and are not run on the reduced build.
+- On the reduced build the store unit test and most top-level tests run (`top_reduced_*`,
+  with the code `dv/tests/cases/reduced.apb`). The stimulus-file tests, the saturation,
+  backlog and enable tests and the comparison with the NumPy model run on the shipped
+  build only.
 - `make test-long` (20,000 rounds, about 3 minutes alone on this machine) is not part of CI.
