@@ -109,6 +109,10 @@ A round is three 64-bit beats with ``tlast`` on the third. The three beats form 
    * - 191:112
      - 80 Z syndrome bits
 
+In the reduced build (8 checks per side) the X syndrome takes bits 39:32 and the Z syndrome
+bits 47:40, with check ``b * 4 + t`` at bit ``32 + b * 4 + t`` of its side, and the bits above
+are reserved.
+
 The syndromes are raw measurement outcomes. The block forms the detection events. A round
 that breaks the rules of :doc:`decoder` (Ingest) aborts its experiment, and the block
 never stalls the stream for it.
