@@ -109,6 +109,10 @@ A round is three 64-bit beats with ``tlast`` on the third. The three beats form 
    * - 191:112
      - 80 Z syndrome bits
 
+In the reduced build (8 checks per side) the X syndrome takes bits 39:32 and the Z syndrome
+bits 47:40, with check ``b * 4 + t`` at bit ``32 + b * 4 + t`` of its side, and the bits above
+are reserved.
+
 The syndromes are raw measurement outcomes. The block forms the detection events. A round
 that breaks the rules of :doc:`decoder` (Ingest) aborts its experiment, and the block
 never stalls the stream for it.
@@ -250,11 +254,11 @@ cycles later at the earliest.
 At most four bursts are in flight, counted from the cycle that the address is issued to the
 write response, so at most four lie between an address handshake and its response. The W
 beats of a burst follow in burst order, one beat per cycle while ``wready`` is high, and
-they never wait for a record. They can start in the cycle that the burst's address is
-presented and do not wait for ``awready``, because an AXI4 slave may hold ``awready`` low
-until it sees ``wvalid``. Every valid stays high with a stable payload until
-its ready is seen. ``bid`` is ignored, and a response arrives only for a burst whose last
-beat has been taken, as AXI4 requires.
+they never wait for a record. They can start in the cycle after the burst's address is
+first presented and do not wait for ``awready``, because an AXI4 slave may hold
+``awready`` low until it sees ``wvalid``. Every valid stays high with a stable payload
+until its ready is seen. ``bid`` is ignored, and a response must arrive only for a burst
+whose last beat has been taken, as AXI4 requires.
 
 An OKAY write response advances ``RING_TAIL`` past the burst's records, in issue order,
 and sets ``IRQ_STATUS.record written``. The records written counter counts those records.
@@ -277,7 +281,7 @@ A write response other than OKAY (SLVERR or DECERR) sets ``ERR_STATUS.DMA respon
 and ``IRQ_STATUS.error`` at the end of the cycle after its handshake. ``RING_TAIL`` is
 frozen at the record of the failed burst. The records of every burst in flight at that
 moment, the failed one and one whose address is issued but not yet accepted included, are
-counted as dropped in that cycle. The buffered records not yet in a burst are discarded and
+counted as dropped together. The buffered records not yet in a burst are discarded and
 counted one cycle later. While the error bit is set, every new record is taken from the
 record queue at once, dropped and counted, and ``ERR_STATUS.records dropped`` is set with
 each drop. The later responses of bursts issued before the error do not move
@@ -303,11 +307,10 @@ test is made in the cycle that the write completes. A write at another time, or 
 changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
 pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. A record that the
 DMA takes in the cycle of the write is the first record of the new ring. The error state
-is kept. After reset
-``RING_SIZE`` is 0, which leaves no room, so software must set up the ring before it sets
-``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that frees room takes
-effect for the next burst, and a value that claims more records than were written gives
-undefined ring contents.
+is kept. After reset ``RING_SIZE`` is 0, which leaves no room, so software must set up the
+ring before it sets ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that
+frees room is used by the burst decisions from the second cycle after the write completes,
+and a value that claims more records than were written gives undefined ring contents.
 
 Registers
 ---------
@@ -490,7 +493,8 @@ and the counters. It runs in three steps:
 #. From the cycle after the write, ``STATUS.clear busy`` is set, ``tready`` is low, no
    round enters the window, no new burst address is issued, the DMA takes no record from
    the record queue, and the processors finish the phase that they are in. No new phase
-   starts.
+   starts, and no new feed-forward transfer or record is formed. Transfers already queued
+   are still presented and may be taken.
 #. Once the processors have stopped, the window, the round queue, the partly received
    round in the ingest, the commit unit, the frame unit's record queue and the records in
    the DMA buffer that no issued burst needs are emptied in one cycle. The open experiment
@@ -500,10 +504,14 @@ and the counters. It runs in three steps:
    ``ff_ready`` takes it.
 #. The bursts already issued complete their W beats and B responses, because AXI4 does not
    allow an issued address to be abandoned. Their OKAY responses move ``RING_TAIL`` as
-   usual. When the last response has arrived, ``STATUS.clear busy`` falls and ``tready``
-   may rise again in the next cycle.
+   usual. Once the flush is done and the last response has arrived, ``STATUS.clear busy``
+   falls, and ``tready`` may rise from that cycle on.
 
-The records dropped by a soft clear are not counted and set no error bit. A pending table
+Every beat taken up to the cycle of the write belongs to the cleared stream, so a round
+whose last beat was taken by then is dropped with the clear. The records dropped by a soft
+clear are not counted and set no error bit. The counters keep what they have counted,
+including rounds that were counted as committed before the clear dropped their transfer or
+records. A pending table
 swap stays pending and binds to the next first round after the clear. A DMA response error
 that is set stays set, so new records are still dropped until software clears it. A write
 of ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
@@ -543,5 +551,9 @@ Where requests meet
      - the swap stays pending, and the error stays set
    * - soft clear while a feed-forward transfer is presented and not taken
      - the transfer stays presented until taken, and the clear does not wait for it
+   * - soft clear in the same CTRL write as a change of ``enable``
+     - both take effect, and the clear runs whether or not the chain is enabled
+   * - soft clear while the first round of an experiment waits at the head for a pending swap
+     - the round is dropped, and the swap stays pending for the next first round
    * - counter read in the cycle that it increments
      - the read returns the value before the increment

@@ -12,9 +12,10 @@ Environment
 The top-level testbench (``dv/tb``) is class-based and self-checking. It contains a round
 generator, an AXI4-Stream driver with random idle beats and arrival jitter around the
 nominal 480-cycle round period, an APB driver that loads code tables from
-``dv/tests/cases/*.apb``, a feed-forward monitor with random ready backpressure, and two
+``dv/tests/cases/*.apb``, a feed-forward monitor with random ready backpressure, and three
 internal monitors. One watches the commit result between the commit unit and the frame
-unit, and the other watches the record port in front of the result DMA. The scoreboard
+unit, one watches the record port in front of the result DMA, and one counts the window
+shifts at the store's shift port (``seq_store_shift``). The scoreboard
 compares every feed-forward transfer, commit result and record bit for bit with the
 model's queues, and checks the residual invariant and that every accepted round commits
 once, in order. A cycle watchdog fails a test that stops making progress.
@@ -62,11 +63,38 @@ apart from the feed-forward transfer that ``ff_valid`` still presents.
 The reference model (``dv/model``) takes every APB write and every accepted stream beat,
 and runs the sequential schedule of :doc:`decoder`. Its own test (``model_selftest``)
 compares it with the NumPy model (``dv/scripts/cq_decoder.py``) on the committed stimulus
-files.
+files of the shipped build.
 
-The store and the window processor have unit testbenches of their own, each with a model of
-its unit written from the interface contract. The other units are covered by the top-level
-tests. Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every
+The model lets every accepted entry enter at once while ``CTRL.enable`` is set, so it cannot
+see when a round reaches the head of the round queue. A swap request in the tests
+therefore waits until no first round can be queued, except in ``top_swap_at_head``. That
+test holds the first round at the head with ``CTRL.enable`` cleared, so that the order of
+the table check and the round's entry follows from the ports. When one write sets
+``CTRL.enable`` and requests a swap, the model lets the head in before it takes the
+request, because the check is still busy at the next STATUS read. Entries behind the head
+race with the check, so the test keeps one entry queued.
+
+The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
+code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
+model takes its window and span from ``cq_pkg`` and its phase offsets and sides from
+:doc:`decoder` (Layers), and it commits both sides after phase B in both builds. On the reduced
+build the latency limit of the scoreboard is still the shipped figure, so the bit-exact
+checks are what bind there.
+
+The store, the window processor and the result DMA have unit testbenches of their own, each
+with a model of its unit written from the interface contract. The other units are covered by
+the top-level tests.
+
+The result DMA testbench (``dv/unit/result_dma``) drives the record port with results of one
+to five records, the ring settings and head as the register block and the host would, and
+the soft clear as the sequencer does. Its AXI4 slave holds ``awready`` and ``wready`` low at
+random (up to half the cycles), delays each write response by up to a few hundred cycles,
+and answers chosen bursts with SLVERR or DECERR. The model (``cq_result_dma_model_pkg``) is
+written from :doc:`interface` (Record ring). It binds buffered records to each new address,
+checks the address, the size and the reason for a short burst, every W beat, the tail, the
+written, dropped and error counts, ``idle`` and ``dma_seq_busy``. It also fails a test when a
+burst that the rules allow waits more than 16 cycles with the bus free. A host process reads
+the ring up to the tail and compares every record with the one the model expects there. Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every
 handshake, queue, the scoreboard and the barriers, and they are on in every test.
 
 Tests
@@ -95,6 +123,16 @@ of the cycles.
      - single layers, layers that share columns, every block state, every dead-edge rule,
        saturation, fold-busy hold, a random table at the largest size
      - bank contents and messages after each phase against a layer model
+   * - ``result_dma``
+     - bursts cut by every 4 KiB offset, the ring end and 0 to 3 free records, results
+       ending inside a burst, rings of 4 to 2^20 records, the head written as the tail moves,
+       a full ring, SLVERR and DECERR on the first, second and last of four bursts in flight,
+       the error cleared with responses owed, in and after the cycle of another failure, a
+       late failure during the restart wait, ``awready`` held until W beats arrive, soft
+       clears with bursts in flight and with the error set, reset in mid-burst, ring
+       restarts while idle, in the error state and in the cycle a record is taken
+     - every burst, beat and record read by the host against the DMA model, the tail, counts,
+       ``idle`` and ``dma_seq_busy``, exact drop counts and tail after each error
    * - ``top_smoke``
      - small code, two experiments
      - bit-exact outputs
@@ -184,6 +222,28 @@ of the cycles.
      - final rounds with idle input, ``awready`` and ``wready`` high half the time
      - use case 2: the end record's write answer at most 12 x 320 cycles after the final
        round entered the window
+   * - ``top_swap_at_head``, ``top_reduced_swap_at_head``
+     - a first round held at the head of the round queue with ``CTRL.enable`` cleared and
+       a swap request whose check ends before the round may enter, then a held first round
+       let in by a write just before the swap request, and one let in by the write that
+       requests the swap
+     - no shift while held, the first swap bound to the held round and the others to the
+       next first round, the round seen entering while the check is busy, bit-exact outputs
+       with the right table
+   * - ``top_flush_stop``, ``top_reduced_flush_stop``
+     - idle input for 50 flush intervals after a final round and after an abort
+     - one shift after the last commit, which takes the committed entry out of the window,
+       then none, and the next experiment bit-exact
+   * - ``top_reduced_smoke``, ``top_reduced_back_to_back``, ``top_reduced_errors``,
+       ``top_reduced_continuous``
+     - the reduced build with its own code, 20 % event rate: two experiments, back-to-back
+       experiments and idle input, every input error, 400 random rounds with errors
+     - bit-exact outputs, invariants, abort transfers and error records
+   * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
+       ``top_reduced_swap``, ``top_reduced_reset``
+     - the shipped tests of the same names on the reduced build. Its rows are full, so
+       ``top_reduced_swap`` has no table over the side limit.
+     - as for the shipped build
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
 with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
@@ -207,9 +267,10 @@ Not covered yet
 
 The dropped count takes a record that leaves the frame unit in the cycle that an
 ``ERR_STATUS`` write clears the response error as dropped. A swap request that
-meets a first round already at the head of the round queue is not tested, because the model
-cannot see when a round reaches the head. The testbench therefore waits for the window to
-empty after a swap before it requests the next one. When a bound assertion fails, the
-testbench still prints its own verdict, and only the simulator's exit status marks the
-failure, which the test runner reads. Line, branch and cover-point coverage are not
+meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
+with one held by feed-forward backpressure or by a slot still running, because the model
+cannot tell when such a round enters. The reduced build has no comparison with the NumPy
+model, which knows only the shipped sizes. When a bound assertion fails, the testbench
+still prints its own verdict, and only the simulator's exit status marks the failure,
+which the test runner reads. Line, branch and cover-point coverage are not
 measured yet, and no formal proof has been written.
