@@ -214,6 +214,15 @@ of the cycles.
      - ``STATUS.clear busy``, ``tready`` low and no address during the clear, the stalled
        transfer kept, no output of the cleared experiment, a beat and an APB access in the
        first cycle after the clear, bit-exact next experiment
+   * - ``top_ring_clear_after_commit``
+     - soft clears 0 to 24 cycles after the frame unit takes a commit, while the window
+       flushes
+     - the rounds committed counter against the results that the frame unit took
+   * - ``top_ring_soak``
+     - 400 rounds with input errors, 1.5 % failing answers cleared by software at random,
+       soft clears with the window full, new rings of 4 to 128 records, host speeds from
+       100 to 3,000 cycles
+     - every ring record, ``ERR_STATUS.DMA response error``, counters
    * - ``top_ring_reset``
      - ``rst_n`` with W beats owed and answers outstanding, once during a soft clear
      - port behaviour in reset, no W beat after it without an address, bit-exact outputs

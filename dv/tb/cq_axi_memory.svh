@@ -7,6 +7,7 @@ class cq_burst;
   longint first;
   longint aw_cycle;
   int unsigned beats = 0;
+  bit address_taken = 0;
   bit stale = 0;
   longint due = 0;
   cq_record_t expected[$];
@@ -27,6 +28,7 @@ class cq_axi_memory;
   bit [1:0] planned_response[int unsigned];
   bit respond_with_head_write = 0;
   time respond_time = 0;
+  int unsigned error_permille = 0;
   bit response_taken = 0;
 
   // Ring that software sets up, and the ring as the block holds it
@@ -154,7 +156,9 @@ class cq_axi_memory;
 
   function bit response_ready();
     if (flight.size() == 0 || hold_responses || response_credit == 0) return 0;
-    if (flight[0].beats != flight[0].records * RECORD_BEATS || env.cycle < flight[0].due) return 0;
+    // AXI4 answers only after both the address and the last beat are taken
+    if (!flight[0].address_taken || flight[0].beats != flight[0].records * RECORD_BEATS) return 0;
+    if (env.cycle < flight[0].due) return 0;
 
     // Meet a RING_HEAD write in the cycle that it completes
     if (respond_with_head_write) begin
@@ -286,6 +290,9 @@ class cq_axi_memory;
       env.fail($sformatf("burst %0d stops at %0d records before the end of a round (page %0d, ring end %0d, room %0d, %0d held)",
                          burst.number, burst.records, to_page, to_end, room_seen, buffered.size()));
     end
+    if (error_permille != 0 && $urandom_range(999) < error_permille) begin
+      planned_response[burst.number] = $urandom_range(1) ? 2'b10 : 2'b11;
+    end
     burst.first = issue_count;
     issue_count += burst.records;
     flight.push_back(burst);
@@ -302,6 +309,7 @@ class cq_axi_memory;
       env.fail($sformatf("burst %0d changed its address or length before awready", presented.number));
     end
     if (env.cycle != presented.aw_cycle) address_waits++;
+    presented.address_taken = 1;
     presented = null;
   endfunction
 

@@ -369,9 +369,14 @@ class cq_env;
              cycle, ff_kept, axi.cleared_records);
   endfunction
 
+  longint flush_cycle = -1;
+  longint last_commit_cycle = -1;
+
   task watch_shift();
     forever begin
       @(posedge probe.clk);
+      if (probe.rst_n && probe.clear_flush === 1'b1) flush_cycle = cycle;
+      if (probe.rst_n && probe.commit_valid === 1'b1 && probe.commit_ready === 1'b1) last_commit_cycle = cycle;
       if (probe.rst_n && probe.shift_valid === 1'b1) begin
         shift_cycles.push_back(cycle);
         if (shift_cycles.size() > 64) void'(shift_cycles.pop_front());

@@ -16,5 +16,6 @@ interface cq_probe_if (
   logic       record_last;
   logic       shift_valid;
   logic       clear_active;
+  logic       clear_flush;
   logic [RING_INDEX_W-1:0] ring_tail;
 endinterface

@@ -72,6 +72,7 @@ module cq_tb;
   assign probe_if.record_last  = dut.obs_dma_record_last;
   assign probe_if.shift_valid  = dut.seq_store_shift.valid;
   assign probe_if.clear_active = dut.seq_core_clear.active;
+  assign probe_if.clear_flush  = dut.seq_core_clear.flush;
   assign probe_if.ring_tail    = dut.dma_regs_status.tail;
 
   // Run the selected test

@@ -32,6 +32,8 @@ class cq_ring_tests extends cq_tests;
       "ring_clear": ring_clear();
       "ring_reset": ring_reset();
       "ring_flush_latency": ring_flush_latency();
+      "ring_soak": ring_soak();
+      "ring_clear_after_commit": ring_clear_after_commit();
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
     env.finish();
@@ -445,6 +447,26 @@ class cq_ring_tests extends cq_tests;
     env.finish_checks();
   endtask
 
+  // Soft clear a few cycles after the frame unit takes a commit, while the window flushes
+  task ring_clear_after_commit();
+    common_start(12, 40'h00_0300_0000);
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    for (int n = 0; n < 4; n++) begin
+      longint seen;
+      gen.experiment_rounds(16);
+      stream_rounds();
+      wait_cycles($urandom_range(3 * FLUSH_INTERVAL));
+      seen = env.last_commit_cycle;
+      while (env.last_commit_cycle == seen) @(posedge env.probe.clk);
+      wait_cycles(n * 8);
+      $display("[tb] %0d: soft clear %0d cycles after a commit was taken", env.cycle, env.cycle - env.last_commit_cycle);
+      soft_clear();
+      next_experiment();
+    end
+    env.finish_checks();
+  endtask
+
   // Present the first beats of a round of the open experiment and stop
   task send_part_of_round(int unsigned beats);
     cq_round r = gen.next(0, 0);
@@ -489,7 +511,20 @@ class cq_ring_tests extends cq_tests;
     join_none
     if (env.clear_requested) @(env.clear_done);
     ended = 1;
-    $display("[tb] %0d: soft clear took %0d cycles", env.cycle, env.cycle - start);
+    $display("[tb] %0d: soft clear took %0d cycles, emptied in cycle %0d, last commit taken in cycle %0d", env.cycle,
+             env.cycle - start, env.flush_cycle, env.last_commit_cycle);
+    check_commit_counter();
+  endtask
+
+  // The commits counter after a clear counts exactly the results that the frame unit took
+  task check_commit_counter();
+    bit [31:0] value;
+    wait_cycles(4);
+    env.read(16'(REG_COUNTER_BASE + 4), value);
+    if (value != env.model.rounds_committed) begin
+      env.fail($sformatf("after the clear the rounds committed counter is %0d, the frame unit took %0d", value,
+                         env.model.rounds_committed));
+    end
   endtask
 
   // First beat and register access in the first cycle after the clear, then a whole experiment
@@ -557,6 +592,96 @@ class cq_ring_tests extends cq_tests;
       env.drain();
     end
     env.finish_checks();
+  endtask
+
+  // Random errors, error clears, soft clears, host speeds and ring settings under traffic
+  bit software_paused = 0;
+  bit soak_running = 1;
+
+  task ring_soak();
+    int unsigned batch = 0;
+    cfg.defaults(LargestCode, 400, 50);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    axi.setup_log2 = 5;
+    axi.setup_base = 40'h05_0000_0F80;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    env.write(REG_IRQ_ENABLE, 32'h3);
+    axi.error_permille = 15;
+    fork
+      clear_errors_now_and_then();
+    join_none
+    for (int unsigned done = 0; done < cfg.rounds; batch++) begin
+      int unsigned rounds = $urandom_range(40, 10);
+      int unsigned choice = $urandom_range(99);
+      host.period = $urandom_range(3000, 100);
+      random_experiments(rounds, 3, 24, 10);
+      env.send_all();
+      env.watchdog_on = 1;
+      env.axis.wait_done();
+      done += rounds;
+      $display("[tb] %0d: batch %0d, %0d of %0d rounds sent, host every %0d cycles, %0d errors so far", env.cycle,
+               batch, done, cfg.rounds, host.period, env.errors);
+
+      // Clear at once with the window full, or drain and set up a new ring, or go on
+      if (choice < 35) begin
+        wait_cycles($urandom_range(3000));
+        software_paused = 1;
+        soft_clear();
+        next_experiment();
+        software_paused = 0;
+      end else if (choice < 50) begin
+        software_paused = 1;
+        clear_dma_error();
+        env.drain();
+        clear_dma_error();
+        env.drain();
+        axi.setup_log2 = $urandom_range(7, 2);
+        axi.setup_base = 40'h05_0000_1000 * $urandom_range(15, 1) - RECORD_BYTES * $urandom_range(6);
+        $display("[tb] %0d: new ring of %0d records at %h", env.cycle, 1 << axi.setup_log2, axi.setup_base);
+        env.setup_ring();
+        software_paused = 0;
+      end
+    end
+    soak_running = 0;
+    axi.error_permille = 0;
+    software_paused = 1;
+    clear_dma_error();
+    env.drain();
+    clear_dma_error();
+    gen.experiment_rounds(6);
+    stream_rounds();
+    env.drain();
+    $display("[tb] %0d soft clears, %0d error answers, %0d records dropped", env.clears, axi.error_responses,
+             axi.expected_dropped);
+    env.finish_checks();
+  endtask
+
+  task clear_dma_error();
+    bit [31:0] value;
+    env.read(REG_ERR_STATUS, value);
+    if (value[ERR_DMA_RESPONSE] !== axi.dma_error) begin
+      env.fail($sformatf("ERR_STATUS.DMA response error reads %b, expected %b", value[ERR_DMA_RESPONSE],
+                         axi.dma_error));
+    end
+    env.write(REG_ERR_STATUS, value);
+    env.write(REG_IRQ_STATUS, 32'h3);
+  endtask
+
+  // Software that clears the response error some time after it is seen
+  task clear_errors_now_and_then();
+    bit [31:0] value;
+    while (soak_running) begin
+      wait_cycles($urandom_range(6000, 500));
+      if (software_paused || !soak_running) continue;
+      env.read(REG_ERR_STATUS, value);
+      if (software_paused || !value[ERR_DMA_RESPONSE]) continue;
+      env.write(REG_ERR_STATUS, (32'(1) << ERR_DMA_RESPONSE) | (32'(1) << ERR_RECORDS_DROPPED));
+      env.write(REG_IRQ_STATUS, 32'h1);
+    end
   endtask
 
   // Use case 2: the end record's write response after a final round with idle input
