@@ -447,19 +447,20 @@ class cq_ring_tests extends cq_tests;
     env.finish_checks();
   endtask
 
-  // Soft clear a few cycles after the frame unit takes a commit, while the window flushes
+  // Soft clear 0 to 300 cycles after the frame unit takes a commit, while the window flushes
   task ring_clear_after_commit();
     common_start(12, 40'h00_0300_0000);
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
-    for (int n = 0; n < 4; n++) begin
+    int unsigned delays[8] = '{0, 8, 16, 24, 100, 200, 280, 300};
+    for (int n = 0; n < 8; n++) begin
       longint seen;
       gen.experiment_rounds(16);
       stream_rounds();
       wait_cycles($urandom_range(3 * FLUSH_INTERVAL));
       seen = env.last_commit_cycle;
       while (env.last_commit_cycle == seen) @(posedge env.probe.clk);
-      wait_cycles(n * 8);
+      wait_cycles(delays[n]);
       $display("[tb] %0d: soft clear %0d cycles after a commit was taken", env.cycle, env.cycle - env.last_commit_cycle);
       soft_clear();
       next_experiment();
