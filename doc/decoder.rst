@@ -361,8 +361,60 @@ does not depend on arrival timing.
 
 When a marker enters, every round at positions 1 to 11 after the shift that belongs to the
 marker's experiment loses its valid flag. The round that leaves at that shift has already
-committed. When the marker itself leaves position 11, the frame unit emits the abort
-transfer and the error record, so outputs stay in commit order.
+committed. When the marker itself reaches position 11, the commit unit passes it on in
+retire order, and the frame unit emits the abort transfer and the error record, so outputs
+stay in commit order.
+
+Boundary costs
+~~~~~~~~~~~~~~
+
+Experiments follow each other without a gap, and the chain never holds a round back to
+separate them. The input can still wait at a boundary in the cases below. A figure in
+cycles is an upper bound, and the slot time is the time from a shift to the next shift
+decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Idle resource
+     - Bound
+     - Cause
+     - Removing it needs
+   * - first round arrives during a flush slot
+     - input
+     - the rest of that slot, at most one slot time
+     - the processors are in the middle of the slot's iteration
+     - abandoning the iteration
+   * - first round at the nominal rate after a final round
+     - input
+     - up to one slot time, because the 320-cycle flush timer fires before the next
+       480-cycle round arrives
+     - flush timer
+     - a timer longer than the round period
+   * - first round after the flush has stopped (the window is empty)
+     - none
+     - 0
+     -
+     -
+   * - table swap at a boundary
+     - input
+     - until the old experiment's last round or marker has left position 11 and the
+       commit and frame units are idle, at most 11 flush slots after the final round's own
+       slot plus the commit of that round
+     - one active bank
+     - a bank selection per round
+   * - abort
+     - chain
+     - the marker's wait in the round queue, then one cycle for the experiment comparison
+       and one shift
+     - the clear happens at a shift
+     - none needed
+   * - back-to-back experiments with no idle input
+     - none
+     - 0
+     -
+     -
 
 Table swaps
 -----------

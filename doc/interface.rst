@@ -207,9 +207,11 @@ Each committed round gives a round record and, while ``CTRL.fault_record_enable`
 at the round's commit, its three fault records. The fault records repeat the round
 record's header fields apart from type and part. The end record follows the final round's
 records and carries that round's experiment and sequence numbers with only the final flag
-set. An aborted experiment gets one error record when its marker leaves the window. It
-carries the experiment number, the sequence number of the last good round (0 if there is
-none), the abort flag and the cause. All other header and body bits are 0.
+set. An aborted experiment gets one error record when its marker reaches window position
+11. It carries the experiment number, the sequence number of the last good round (0 if
+there is none), the abort flag and the cause. The end and error record bodies carry the
+frame and round count of the table above. All header and body bits that this section does
+not name are 0.
 
 Record ring
 -----------
@@ -311,6 +313,10 @@ is kept. After reset ``RING_SIZE`` is 0, which leaves no room, so software must 
 ring before it sets ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that
 frees room is used by the burst decisions from the second cycle after the write completes,
 and a value that claims more records than were written gives undefined ring contents.
+The host must advance ``RING_HEAD`` past every record that it has read, not only at the end
+of a round's records. A round with fault records gives five records, more than a ring of
+``RING_SIZE`` 2 can hold unread, so a host that waits for whole rounds would stop the
+chain.
 
 Registers
 ---------
@@ -479,13 +485,17 @@ so clearing ``IRQ_STATUS.error`` alone is enough to be told of the next error.
 Reset and clear
 ---------------
 
-The block has one clock domain, so ``rst_n`` resets all of it. While reset is asserted and
-for two cycles after its release, ``s_axis_tready``, ``ff_valid``, ``m_axi_awvalid``,
-``m_axi_wvalid`` and ``m_axi_bready`` are low and ``apb_pready`` is low, so no port accepts
-a transfer. Software must not start an APB access before reset is released. In the first
-cycle after the synchronized release every port works. Reset clears the control state,
-the registers and both table banks. The message, posterior and syndrome arrays are not
-reset, and the column states make their contents unused.
+The block has one clock domain, so ``rst_n`` resets all of it. Because reset drops every
+valid at once, including an ``awvalid`` or ``ff_valid`` not yet taken and the W beats owed
+to an issued burst, ``rst_n`` must be asserted together with the reset of the AXI4
+interconnect and of the feed-forward consumer, as AXI4 requires of a reset. To empty the
+block in the middle of traffic with the bus running, use the soft clear below. While reset
+is asserted and for two cycles after its release, ``s_axis_tready``, ``ff_valid``,
+``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low and ``apb_pready`` is low,
+so no port accepts a transfer. Software must not start an APB access before reset is
+released. In the first cycle after the synchronized release every port works. Reset clears
+the control state, the registers and both table banks. The message, posterior and syndrome
+arrays are not reset, and the column states make their contents unused.
 
 The soft clear (``CTRL.soft_clear``) empties the chain but keeps the tables, the registers
 and the counters. It runs in three steps:
