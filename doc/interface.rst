@@ -559,6 +559,13 @@ Where requests meet
      - the write is accepted, and the record is the first of the new ring
    * - soft clear while a swap is pending, or while a DMA response error is set
      - the swap stays pending, and the error stays set
+   * - soft clear that reaches the sequencer (the cycle after the CTRL write completes) in
+       the cycle that a pending swap would take effect
+     - the clear wins, the banks do not swap, and the swap stays pending
+   * - soft clear after a swap has taken effect while its first round still waits at the
+       queue head (possible with ``CTRL.enable`` cleared)
+     - the swap stays in effect (``STATUS.swap pending`` reads 0), and the round is emptied
+       with the round queue
    * - soft clear while a feed-forward transfer is presented and not taken
      - the transfer stays presented until taken, and the clear does not wait for it
    * - soft clear in the same CTRL write as a change of ``enable``
