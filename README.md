@@ -155,9 +155,9 @@ the reason. The list is empty. Other known issues:
   check never lets such an entry reach the processors. No test can observe it, both waivers
   are taken (M26 and M27), and no equivalence proof under that input constraint has been
   written yet. Of the other rows, 24 are killed, M21, M30 and M33 are proved equivalent,
-  and M26 and M27 are waived with their reasons in the table. The result DMA rows (M37 to M40)
-  are killed by `result_dma`. `make mutants-ci` (store, window processor and result DMA
-  rows) runs in CI.
+  and M26 and M27 are waived with their reasons in the table. The result DMA rows (M38 to
+  M41) are killed by `result_dma`. `make mutants-ci` (store, window processor and result
+  DMA rows) runs in CI.
 - Only the store unit test runs on the reduced build. The top-level tests use the shipped
   code tables and are not run on the reduced build.
 - `make test-long` (20,000 rounds, about 3 minutes alone on this machine) is not part of CI.
