@@ -70,9 +70,14 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
        the error cleared with responses owed, in and after the cycle of another failure, a
        late failure during the restart wait, ``awready`` held until W beats arrive, soft
        clears with bursts in flight and with the error set, reset in mid-burst, ring
-       restarts while idle, in the error state and in the cycle a record is taken
+       restarts while idle, in the error state and in the cycle a record is taken, then
+       random failures, error clears and soft clears under traffic
      - every burst, beat and record read by the host against the DMA model, the tail, counts,
        ``idle`` and ``dma_seq_busy``, exact drop counts and tail after each error
+   * - ``result_dma_error_race``
+     - a failing response one to six cycles after an OKAY response frees a place in flight,
+       with four bursts of records waiting in the buffer
+     - no burst issued from records that the failure discards, drop counts and tail
    * - ``top_smoke``
      - small code, two experiments
      - bit-exact outputs

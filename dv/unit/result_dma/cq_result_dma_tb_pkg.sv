@@ -104,6 +104,7 @@ package cq_result_dma_tb_pkg;
     int unsigned                  awready_low_percent;
     int unsigned                  wready_low_percent;
     int unsigned                  b_delay_max;
+    int unsigned                  error_percent;
     bit                           hold_responses;
     int                           response_credit;
     int unsigned                  bursts_seen;
@@ -115,6 +116,7 @@ package cq_result_dma_tb_pkg;
       awready_low_percent = 0;
       wready_low_percent = 0;
       b_delay_max = 0;
+      error_percent = 0;
       hold_responses = 1'b0;
       awready_after_w = 1'b0;
       response_credit = -1;
@@ -152,6 +154,7 @@ package cq_result_dma_tb_pkg;
         burst.beats = int'(awlen) + 1;
         burst.beats_done = 0;
         burst.resp = resp_plan.exists(bursts_seen) ? resp_plan[bursts_seen] : AXI_RESP_OKAY;
+        if ($urandom_range(99) < error_percent) burst.resp = $urandom_range(1) ? 2'b10 : 2'b11;
         burst.due = 0;
         bursts_seen++;
         queue.push_back(burst);
@@ -1088,6 +1091,59 @@ package cq_result_dma_tb_pkg;
       slave.awready_after_w = 1'b0;
     endtask
 
+    // A burst frees a place in flight just before the next one fails, with records waiting
+    task case_error_issue_race();
+      int unsigned first_burst;
+      $display("tb_result_dma: failing response as a freed place lets a new burst go");
+      set_bus(0, 0, 0);
+      read_percent = 100;
+      source.gap_percent = 0;
+      for (int gap = 0; gap < 6; gap++) begin
+        set_ring(longint'(64'h13_0000_0000) + longint'(gap * 4096), 6);
+        first_burst = slave.bursts_seen;
+        slave.hold_responses = 1'b1;
+        slave.resp_plan[first_burst+1] = 2'b11;
+        repeat (8) source.add_result(4);
+        wait_until_bursts(4, "error issue race");
+        run(20);
+        slave.hold_responses = 1'b0;
+        slave.response_credit = 1;
+        run(gap + 1);
+        slave.response_credit = 1;
+        run(10);
+        slave.response_credit = -1;
+        drain($sformatf("failure %0d cycles after a freed place", gap + 1));
+        error_clear();
+        source.add_random_results(8);
+        drain("records after the race");
+        slave.resp_plan.delete();
+      end
+    endtask
+
+    // Random traffic with random failures, error clears and soft clears
+    task case_random_mix();
+      $display("tb_result_dma: random failures, error clears and soft clears under traffic");
+      set_bus(30, 30, 80);
+      read_percent = 30;
+      source.gap_percent = 20;
+      set_ring(longint'(64'h12_0000_0e00), 5);
+      slave.error_percent = 3;
+      for (int round = 0; round < 40; round++) begin
+        source.add_random_results($urandom_range(30, 5));
+        run($urandom_range(120, 20));
+        if (model.error_set && $urandom_range(1)) error_clear();
+        if ($urandom_range(3) == 0 && !clear_active) begin
+          soft_clear($urandom_range(12, 1));
+          wait_clear_done("soft clear in the mix");
+        end
+      end
+      slave.error_percent = 0;
+      drain("random mix");
+      if (model.error_set) error_clear();
+      source.add_random_results(20);
+      drain("after the random mix");
+    endtask
+
     task case_soft_clear();
       longint unsigned discarded_start;
       $display("tb_result_dma: soft clear with bursts in flight");
@@ -1197,7 +1253,15 @@ package cq_result_dma_tb_pkg;
     endtask
 
     task run_all();
+      string name;
       reset_block(4);
+      if ($value$plusargs("case=%s", name)) begin
+        case (name)
+          "error_issue_race": case_error_issue_race();
+          default: fail($sformatf("no test case named %s", name));
+        endcase
+        return;
+      end
       case_basic();
       case_page_boundary();
       case_ring_wrap();
@@ -1216,6 +1280,7 @@ package cq_result_dma_tb_pkg;
       case_error_clear_collision();
       case_error_after_clear();
       case_awready_after_w();
+      case_random_mix();
       case_heavy_backpressure();
     endtask
 
