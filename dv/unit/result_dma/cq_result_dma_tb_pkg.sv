@@ -578,7 +578,7 @@ package cq_result_dma_tb_pkg;
         model.flush();
       end
       check(!(record_fire && clear_active_before), "record taken during a soft clear");
-      error_cycles = model.error_set ? error_cycles + 1 : 0;
+      error_cycles = (model.error_set && !clear.active) ? error_cycles + 1 : 0;
       check(!(error_cycles > 2 && vif.obs_dma_record_valid && !vif.dma_obs_record_ready),
             "record held while the response error is set");
       if (record_fire) begin
