@@ -30,6 +30,7 @@ package cq_result_dma_model_pkg;
     int unsigned     beats_sent;
     bit              accepted;
     bit              stale;
+    bit              stray;
     dma_stop_e       stop;
     int unsigned     page_limit;
 
@@ -166,6 +167,37 @@ package cq_result_dma_model_pkg;
     // few cycles, because the block may size the burst on a head that is a little old.
     function string present(longint unsigned address, int unsigned length,
                             int unsigned heads[$], output dma_burst burst);
+      string message;
+      message = check_burst(address, length, heads, burst);
+      if (message != "") begin
+        bind_stray(address, (length + 1) / RECORD_BEATS);
+      end
+      return message;
+    endfunction
+
+    // Keep a refused burst on the books, so that its beats and response raise no further
+    // errors. It takes what is buffered and moves neither the tail nor the counts.
+    function void bind_stray(longint unsigned address, int unsigned count);
+      dma_burst    burst;
+      dma_record_t filler;
+      burst = new();
+      burst.address = address;
+      burst.first = issue;
+      burst.stale = 1'b1;
+      burst.stray = 1'b1;
+      burst.stop = STOP_NONE;
+      filler.record = '0;
+      filler.last = 1'b0;
+      filler.serial = 0;
+      for (int i = 0; i < int'(count); i++) begin
+        burst.records.push_back((buffer.size() != 0) ? buffer.pop_front() : filler);
+      end
+      bursts.push_back(burst);
+      issue = wrap(issue + count);
+    endfunction
+
+    function string check_burst(longint unsigned address, int unsigned length,
+                                int unsigned heads[$], output dma_burst burst);
       int unsigned count;
       int unsigned room_now;
       dma_stop_e   stop;
@@ -225,6 +257,7 @@ package cq_result_dma_model_pkg;
       burst.beats_sent = 0;
       burst.accepted = 1'b0;
       burst.stale = 1'b0;
+      burst.stray = 1'b0;
       burst.stop = stop;
       burst.page_limit = to_page_end();
       for (int i = 0; i < int'(count); i++) begin
@@ -277,7 +310,7 @@ package cq_result_dma_model_pkg;
       if (last != (burst.beats_sent == burst.beats())) begin
         return $sformatf("wlast %0b on beat %0d of %0d", last, index, burst.beats());
       end
-      if (data !== burst.beat_data(index)) begin
+      if (!burst.stray && data !== burst.beat_data(index)) begin
         return $sformatf("beat %0d of the burst at %h is %h, expected %h (record %0d)", index,
                          burst.address, data, burst.beat_data(index),
                          burst.records[index/RECORD_BEATS].serial);

@@ -273,6 +273,7 @@ package cq_result_dma_tb_pkg;
     int unsigned             count_clear_with_error;
     int unsigned             count_reset_mid_burst;
     int unsigned             count_ring_restart;
+    bit                      single_case;
 
     function new(virtual cq_result_dma_if vif);
       this.vif = vif;
@@ -321,6 +322,7 @@ package cq_result_dma_tb_pkg;
       count_clear_with_error = 0;
       count_reset_mid_burst = 0;
       count_ring_restart = 0;
+      single_case = 1'b0;
       forget_history();
     endfunction
 
@@ -1256,6 +1258,7 @@ package cq_result_dma_tb_pkg;
       string name;
       reset_block(4);
       if ($value$plusargs("case=%s", name)) begin
+        single_case = 1'b1;
         case (name)
           "error_issue_race": case_error_issue_race();
           default: fail($sformatf("no test case named %s", name));
@@ -1288,7 +1291,7 @@ package cq_result_dma_tb_pkg;
       string padded = name;
       while (padded.len() < 44) padded = {padded, " "};
       $display("tb_result_dma:   %s %0d", padded, count);
-      if (count == 0) fail($sformatf("scenario never happened: %s", name));
+      if (count == 0 && !single_case) fail($sformatf("scenario never happened: %s", name));
     endfunction
 
     function bit report();
