@@ -26,7 +26,7 @@ package cq_result_dma_model_pkg;
   class dma_burst;
     longint unsigned address;
     int unsigned     first;
-    dma_record_t     records      [$];
+    dma_record_t     records    [$];
     int unsigned     beats_sent;
     bit              accepted;
     bit              stale;
@@ -39,7 +39,7 @@ package cq_result_dma_model_pkg;
     endfunction
 
     function logic [AXI_DATA_W-1:0] beat_data(int unsigned beat);
-      return records[beat / RECORD_BEATS].record[(beat%RECORD_BEATS)*AXI_DATA_W+:AXI_DATA_W];
+      return records[beat/RECORD_BEATS].record[(beat%RECORD_BEATS)*AXI_DATA_W+:AXI_DATA_W];
     endfunction
   endclass
 
@@ -52,11 +52,11 @@ package cq_result_dma_model_pkg;
     int unsigned     issue;
     bit              error_set;
     int unsigned     restart_wait;
-    dma_record_t     buffer              [$];
-    dma_burst        bursts              [$];
-    dma_record_t     ring                [int unsigned];
-    bit              ring_valid          [int unsigned];
-    int unsigned     tail_steps          [$];
+    dma_record_t     buffer                   [$];
+    dma_burst        bursts                   [$];
+    dma_record_t     ring[int unsigned];
+    bit              ring_valid[int unsigned];
+    int unsigned     tail_steps               [$];
 
     longint unsigned accepted;
     longint unsigned written;
@@ -165,8 +165,8 @@ package cq_result_dma_model_pkg;
 
     // Bind the oldest records to a newly presented address. The heads are those of the last
     // few cycles, because the block may size the burst on a head that is a little old.
-    function string present(longint unsigned address, int unsigned length,
-                            int unsigned heads[$], output dma_burst burst);
+    function string present(longint unsigned address, int unsigned length, int unsigned heads[$],
+                            output dma_burst burst);
       string message;
       message = check_burst(address, length, heads, burst);
       if (message != "") begin
@@ -206,8 +206,10 @@ package cq_result_dma_model_pkg;
       burst = null;
       count = (length + 1) / RECORD_BEATS;
       if (restart_wait != 0) begin
-        return $sformatf("address issued while %0d bursts from before the error clear owe a response",
-                         restart_wait);
+        return $sformatf(
+            "address issued while %0d bursts from before the error clear owe a response",
+            restart_wait
+        );
       end
       if (address != address_of(issue)) begin
         return $sformatf("burst at %h, expected the issue pointer %0d at %h", address, issue,
@@ -218,8 +220,16 @@ package cq_result_dma_model_pkg;
       end
       void'(limit(heads[0], stop));
       if (count > to_page_end() || count > to_ring_end() || count > room(heads[0])) begin
-        return $sformatf("burst of %0d records at index %0d with %0d to the page end, %0d to the ring end and %0d free",
-                         count, issue, to_page_end(), to_ring_end(), room(heads[0]));
+        return $sformatf(
+            "burst of %0d records at index %0d with %0d to the page end, %0d to the ring end and %0d free",
+            count,
+            issue,
+            to_page_end(),
+            to_ring_end(),
+            room(
+                heads[0]
+            )
+        );
       end
 
       // A short burst needs a limit or the end of a result
@@ -247,8 +257,11 @@ package cq_result_dma_model_pkg;
         end
       end
       if (!reason) begin
-        return $sformatf("burst of %0d records at index %0d ends inside a result with no limit reached",
-                         count, issue);
+        return $sformatf(
+            "burst of %0d records at index %0d ends inside a result with no limit reached",
+            count,
+            issue
+        );
       end
 
       burst = new();
@@ -311,9 +324,16 @@ package cq_result_dma_model_pkg;
         return $sformatf("wlast %0b on beat %0d of %0d", last, index, burst.beats());
       end
       if (!burst.stray && data !== burst.beat_data(index)) begin
-        return $sformatf("beat %0d of the burst at %h is %h, expected %h (record %0d)", index,
-                         burst.address, data, burst.beat_data(index),
-                         burst.records[index/RECORD_BEATS].serial);
+        return $sformatf(
+            "beat %0d of the burst at %h is %h, expected %h (record %0d)",
+            index,
+            burst.address,
+            data,
+            burst.beat_data(
+                index
+            ),
+            burst.records[index/RECORD_BEATS].serial
+        );
       end
       return "";
     endfunction
@@ -382,7 +402,7 @@ package cq_result_dma_model_pkg;
       base_address = base;
       size_log2 = size;
       if (tail != 0) tail_steps.push_back(0);
-      tail = 0;
+      tail  = 0;
       issue = 0;
       ring.delete();
       ring_valid.delete();

@@ -96,21 +96,21 @@ package cq_result_dma_tb_pkg;
       longint unsigned due;
     } slave_burst_t;
 
-    slave_burst_t                 queue          [$];
-    logic         [AXI_DATA_W-1:0] early_beats   [$];
-    bit                           awready_after_w;
-    logic         [AXI_DATA_W-1:0] memory        [longint unsigned];
-    logic         [          1:0] resp_plan      [int unsigned];
-    int unsigned                  awready_low_percent;
-    int unsigned                  wready_low_percent;
-    int unsigned                  b_delay_max;
-    int unsigned                  error_percent;
-    bit                           hold_responses;
-    int                           response_credit;
-    int unsigned                  bursts_seen;
-    bit                           bvalid;
-    logic         [          1:0] bresp;
-    longint unsigned              now;
+    slave_burst_t                     queue                    [$];
+    logic            [AXI_DATA_W-1:0] early_beats              [$];
+    bit                               awready_after_w;
+    logic            [AXI_DATA_W-1:0] memory[longint unsigned];
+    logic            [           1:0] resp_plan[int unsigned];
+    int unsigned                      awready_low_percent;
+    int unsigned                      wready_low_percent;
+    int unsigned                      b_delay_max;
+    int unsigned                      error_percent;
+    bit                               hold_responses;
+    int                               response_credit;
+    int unsigned                      bursts_seen;
+    bit                               bvalid;
+    logic            [           1:0] bresp;
+    longint unsigned                  now;
 
     function new();
       awready_low_percent = 0;
@@ -135,7 +135,7 @@ package cq_result_dma_tb_pkg;
                         output logic [1:0] out_bresp);
       awready = $urandom_range(99) >= awready_low_percent &&
           (!awready_after_w || early_beats.size() != 0);
-      wready  = $urandom_range(99) >= wready_low_percent;
+      wready = $urandom_range(99) >= wready_low_percent;
       if (!bvalid && queue.size() != 0 && !hold_responses && response_credit != 0) begin
         if (queue[0].beats_done == queue[0].beats && now >= queue[0].due) begin
           bvalid = 1'b1;
@@ -211,7 +211,7 @@ package cq_result_dma_tb_pkg;
     longint unsigned         base_address;
     int unsigned             size_log2;
     int unsigned             head;
-    int unsigned             heads              [$];
+    int unsigned             heads                     [              $];
     bit                      restart_request;
     bit                      error_clear_request;
     bit                      clear_on_error;
@@ -236,27 +236,27 @@ package cq_result_dma_tb_pkg;
     bit                      awvalid_before;
     bit                      awready_before;
     bit                      busy_before;
-    bit                      owed_history       [STATUS_LAG+1];
-    bit                      empty_history      [STATUS_LAG+1];
+    bit                      owed_history              [   STATUS_LAG+1];
+    bit                      empty_history             [   STATUS_LAG+1];
     int unsigned             issue_wait;
     longint unsigned         last_issue;
     int unsigned             error_cycles;
-    longint unsigned         tail_deadlines     [$];
-    longint unsigned         written_before     [$];
-    longint unsigned         dropped_before     [$];
-    longint unsigned         errors_before      [$];
+    longint unsigned         tail_deadlines            [              $];
+    longint unsigned         written_before            [              $];
+    longint unsigned         dropped_before            [              $];
+    longint unsigned         errors_before             [              $];
     int unsigned             w_gap;
     longint unsigned         written_seen;
     longint unsigned         dropped_seen;
     longint unsigned         response_errors_seen;
 
     // Scenario counts
-    int unsigned             count_burst_size   [BURST_RECORDS+1];
-    int unsigned             count_stop         [6];
-    int unsigned             count_page_split   [BURST_RECORDS];
-    int unsigned             count_room_stop    [BURST_RECORDS];
+    int unsigned             count_burst_size          [BURST_RECORDS+1];
+    int unsigned             count_stop                [              6];
+    int unsigned             count_page_split          [  BURST_RECORDS];
+    int unsigned             count_room_stop           [  BURST_RECORDS];
     int unsigned             count_room_wait;
-    int unsigned             count_ring_wrap    [RING_SIZE_MAX+1];
+    int unsigned             count_ring_wrap           [RING_SIZE_MAX+1];
     int unsigned             count_head_with_tail;
     int unsigned             count_four_in_flight;
     int unsigned             count_record_stall;
@@ -377,8 +377,12 @@ package cq_result_dma_tb_pkg;
           fail($sformatf("host reads index %0d below the tail, which no OKAY burst wrote", index));
         end else begin
           check(seen === model.ring[index].record, $sformatf(
-                "host reads index %0d as %h, expected record %0d %h", index, seen,
-                model.ring[index].serial, model.ring[index].record));
+                "host reads index %0d as %h, expected record %0d %h",
+                index,
+                seen,
+                model.ring[index].serial,
+                model.ring[index].record
+                ));
         end
       end
       head = model.wrap(head + count);
@@ -389,7 +393,7 @@ package cq_result_dma_tb_pkg;
       int unsigned tail_now;
       int unsigned unread;
       tail_now = int'(vif.dma_regs_status.tail);
-      unread = model.wrap(longint'(tail_now) + model.ring_records() - head);
+      unread   = model.wrap(longint'(tail_now) + model.ring_records() - head);
       if (read_hold != 0 || restart_request) begin
         if (read_hold != 0) read_hold--;
       end else if (chase_tail && tail_now != tail_seen && unread != 0) begin
@@ -429,7 +433,7 @@ package cq_result_dma_tb_pkg;
           flush_now = 1'b1;
           clear_flushed = 1'b1;
         end else if (clear_flushed && flush_countdown < -2 && !busy_before) begin
-          clear_active = 1'b0;
+          clear_active  = 1'b0;
           clear_flushed = 1'b0;
         end
         flush_countdown--;
@@ -477,20 +481,20 @@ package cq_result_dma_tb_pkg;
 
     // Check the outputs of this cycle and step the model through its events in order
     function void score(cq_ring_ctrl_t ring, cq_clear_t clear);
-      bit              aw_new;
-      bit              aw_fire;
-      bit              w_fire;
-      bit              b_fire;
-      bit              record_fire;
-      string           message;
-      dma_burst        burst;
-      dma_burst        owner;
-      dma_stop_e       stop;
-      int unsigned     ready_count;
-      bit              owed_now;
-      bit              free_to_issue;
-      cq_dma_status_t  status;
-      int unsigned     tail_before;
+      bit             aw_new;
+      bit             aw_fire;
+      bit             w_fire;
+      bit             b_fire;
+      bit             record_fire;
+      string          message;
+      dma_burst       burst;
+      dma_burst       owner;
+      dma_stop_e      stop;
+      int unsigned    ready_count;
+      bit             owed_now;
+      bit             free_to_issue;
+      cq_dma_status_t status;
+      int unsigned    tail_before;
 
       status = vif.dma_regs_status;
       aw_new = vif.m_axi_awvalid && !(awvalid_before && !awready_before);
@@ -505,8 +509,10 @@ package cq_result_dma_tb_pkg;
       owed_now = vif.m_axi_awvalid || model.bursts.size() != 0;
       check(!(owed_history[0] && owed_history[1] && !vif.dma_seq_busy),
             "dma_seq_busy low with a burst owed");
-      check(!(vif.dma_seq_busy && !owed_now && !owed_history[0] && !owed_history[1] &&
-              !owed_history[2]), "dma_seq_busy high with no burst owed");
+      check(
+          !(vif.dma_seq_busy && !owed_now && !owed_history[0] && !owed_history[1] &&
+              !owed_history[2]),
+          "dma_seq_busy high with no burst owed");
       check(!(status.idle && !empty_history[0] && !empty_history[1]),
             "idle high with records buffered or a burst owed");
       check(!(!status.idle && empty_history[0] && empty_history[1] && empty_history[2]),
@@ -542,8 +548,8 @@ package cq_result_dma_tb_pkg;
       end
       if (!vif.m_axi_wvalid && owner != null) begin
         w_gap++;
-        check(w_gap <= W_GAP_LIMIT, $sformatf("the W beats of the burst at %h wait %0d cycles",
-                                              owner.address, w_gap));
+        check(w_gap <= W_GAP_LIMIT, $sformatf(
+              "the W beats of the burst at %h wait %0d cycles", owner.address, w_gap));
       end else begin
         w_gap = 0;
       end
@@ -586,7 +592,7 @@ package cq_result_dma_tb_pkg;
       if (record_fire) begin
         dma_record_t item;
         item.record = vif.obs_dma_record;
-        item.last = vif.obs_dma_record_last;
+        item.last   = vif.obs_dma_record_last;
         item.serial = int'(vif.obs_dma_record.body[31:0]);
         if (model.error_set) count_error_drop++;
         model.accept(item);
@@ -602,7 +608,10 @@ package cq_result_dma_tb_pkg;
         issue_wait++;
         check(issue_wait <= ISSUE_WAIT_LIMIT, $sformatf(
               "a burst of %0d records at index %0d waits %0d cycles with the bus free",
-              ready_count, model.issue, issue_wait));
+              ready_count,
+              model.issue,
+              issue_wait
+              ));
       end else begin
         issue_wait = 0;
       end
@@ -619,8 +628,10 @@ package cq_result_dma_tb_pkg;
       check(dropped_seen <= model.dropped, $sformatf(
             "records dropped %0d ahead of the model's %0d", dropped_seen, model.dropped));
       check(response_errors_seen <= model.response_errors, $sformatf(
-            "%0d response errors reported, the model has %0d", response_errors_seen,
-            model.response_errors));
+            "%0d response errors reported, the model has %0d",
+            response_errors_seen,
+            model.response_errors
+            ));
       // Counts catch up with the model within a few cycles
       written_before.push_back(model.written);
       dropped_before.push_back(model.dropped);
@@ -632,11 +643,19 @@ package cq_result_dma_tb_pkg;
         written_due = written_before.pop_front();
         dropped_due = dropped_before.pop_front();
         errors_due  = errors_before.pop_front();
-        check(written_seen >= written_due && dropped_seen >= dropped_due &&
-              response_errors_seen >= errors_due, $sformatf(
-              "counts %0d written, %0d dropped, %0d errors still below %0d, %0d, %0d after %0d cycles",
-              written_seen, dropped_seen, response_errors_seen, written_due, dropped_due,
-              errors_due, COUNT_LAG));
+        check(
+            written_seen >= written_due && dropped_seen >= dropped_due &&
+              response_errors_seen >= errors_due,
+            $sformatf(
+            "counts %0d written, %0d dropped, %0d errors still below %0d, %0d, %0d after %0d cycles",
+            written_seen,
+            dropped_seen,
+            response_errors_seen,
+            written_due,
+            dropped_due,
+            errors_due,
+            COUNT_LAG
+            ));
       end
 
       // The tail moves only to a value that an OKAY response gave, and soon after it
@@ -656,8 +675,8 @@ package cq_result_dma_tb_pkg;
         tail_checked = status.tail;
       end
       if (tail_deadlines.size() != 0 && tail_deadlines[0] <= now) begin
-        fail($sformatf("tail not at %0d %0d cycles after its response", model.tail_steps[0],
-                       TAIL_LAG));
+        fail($sformatf(
+             "tail not at %0d %0d cycles after its response", model.tail_steps[0], TAIL_LAG));
         void'(model.tail_steps.pop_front());
         void'(tail_deadlines.pop_front());
       end
@@ -687,8 +706,11 @@ package cq_result_dma_tb_pkg;
       check(dropped_seen == model.dropped, $sformatf(
             "%s: %0d records dropped, expected %0d", label, dropped_seen, model.dropped));
       check(response_errors_seen == model.response_errors, $sformatf(
-            "%s: %0d response errors, expected %0d", label, response_errors_seen,
-            model.response_errors));
+            "%s: %0d response errors, expected %0d",
+            label,
+            response_errors_seen,
+            model.response_errors
+            ));
       model.tail_steps.delete();
       tail_deadlines.delete();
     endfunction
@@ -707,15 +729,21 @@ package cq_result_dma_tb_pkg;
         waited++;
         if (source.idle() && model.bursts.size() == 0 && slave.idle() &&
             !vif.m_axi_awvalid && (model.buffer.size() == 0 ||
-                                   allow_full && model.room(head) == 0 ||
-                                   model.error_set)) begin
+                                   allow_full && model.room(
+                head
+            ) == 0 || model.error_set)) begin
           quiet++;
         end else begin
           quiet = 0;
         end
         if (waited > DRAIN_LIMIT) begin
-          fail($sformatf("%s: not drained after %0d cycles (%0d buffered, %0d bursts owed)",
-                         label, waited, model.buffer.size(), model.bursts.size()));
+          fail($sformatf(
+               "%s: not drained after %0d cycles (%0d buffered, %0d bursts owed)",
+               label,
+               waited,
+               model.buffer.size(),
+               model.bursts.size()
+               ));
           return;
         end
       end
@@ -723,8 +751,8 @@ package cq_result_dma_tb_pkg;
         check(vif.dma_regs_status.idle, $sformatf("%s: idle low after the drain", label));
       end
       compare_quiet(label);
-      $display("tb_result_dma: cycle %0d: %s done, tail %0d, %0d written, %0d dropped", now,
-               label, model.tail, model.written, model.dropped);
+      $display("tb_result_dma: cycle %0d: %s done, tail %0d, %0d written, %0d dropped", now, label,
+               model.tail, model.written, model.dropped);
     endtask
 
     task wait_until_bursts(int unsigned accepted, string label);
@@ -753,8 +781,7 @@ package cq_result_dma_tb_pkg;
       check(vif.dma_regs_status.tail == '0, "tail not 0 after a ring restart");
     endtask
 
-    function void set_bus(int unsigned awready_low, int unsigned wready_low,
-                          int unsigned b_delay);
+    function void set_bus(int unsigned awready_low, int unsigned wready_low, int unsigned b_delay);
       slave.awready_low_percent = awready_low;
       slave.wready_low_percent = wready_low;
       slave.b_delay_max = b_delay;
@@ -886,7 +913,8 @@ package cq_result_dma_tb_pkg;
         set_ring(longint'(64'h02_0000_0000), 4);
         source.add_random_results(15 - room);
         drain($sformatf("ring filled to %0d free", room));
-        check(model.room(head) == room, $sformatf("room %0d, expected %0d", model.room(head), room));
+        check(model.room(head) == room, $sformatf("room %0d, expected %0d", model.room(head), room
+              ));
         source.add_result(4);
         source.add_result(2);
         drain($sformatf("burst against %0d free", room), 1'b1);
@@ -964,9 +992,10 @@ package cq_result_dma_tb_pkg;
       drain("error response");
       check(model.tail == tail_start + 4 * failing, $sformatf(
             "tail %0d after the error, expected %0d", model.tail, tail_start + 4 * failing));
-      check(model.dropped - dropped_start == longint'(4 * (4 - failing) + 2 + 3), $sformatf(
-            "%0d records dropped, expected %0d", model.dropped - dropped_start,
-            4 * (4 - failing) + 5));
+      check(
+          model.dropped - dropped_start == longint'(4 * (4 - failing) + 2 + 3), $sformatf(
+          "%0d records dropped, expected %0d", model.dropped - dropped_start, 4 * (4 - failing) + 5
+          ));
       error_clear();
       source.add_random_results(30);
       drain("restart after the error");
@@ -986,7 +1015,7 @@ package cq_result_dma_tb_pkg;
       repeat (4) source.add_result(4);
       wait_until_bursts(4, "error clear case");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       error_clear();
       source.add_result(4);
@@ -1017,7 +1046,7 @@ package cq_result_dma_tb_pkg;
       repeat (3) source.add_result(4);
       wait_until_bursts(3, "error clear collision");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       run(5);
       clear_on_error = 1'b1;
@@ -1027,8 +1056,8 @@ package cq_result_dma_tb_pkg;
       clear_on_error = 1'b0;
       check(model.error_set, "error state left by a clear that met a failed response");
       run(5);
-      clear_after_failure = 1'b1;
-      error_clear_request = 1'b1;
+      clear_after_failure   = 1'b1;
+      error_clear_request   = 1'b1;
       slave.response_credit = 1;
       while (error_clear_request) cycle();
       clear_after_failure = 1'b0;
@@ -1039,7 +1068,8 @@ package cq_result_dma_tb_pkg;
       error_clear();
       source.add_random_results(12);
       drain("records written after the second clear");
-      check(model.tail == 12, $sformatf("tail %0d after the second clear, expected 12", model.tail));
+      check(model.tail == 12, $sformatf("tail %0d after the second clear, expected 12", model.tail
+            ));
       slave.resp_plan.delete();
     endtask
 
@@ -1060,7 +1090,7 @@ package cq_result_dma_tb_pkg;
       repeat (4) source.add_result(4);
       wait_until_bursts(4, "error after clear");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       error_clear();
       source.add_result(4);
@@ -1072,7 +1102,8 @@ package cq_result_dma_tb_pkg;
       check(model.error_set, "no error state after a late failure");
       check(model.dropped - dropped_start == 22, $sformatf(
             "%0d records dropped, expected 16 in flight and 6 buffered since the clear",
-            model.dropped - dropped_start));
+            model.dropped - dropped_start
+            ));
       error_clear();
       source.add_random_results(10);
       drain("records written after the second clear");
@@ -1108,7 +1139,7 @@ package cq_result_dma_tb_pkg;
         repeat (8) source.add_result(4);
         wait_until_bursts(4, "error issue race");
         run(20);
-        slave.hold_responses = 1'b0;
+        slave.hold_responses  = 1'b0;
         slave.response_credit = 1;
         run(gap + 1);
         slave.response_credit = 1;
@@ -1188,7 +1219,7 @@ package cq_result_dma_tb_pkg;
       source.add_result(4);
       wait_until_bursts(2, "clear with error");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       soft_clear(4);
       run(20);
