@@ -272,6 +272,8 @@ package cq_result_dma_tb_pkg;
     int unsigned             count_clear_discard;
     int unsigned             count_clear_with_error;
     int unsigned             count_reset_mid_burst;
+    int unsigned             count_reset_in_clear;
+    int unsigned             count_reset_in_error;
     int unsigned             count_ring_restart;
     bit                      single_case;
 
@@ -321,6 +323,8 @@ package cq_result_dma_tb_pkg;
       count_clear_discard = 0;
       count_clear_with_error = 0;
       count_reset_mid_burst = 0;
+      count_reset_in_clear = 0;
+      count_reset_in_error = 0;
       count_ring_restart = 0;
       single_case = 1'b0;
       forget_history();
@@ -1258,6 +1262,34 @@ package cq_result_dma_tb_pkg;
       reset_block(3);
       source.add_random_results(30);
       drain("traffic after the reset");
+
+      // Reset during a soft clear with bursts owed
+      slave.hold_responses = 1'b1;
+      source.add_random_results(20);
+      wait_until_bursts(4, "reset in a clear");
+      soft_clear(3);
+      run(10);
+      slave.hold_responses = 1'b0;
+      reset_block(2);
+      count_reset_in_clear++;
+      source.add_random_results(20);
+      drain("traffic after a reset in a clear");
+
+      // Reset in the error state with responses owed
+      slave.hold_responses = 1'b1;
+      slave.resp_plan[slave.bursts_seen] = 2'b10;
+      source.add_random_results(24);
+      wait_until_bursts(4, "reset in the error state");
+      slave.response_credit = 1;
+      slave.hold_responses  = 1'b0;
+      while (!model.error_set) cycle();
+      run(2);
+      reset_block(2);
+      count_reset_in_error++;
+      slave.response_credit = -1;
+      slave.resp_plan.delete();
+      source.add_random_results(20);
+      drain("traffic after a reset in the error state");
     endtask
 
     task case_restart_idle();
@@ -1354,6 +1386,8 @@ package cq_result_dma_tb_pkg;
       require("flushes that discarded records", count_clear_discard);
       require("soft clears with the error set", count_clear_with_error);
       require("resets in mid-burst", count_reset_mid_burst);
+      require("resets during a soft clear", count_reset_in_clear);
+      require("resets in the error state", count_reset_in_error);
       require("ring restarts", count_ring_restart);
       $display("tb_result_dma: %0d cycles, %0d checks, %0d errors", now, checks, errors);
       return errors == 0;
