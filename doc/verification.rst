@@ -92,10 +92,13 @@ random (up to half the cycles), delays each write response by up to a few hundre
 and answers chosen bursts with SLVERR or DECERR. The model (``cq_result_dma_model_pkg``) is
 written from :doc:`interface` (Record ring). It binds buffered records to each new address,
 checks the address, the size and the reason for a short burst, every W beat, the tail, the
-written, dropped and error counts, ``idle`` and ``dma_seq_busy``. It also fails a test when a
-burst that the rules allow waits more than 16 cycles with the bus free. A host process reads
-the ring up to the tail and compares every record with the one the model expects there. Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every
-handshake, queue, the scoreboard and the barriers, and they are on in every test.
+written, dropped and error counts, ``idle`` and ``dma_seq_busy``. The tail must follow an
+OKAY response within three cycles and the counts within four, and a burst that the rules
+allow must not wait more than 16 cycles with the bus free. A host process reads the ring up
+to the tail and compares every record with the one the model expects there.
+
+Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every handshake,
+queue, the scoreboard and the barriers, and they are on in every test.
 
 Tests
 -----
@@ -129,9 +132,10 @@ of the cycles.
        a full ring, SLVERR and DECERR on the first, second and last of four bursts in flight,
        the error cleared with responses owed, in and after the cycle of another failure, a
        late failure during the restart wait, ``awready`` held until W beats arrive, soft
-       clears with bursts in flight and with the error set, reset in mid-burst, ring
-       restarts while idle, in the error state and in the cycle a record is taken, then
-       random failures, error clears and soft clears under traffic
+       clears with bursts in flight and with the error set, reset in mid-burst, during a
+       soft clear and in the error state, ring restarts while idle, in the error state and
+       in the cycle a record is taken, then random failures, error clears and soft clears
+       under traffic
      - every burst, beat and record read by the host against the DMA model, the tail, counts,
        ``idle`` and ``dma_seq_busy``, exact drop counts and tail after each error
    * - ``result_dma_error_race``
