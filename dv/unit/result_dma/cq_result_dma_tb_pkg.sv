@@ -273,6 +273,7 @@ package cq_result_dma_tb_pkg;
     int unsigned             count_clear_with_error;
     int unsigned             count_reset_mid_burst;
     int unsigned             count_reset_in_clear;
+    int unsigned             count_clear_presented;
     int unsigned             count_reset_in_error;
     int unsigned             count_ring_restart;
     bit                      single_case;
@@ -324,6 +325,7 @@ package cq_result_dma_tb_pkg;
       count_clear_with_error = 0;
       count_reset_mid_burst = 0;
       count_reset_in_clear = 0;
+      count_clear_presented = 0;
       count_reset_in_error = 0;
       count_ring_restart = 0;
       single_case = 1'b0;
@@ -1210,6 +1212,36 @@ package cq_result_dma_tb_pkg;
       drain("traffic after the soft clears");
     endtask
 
+    // The flush meets an address that is presented and not yet accepted
+    task case_clear_presented();
+      int unsigned waited = 0;
+      $display("tb_result_dma: soft clear while an address waits for awready");
+      set_bus(100, 0, 10);
+      read_percent = 50;
+      source.gap_percent = 0;
+      set_ring(longint'(64'h14_0000_0000), 6);
+      source.add_result(4);
+      source.add_result(4);
+      source.add_result(3);
+      while (!vif.m_axi_awvalid) begin
+        cycle();
+        waited++;
+        if (waited > DRAIN_LIMIT) begin
+          fail("no address presented");
+          return;
+        end
+      end
+      run(6);
+      soft_clear(2);
+      run(12);
+      check(vif.m_axi_awvalid, "address withdrawn during the clear");
+      count_clear_presented++;
+      slave.awready_low_percent = 0;
+      wait_clear_done("soft clear with an address waiting");
+      source.add_random_results(12);
+      drain("traffic after the clear with an address waiting");
+    endtask
+
     task case_clear_with_error();
       int unsigned first_burst;
       $display("tb_result_dma: soft clear while a response error is set");
@@ -1340,6 +1372,7 @@ package cq_result_dma_tb_pkg;
       case_error(3, 2'b10);
       case_error_clear_outstanding();
       case_soft_clear();
+      case_clear_presented();
       case_clear_with_error();
       case_reset();
       case_restart_idle();
@@ -1385,6 +1418,7 @@ package cq_result_dma_tb_pkg;
       require("soft clears with bursts in flight", count_clear_in_flight);
       require("flushes that discarded records", count_clear_discard);
       require("soft clears with the error set", count_clear_with_error);
+      require("flushes with an address waiting", count_clear_presented);
       require("resets in mid-burst", count_reset_mid_burst);
       require("resets during a soft clear", count_reset_in_clear);
       require("resets in the error state", count_reset_in_error);
