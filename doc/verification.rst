@@ -132,7 +132,8 @@ of the cycles.
        a full ring, SLVERR and DECERR on the first, second and last of four bursts in flight,
        the error cleared with responses owed, in and after the cycle of another failure, a
        late failure during the restart wait, ``awready`` held until W beats arrive, soft
-       clears with bursts in flight and with the error set, reset in mid-burst, during a
+       clears with bursts in flight, with an address waiting for ``awready`` and with the
+       error set, reset in mid-burst, during a
        soft clear and in the error state, ring restarts while idle, in the error state and
        in the cycle a record is taken, then random failures, error clears and soft clears
        under traffic
