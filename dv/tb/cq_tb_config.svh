@@ -33,6 +33,7 @@ class cq_tb_config;
   int unsigned bus_ready_percent = 70;
   int unsigned response_delay = 24;
   int unsigned host_period = 2000;
+  int unsigned bus_error_permille = 15;
 
   // Read plusargs
   function void parse();
@@ -64,6 +65,7 @@ class cq_tb_config;
     void'($value$plusargs("bus_ready=%d", bus_ready_percent));
     void'($value$plusargs("response_delay=%d", response_delay));
     void'($value$plusargs("host_period=%d", host_period));
+    void'($value$plusargs("bus_errors=%d", bus_error_permille));
     void'($value$plusargs("event_permille=%d", event_permille));
   endfunction
 

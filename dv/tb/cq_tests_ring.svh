@@ -611,7 +611,7 @@ class cq_ring_tests extends cq_tests;
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
     env.write(REG_IRQ_ENABLE, 32'h3);
-    axi.error_permille = 15;
+    axi.error_permille = cfg.bus_error_permille;
     fork
       clear_errors_now_and_then();
     join_none
