@@ -58,7 +58,10 @@ A soft clear is followed from the ``CTRL`` write to the fall of the clear, seen 
 sequencer's clear signal. While it runs, ``tready`` must be low and no address may be
 issued, and every burst must have been answered when it ends. The model then forgets the
 cleared experiment and every output that the block has not given (``soft_clear()``),
-apart from the feed-forward transfer that ``ff_valid`` still presents.
+apart from the feed-forward transfer that ``ff_valid`` still presents. After each clear the
+rounds committed counter must equal the commit results that the frame unit took. The host
+memory drops its bursts when ``rst_n`` is asserted, as an interconnect reset with the block
+would.
 
 The reference model (``dv/model``) takes every APB write and every accepted stream beat,
 and runs the sequential schedule of :doc:`decoder`. Its own test (``model_selftest``)
@@ -285,7 +288,11 @@ Not covered yet
 ---------------
 
 The dropped count takes a record that leaves the frame unit in the cycle that an
-``ERR_STATUS`` write clears the response error as dropped. A swap request that
+``ERR_STATUS`` write clears the response error as dropped. The end record's answer in
+``top_ring_flush_latency`` is timed with answers delayed by at most 24 cycles. The final
+round commits about 3,700 cycles after it enters, so answers delayed by a few hundred
+cycles miss the 3,840-cycle limit (3,997 cycles was seen with delays up to 300). A ring
+settings write that meets a record taken from an empty buffer is not tested. A swap request that
 meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
 with one held by feed-forward backpressure or by a slot still running, because the model
 cannot tell when such a round enters. The reduced build has no comparison with the NumPy
