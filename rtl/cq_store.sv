@@ -76,10 +76,8 @@ module cq_store
 
   // Read handshake per processor
   logic            [  NUM_PROC-1:0]                                              read_pending;
-  logic            [  NUM_PROC-1:0]                                              read_forward;
   logic            [  NUM_PROC-1:0]                                              read_blocked;
   logic            [  NUM_PROC-1:0]                                              read_accept;
-  cq_post_word_t   [  NUM_PROC-1:0]                                              forward_word;
 
   // Decode bank tags
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
@@ -223,7 +221,9 @@ module cq_store
     end
   end
 
-  // Decide ready and forwarding for each processor
+  // Decide ready for each processor. A write-back is never forwarded into a read of its cycle,
+  // because that path ran from one processor's write-back into another's read stage, so a read
+  // of a pending word waits for the cycle after its write.
   for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_read
     cq_var_read_req_t              var_req;
     logic                          var_side;
@@ -240,20 +240,6 @@ module cq_store
     assign cmsg_row = proc_store_cmsg_req[proc].row;
     assign read_pending[proc] = pending_table[var_side][var_slot][var_block];
 
-    // Forward a write-back to the same word in the same cycle
-    always_comb begin
-      read_forward[proc] = 1'b0;
-      forward_word[proc] = '0;
-      for (int writer = 0; writer < NUM_PROC; writer++) begin
-        if (proc_store_post_write[writer].valid &&
-            (proc_store_post_write[writer].bank == var_req.bank) &&
-            (proc_store_post_write[writer].col_block == var_req.col_block)) begin
-          read_forward[proc] = 1'b1;
-          forward_word[proc] |= proc_store_post_write[writer].post;
-        end
-      end
-    end
-
     // Refuse reads of a bank that still waits for its commit capture
     always_comb begin
       read_blocked[proc] = 1'b0;
@@ -264,16 +250,14 @@ module cq_store
       end
     end
 
-    assign store_proc_var_ready[proc] = !read_blocked[proc] &&
-        (!read_pending[proc] || read_forward[proc]);
+    assign store_proc_var_ready[proc] = !read_blocked[proc] && !read_pending[proc];
     assign read_accept[proc] = var_req.valid && store_proc_var_ready[proc];
 
     // Return read data through the crossbar
     always_comb begin
       store_proc_var_data[proc].state = cq_block_state_e'(
           state_table[var_side][var_slot][var_block]);
-      store_proc_var_data[proc].post = read_forward[proc] ? forward_word[proc] :
-          post_table[var_side][var_slot];
+      store_proc_var_data[proc].post = post_table[var_side][var_slot];
       store_proc_var_data[proc].chan = chan_table[var_side][var_slot];
     end
 

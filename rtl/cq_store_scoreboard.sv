@@ -19,7 +19,6 @@ module cq_store_scoreboard
 
       assign update = read_block_set[bank][block] || write_block_clear[bank][block];
 
-      // A forwarded read in the write's cycle leaves the bit set for its own write-back
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pending_q[bank][block] <= 1'b0;

@@ -23,7 +23,6 @@ module cq_store_checker
 );
 
   logic [ NUM_PROC-1:0]                 read_accept;
-  logic [ NUM_PROC-1:0]                 read_forwarded;
   logic [ NUM_PROC-1:0]                 write_pending;
   logic [ NUM_PROC-1:0]                 write_blocked;
   logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift_q;
@@ -98,15 +97,6 @@ module cq_store_checker
   for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc
     assign read_accept[proc] = proc_store_var_req[proc].valid && store_proc_var_ready[proc];
 
-    always_comb begin
-      read_forwarded[proc] = 1'b0;
-      for (int writer = 0; writer < NUM_PROC; writer++) begin
-        read_forwarded[proc] |= proc_store_post_write[writer].valid &&
-            (proc_store_post_write[writer].bank == proc_store_var_req[proc].bank) &&
-            (proc_store_post_write[writer].col_block == proc_store_var_req[proc].col_block);
-      end
-    end
-
     int unsigned write_bank;
 
     assign write_bank = bank_index(proc_store_post_write[proc].bank);
@@ -158,12 +148,12 @@ module cq_store_checker
         proc_store_post_write[proc].valid |-> write_pending[proc])
     else $error("store: processor %0d writes a block without a pending read", proc);
 
-    // A read of a pending block is accepted only with its write in the same cycle
+    // A read of a pending block waits until the cycle after its write-back
     a_read_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) read_accept[proc] && pending[bank_index(
+    assert property (@(posedge clk) disable iff (!rst_n) read_accept[proc] |-> !pending[bank_index(
         proc_store_var_req[proc].bank
-    )][proc_store_var_req[proc].col_block] |-> read_forwarded[proc])
-    else $error("store: processor %0d read a pending block without forwarding", proc);
+    )][proc_store_var_req[proc].col_block])
+    else $error("store: processor %0d read a pending block", proc);
 
     // The commit capture precedes the first write into a reused bank. Drains of the old round
     // still land while the bank waits, so only a write whose read followed the shift counts.

@@ -151,10 +151,9 @@ module cq_window_proc_checker
   assert property (@(posedge clk) disable iff (!checking) read_accept |-> (read_word < WORDS))
   else $error("window_proc: read of a bank or column block out of range");
 
-  // Own scoreboard protocol, where a same-cycle write-back is forwarded by the store
+  // Own scoreboard protocol, where a read waits for the cycle after its word's write-back
   a_read_not_pending :
-  assert property (@(posedge clk) disable iff (!checking)
-      read_accept |-> (!pending_q[read_word] || same_word))
+  assert property (@(posedge clk) disable iff (!checking) read_accept |-> !pending_q[read_word])
   else $error("window_proc: read of a word that this processor still has to write back");
   a_write_was_read :
   assert property (@(posedge clk) disable iff (!checking)

@@ -77,12 +77,10 @@ package cq_store_model_pkg;
     endfunction
 
     // Tell whether a post write of this cycle lands on the word that processor reads
-    function bit forwarded(store_inputs_t in, int proc, output cq_post_word_t word);
-      word = '0;
+    function bit written_now(store_inputs_t in, int proc);
       for (int writer = 0; writer < NUM_PROC; writer++) begin
         if (in.post_write[writer].valid && in.post_write[writer].bank == in.var_req[proc].bank &&
             in.post_write[writer].col_block == in.var_req[proc].col_block) begin
-          word = in.post_write[writer].post;
           return 1'b1;
         end
       end
@@ -98,13 +96,10 @@ package cq_store_model_pkg;
       return pending[bank_of(in.var_req[proc].bank)][in.var_req[proc].col_block];
     endfunction
 
-    // A read is refused while the block waits for its write-back or the bank waits for capture
+    // A read is refused while the block waits for its write-back, in the write-back's own cycle
+    // too, or while the bank waits for capture
     function bit ready(store_inputs_t in, int proc);
-      cq_post_word_t word;
-      if (blocked(in, proc)) begin
-        return 1'b0;
-      end
-      return !is_pending(in, proc) || forwarded(in, proc, word);
+      return !blocked(in, proc) && !is_pending(in, proc);
     endfunction
 
     // Expected read data, with a flag for each part that is known
@@ -112,16 +107,10 @@ package cq_store_model_pkg;
                            output bit post_valid, output bit chan_valid);
       int unsigned   bank = bank_of(in.var_req[proc].bank);
       int unsigned   block = int'(in.var_req[proc].col_block);
-      cq_post_word_t word;
       data = '0;
       data.state = state[bank][block];
-      if (forwarded(in, proc, word)) begin
-        data.post  = word;
-        post_valid = 1'b1;
-      end else begin
-        data.post  = post[bank][block];
-        post_valid = post_known[bank][block];
-      end
+      data.post  = post[bank][block];
+      post_valid = post_known[bank][block];
       data.chan  = chan[bank][block];
       chan_valid = chan_known[bank][block];
     endfunction

@@ -345,7 +345,7 @@ package cq_store_tb_pkg;
     longint unsigned    block_release_min;
 
     // Scenario counters
-    int unsigned        count_forward;
+    int unsigned        count_write_cycle_stall;
     int unsigned        count_pending_stall;
     int unsigned        count_cross_parity;
     int unsigned        count_block_stall;
@@ -379,7 +379,7 @@ package cq_store_tb_pkg;
       shift_request = 1'b0;
       reset_request = 1'b0;
       block_active = 1'b0;
-      count_forward = 0;
+      count_write_cycle_stall = 0;
       count_pending_stall = 0;
       count_cross_parity = 0;
       count_block_stall = 0;
@@ -485,14 +485,11 @@ package cq_store_tb_pkg;
         if (in.var_req[proc].valid) begin
           cq_var_read_data_t expected;
           cq_var_read_data_t seen;
-          cq_post_word_t     word;
           bit                post_valid;
           bit                chan_valid;
           bit                ready;
-          bit                forwarded;
 
           ready = model.ready(in, proc);
-          forwarded = model.forwarded(in, proc, word);
           checks++;
           if (vif.store_proc_var_ready[proc] !== ready) begin
             fail($sformatf(
@@ -520,8 +517,11 @@ package cq_store_tb_pkg;
           // Scenario counts
           if (model.blocked(in, proc)) begin
             count_block_stall++;
-          end else if (model.is_pending(in, proc) && !forwarded) begin
+          end else if (model.is_pending(in, proc)) begin
             count_pending_stall++;
+            if (model.written_now(in, proc)) begin
+              count_write_cycle_stall++;
+            end
             for (int other = 0; other < NUM_PROC; other++) begin
               if ((other % 2) != (proc % 2) && agents[other].holds_read(
                       in.var_req[proc].bank, in.var_req[proc].col_block
@@ -536,9 +536,6 @@ package cq_store_tb_pkg;
             if (expected.state == BLOCK_FRESH && newest_valid &&
                 int'(in.var_req[proc].bank.slot) != int'(newest_slot)) begin
               count_fresh_kept++;
-            end
-            if (model.is_pending(in, proc)) begin
-              count_forward++;
             end
           end
         end
@@ -895,7 +892,7 @@ package cq_store_tb_pkg;
       require("reads of FRESH blocks", count_state_read[BLOCK_FRESH]);
       require("reads of STALE blocks", count_state_read[BLOCK_STALE]);
       require("reads of CURRENT blocks", count_state_read[BLOCK_CURRENT]);
-      require("forwarded reads", count_forward);
+      require("reads refused in their word's write-back cycle", count_write_cycle_stall);
       require("reads stalled on a pending write", count_pending_stall);
       require("stalls on the other parity's drain", count_cross_parity);
       require("reads refused for capture", count_block_stall);

@@ -107,30 +107,21 @@ module tb_window_proc;
       int side;
       int slot;
       int block;
-      int forward;
       side = int'(var_req[i].bank.side);
       slot = int'(var_req[i].bank.slot);
       block = int'(var_req[i].col_block);
-      forward = -1;
-      for (int w = 0; w < PORTS; w++) begin
-        if (post_write[w].valid && (post_write[w].bank == var_req[i].bank) &&
-            (post_write[w].col_block == var_req[i].col_block)) begin
-          forward = w;
-        end
-      end
       var_data[i] = '0;
       prior[i] = '0;
       var_ready[i] = 1'b0;
       if (slot < WINDOW && block < COL_BLOCKS) begin
         var_ready[i] = (int'($urandom_range(99, 0)) >= stall_percent) &&
-            (!pending[side][slot][block] || (forward >= 0));
-        if (var_req[i].valid && pending[side][slot][block] && forward < 0) begin
+            !pending[side][slot][block];
+        if (var_req[i].valid && pending[side][slot][block]) begin
           scoreboard_stalls++;
         end
         var_data[i].state = store.state[side][slot][block];
         for (int v = 0; v < CIRC; v++) begin
-          var_data[i].post[v] = (forward >= 0) ? post_write[forward].post[v] :
-              POST_W'(store.post[side][slot][block][v]);
+          var_data[i].post[v] = POST_W'(store.post[side][slot][block][v]);
           var_data[i].chan[v] = PRIOR_W'(store.chan[side][slot][block][v]);
         end
         prior[i] = cq_prior_t'(cfg.prior_value[side][cfg.prior_class[block]]);
