@@ -25,6 +25,7 @@ module cq_proc_walk
 
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(BLOCK_ROWS - 1);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(SPAN - 1);
+  localparam int unsigned ORDER_W = COUPLING_W + CB_W;
 
   logic                                       walk_active_q;
   cq_phase_e                                  phase_q;
@@ -45,11 +46,16 @@ module cq_proc_walk
   logic                                       candidate_last;
   logic                                       candidate_advance;
 
+  logic                                       candidate_descending;
   logic                                       found_valid_q;
+  logic                                       found_descending_q;
   cq_layer_t                                  found_q;
   cq_layer_t                                  found_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // Ranking needs only the couplings and column blocks
   cq_row_table_t                              found_table;
-  logic          [LAYER_MAX-1:0][ENTRY_W-1:0] writeback_position;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [LAYER_MAX-1:0][ORDER_W-1:0] order_key;
   cq_word_t      [LAYER_MAX-1:0]              found_word;
   cq_layer_t                                  ranked_layer;
   logic                                       found_push;
@@ -69,6 +75,7 @@ module cq_proc_walk
     candidate_position = SPAN * PROC_INDEX + int'(candidate_offset);
     candidate_side = proc_side(PROC_INDEX, phase_q);
     candidate_table = cfg_walk_row[candidate_side][row_q];
+    candidate_descending = (phase_offset(phase_q, (int'(step_q) + 1) % SPAN) > candidate_offset);
 
     // Liveness per coupling from the window flags
     coupling_live = '0;
@@ -138,6 +145,7 @@ module cq_proc_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found_valid_q <= 1'b0;
+      found_descending_q <= 1'b0;
       found_q <= '0;
     end else begin
       if (found_load) begin
@@ -147,21 +155,22 @@ module cq_proc_walk
       end
       if (found_load) begin
         found_q <= found_next;
+        found_descending_q <= candidate_descending;
       end
     end
   end
 
-  // Rank the live entries in write-back order
+  // Rank the live entries in write-back order, by coupling and then column block. The coupling
+  // order falls when the next layer of the walk sits at a higher position, because that layer
+  // shares the words of the higher couplings, and it rises otherwise. Results do not depend on
+  // the order, so the table's own write-back order is not used.
   always_comb begin
     found_table = cfg_walk_row[found_q.side][found_q.row];
     for (int j = 0; j < LAYER_MAX; j++) begin
-      writeback_position[j] = '0;
-      for (int m = 0; m < LAYER_MAX; m++) begin
-        if ((COUNT_W'(m) < found_table.count) &&
-            (found_table.writeback_entry[m] == ENTRY_W'(j))) begin
-          writeback_position[j] = writeback_position[j] | ENTRY_W'(m);
-        end
-      end
+      order_key[j] = {
+        found_table.entry[j].coupling ^ {COUPLING_W{found_descending_q}},
+        found_table.entry[j].col_block
+      };
     end
 
     ranked_layer = found_q;
@@ -169,7 +178,8 @@ module cq_proc_walk
     for (int j = 0; j < LAYER_MAX; j++) begin
       logic [LAYER_MAX-1:0] earlier;
       for (int i = 0; i < LAYER_MAX; i++) begin
-        earlier[i] = found_q.live[i] && (writeback_position[i] < writeback_position[j]);
+        earlier[i] = found_q.live[i] &&
+            ((order_key[i] < order_key[j]) || ((order_key[i] == order_key[j]) && (i < j)));
       end
       ranked_layer.rank[j] = ENTRY_W'($countones(earlier));
     end

@@ -248,8 +248,10 @@ package tb_window_proc_pkg;
       state.state[side][slot][col_block] = BLOCK_CURRENT;
     endfunction
 
-    function void run_layer(int proc, int side, int position, int row, cq_window_t window);
+    function void run_layer(int proc, int side, int position, int row, bit descending,
+                            cq_window_t window);
       cq_row_table_t table_row;
+      int            order      [$];
       bit            live       [LAYER_MAX];
       int            v2c        [LAYER_MAX] [CIRC];
       int            check_slot;
@@ -329,14 +331,19 @@ package tb_window_proc_pkg;
       end
       state.row_fresh[side][check_slot][row] = 1'b0;
 
-      // Write back in the table's write-back order
-      for (int m = 0; m < int'(table_row.count); m++) begin
+      // Write back by coupling, falling when the next layer sits higher, then by column block
+      for (int j = 0; j < LAYER_MAX; j++) begin
+        if (live[j]) order.push_back(j);
+      end
+      order.sort() with (((descending ? COUPLING - int'(table_row.entry[item].coupling) :
+                           int'(table_row.entry[item].coupling)) * COL_BLOCKS +
+                          int'(table_row.entry[item].col_block)) * LAYER_MAX + item);
+      foreach (order[m]) begin
         int j;
         int target;
         int variable_slot;
         int col_block;
-        j = int'(table_row.writeback_entry[m]);
-        if (!live[j]) continue;
+        j = order[m];
         target = position + int'(table_row.entry[j].coupling);
         variable_slot = int'(window[target].slot);
         col_block = int'(table_row.entry[j].col_block);
@@ -363,7 +370,10 @@ package tb_window_proc_pkg;
       side = int'(proc_side(proc, phase));
       for (int row = 0; row < BLOCK_ROWS; row++) begin
         for (int step = 0; step < SPAN; step++) begin
-          run_layer(proc, side, SPAN * proc + int'(phase_offset(phase, step)), row, window);
+          bit descending;
+          descending = (phase_offset(phase, (step + 1) % SPAN) > phase_offset(phase, step));
+          run_layer(proc, side, SPAN * proc + int'(phase_offset(phase, step)), row, descending,
+                    window);
         end
       end
     endfunction
