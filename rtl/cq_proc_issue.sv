@@ -38,6 +38,8 @@ module cq_proc_issue
     output logic         issue_top_open
 );
 
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
+
   // Entry chosen for the next read
   typedef struct packed {
     logic valid;
@@ -55,23 +57,24 @@ module cq_proc_issue
     logic [ROW_W-1:0] row;
   } cq_choice_t;
 
-  logic       [  LAYER_MAX-1:0] issued_q;
-  logic       [ EDGE_DEPTH-1:0] edge_free_q;
-  logic                         acc_q;
-  cq_choice_t                   choice_stay_q;
-  cq_choice_t                   choice_after_q;
-  logic                         accepted_q;
-  cq_choice_t                   choice_q;
+  logic       [  LAYER_MAX-1:0]                issued_q;
+  logic       [ EDGE_DEPTH-1:0]                edge_free_q;
+  logic                                        acc_q;
+  cq_choice_t                                  choice_stay_q;
+  cq_choice_t                                  choice_after_q;
+  logic                                        accepted_q;
+  cq_choice_t                                  choice_q;
 
-  logic       [  LAYER_MAX-1:0] written;
-  logic       [  LAYER_MAX-1:0] issued_after;
-  cq_choice_t                   choice_stay;
-  cq_choice_t                   choice_after;
-  logic       [EDGE_ADDR_W-1:0] edge_slot;
-  logic                         edge_room;
-  logic                         fold_clear;
-  logic                         acc_clear;
-  logic                         accept;
+  logic       [  NUM_SIDES-1:0][SLOT_SPAN-1:0] fold_busy;
+  logic       [  LAYER_MAX-1:0]                written;
+  logic       [  LAYER_MAX-1:0]                issued_after;
+  cq_choice_t                                  choice_stay;
+  cq_choice_t                                  choice_after;
+  logic       [EDGE_ADDR_W-1:0]                edge_slot;
+  logic                                        edge_room;
+  logic                                        fold_clear;
+  logic                                        acc_clear;
+  logic                                        accept;
 
   // Choose the lowest entry not yet issued, preferring one whose word is written back
   // verilator lint_off UNUSEDSIGNAL
@@ -92,7 +95,7 @@ module cq_proc_issue
         entry = ENTRY_W'(j);
       end
     end
-    circulant = cfg_issue_row[layer.side][layer.row].entry[entry];
+    circulant = row_entry(table_row(cfg_issue_row[layer.side], layer.row), entry);
     target = int'(layer.position) + int'(circulant.coupling);
     if (target > WINDOW - 1) begin
       target = WINDOW - 1;
@@ -154,8 +157,12 @@ module cq_proc_issue
   end
 
   assign edge_room = (edge_free_q != '0);
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_fold_side
+    assign fold_busy[side] = SLOT_SPAN'(commit_issue_fold_busy[side]);
+  end
+
   assign fold_clear = !choice_q.first ||
-      !commit_issue_fold_busy[choice_q.check_bank.side][choice_q.check_bank.slot];
+      !fold_busy[choice_q.check_bank.side][choice_q.check_bank.slot];
   assign acc_clear = !choice_q.first || writeback_issue_acc_free[acc_q];
 
   // Request the column block

@@ -10,6 +10,12 @@ package cq_proc_pkg;
   localparam int unsigned EDGE_DEPTH = (EDGE_FULL_DEPTH < 14) ? EDGE_FULL_DEPTH : 14;
   localparam int unsigned EDGE_ADDR_W = $clog2(EDGE_DEPTH);
 
+  // Table indices padded to whole address ranges
+  localparam int unsigned ENTRY_SPAN = 1 << ENTRY_W;
+  localparam int unsigned ROW_SPAN = 1 << ROW_W;
+  localparam int unsigned ROW_TABLE_W = $bits(cq_row_table_t);
+  localparam int unsigned CIRC_ENTRY_W = $bits(cq_circ_entry_t);
+
   // Layer walk
   localparam int unsigned STEP_W = (SPAN > 1) ? $clog2(SPAN) : 1;
   localparam int unsigned LAYER_COUNT_W = 3;
@@ -97,13 +103,40 @@ package cq_proc_pkg;
     logic [ROW_W-1:0] row;
   } cq_layer_ready_t;
 
+  // Select one row of a side's table, a row past the last reading as an empty row
+  function automatic cq_row_table_t table_row(input cq_row_table_t [BLOCK_ROWS-1:0] rows,
+                                              input logic [ROW_W-1:0] row);
+    cq_row_table_t [ROW_SPAN-1:0] padded;
+    padded = (ROW_SPAN * ROW_TABLE_W)'(rows);
+    return padded[row];
+  endfunction
+
+  // Select one circulant of a row, an entry past the last reading as invalid
+  // verilator lint_off UNUSEDSIGNAL
+  // The count and write-back order of the row are not needed here
+  function automatic cq_circ_entry_t row_entry(input cq_row_table_t row,
+                                               input logic [ENTRY_W-1:0] entry);
+    cq_circ_entry_t [ENTRY_SPAN-1:0] padded;
+    padded = (ENTRY_SPAN * CIRC_ENTRY_W)'(row.entry);
+    return padded[entry];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Select the sign of one entry, an entry past the last reading as positive
+  function automatic logic entry_sign(input logic [LAYER_MAX-1:0] signs,
+                                      input logic [ENTRY_W-1:0] entry);
+    logic [ENTRY_SPAN-1:0] padded;
+    padded = ENTRY_SPAN'(signs);
+    return padded[entry];
+  endfunction
+
   // Message of one edge from a compressed check message
   function automatic cq_msg_t edge_message(input cq_cmsg_t message,
                                            input logic [ENTRY_W-1:0] entry);
     logic [MAG_W-1:0] magnitude;
     logic negative;
     magnitude = (entry == message.index) ? message.min2 : message.min1;
-    negative  = message.parity ^ message.signs[entry];
+    negative  = message.parity ^ entry_sign(message.signs, entry);
     return negative ? -cq_msg_t'({1'b0, magnitude}) : cq_msg_t'({1'b0, magnitude});
   endfunction
 

@@ -160,7 +160,7 @@ module cq_proc_read
       message_r1[k].magnitude = store_read_cmsg_data.fresh ? '0 :
           (tag_r1_q.entry == message.index) ? message.min2 : message.min1;
       message_r1[k].negative = !store_read_cmsg_data.fresh &&
-          (message.parity ^ message.signs[tag_r1_q.entry]);
+          (message.parity ^ entry_sign(message.signs, tag_r1_q.entry));
     end
   end
 

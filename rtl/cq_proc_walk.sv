@@ -26,6 +26,8 @@ module cq_proc_walk
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(BLOCK_ROWS - 1);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(SPAN - 1);
   localparam int unsigned ORDER_W = COUPLING_W + CB_W;
+  localparam int unsigned REACH_W = $clog2((1 << OFFSET_W) + COUPLING);
+  localparam int unsigned REACH = 1 << REACH_W;
 
   logic                                       walk_active_q;
   cq_phase_e                                  phase_q;
@@ -33,12 +35,12 @@ module cq_proc_walk
   logic          [   STEP_W-1:0]              step_q;
 
   logic          [ OFFSET_W-1:0]              candidate_offset;
-  int unsigned                                candidate_position;
   logic                                       candidate_side;
   // verilator lint_off UNUSEDSIGNAL
   // Liveness needs only the count, couplings and column blocks
   cq_row_table_t                              candidate_table;
   // verilator lint_on UNUSEDSIGNAL
+  cq_pos_flags_t [    REACH-1:0]              reach_flags;
   logic          [ COUPLING+1:0]              coupling_live;
   logic          [ COUPLING+1:0]              coupling_final;
   logic          [LAYER_MAX-1:0]              entry_live;
@@ -69,26 +71,33 @@ module cq_proc_walk
   logic                                       write_ptr_q;
   logic          [          1:0]              fifo_count_q;
 
+  // Take the flags of the rounds that the layers can reach, a position past the window reading
+  // as an empty round
+  for (genvar n = 0; n < REACH; n++) begin : g_reach
+    if (SPAN * PROC_INDEX + n < WINDOW) begin : g_inside
+      assign reach_flags[n] = seq_walk_ctrl.window[SPAN*PROC_INDEX+n];
+    end else begin : g_outside
+      assign reach_flags[n] = '0;
+    end
+  end
+
   // Evaluate the candidate layer
   always_comb begin
     candidate_offset = phase_offset(phase_q, int'(step_q));
-    candidate_position = SPAN * PROC_INDEX + int'(candidate_offset);
     candidate_side = proc_side(PROC_INDEX, phase_q);
-    candidate_table = cfg_walk_row[candidate_side][row_q];
+    candidate_table = table_row(cfg_walk_row[candidate_side], row_q);
     candidate_descending = (phase_offset(phase_q, (int'(step_q) + 1) % SPAN) > candidate_offset);
 
     // Liveness per coupling from the window flags
     coupling_live = '0;
     coupling_final = '0;
     for (int k = 0; k <= COUPLING; k++) begin
-      if (candidate_position + k <= WINDOW - 1) begin
-        coupling_live[k] = seq_walk_ctrl.window[candidate_position].valid &&
-            seq_walk_ctrl.window[candidate_position+k].valid;
-        coupling_final[k] = seq_walk_ctrl.window[candidate_position+k].final_round;
-        for (int d = 0; d < COUPLING; d++) begin
-          if (d < k && seq_walk_ctrl.window[candidate_position+d].first_round) begin
-            coupling_live[k] = 1'b0;
-          end
+      coupling_live[k] = reach_flags[REACH_W'(candidate_offset)].valid &&
+          reach_flags[REACH_W'(candidate_offset)+REACH_W'(k)].valid;
+      coupling_final[k] = reach_flags[REACH_W'(candidate_offset)+REACH_W'(k)].final_round;
+      for (int d = 0; d < COUPLING; d++) begin
+        if (d < k && reach_flags[REACH_W'(candidate_offset)+REACH_W'(d)].first_round) begin
+          coupling_live[k] = 1'b0;
         end
       end
     end
@@ -106,8 +115,8 @@ module cq_proc_walk
     found_next = '0;
     found_next.side = candidate_side;
     found_next.row = row_q;
-    found_next.position = POS_W'(candidate_position);
-    found_next.slot = seq_walk_ctrl.window[candidate_position].slot;
+    found_next.position = POS_W'(SPAN * PROC_INDEX) + POS_W'(candidate_offset);
+    found_next.slot = reach_flags[REACH_W'(candidate_offset)].slot;
     found_next.live = entry_live;
   end
 
@@ -165,7 +174,7 @@ module cq_proc_walk
   // shares the words of the higher couplings, and it rises otherwise. Results do not depend on
   // the order, so the table's own write-back order is not used.
   always_comb begin
-    found_table = cfg_walk_row[found_q.side][found_q.row];
+    found_table = table_row(cfg_walk_row[found_q.side], found_q.row);
     for (int j = 0; j < LAYER_MAX; j++) begin
       order_key[j] = {
         found_table.entry[j].coupling ^ {COUPLING_W{found_descending_q}},

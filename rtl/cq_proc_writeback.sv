@@ -39,34 +39,35 @@ module cq_proc_writeback
     output logic                   writeback_top_done
 );
 
-  logic            [    NUM_ACC-1:0][          1:0]                  busy_q;
-  logic            [    NUM_ACC-1:0]                                 ready_q;
-  logic            [    NUM_ACC-1:0]                                 opened;
-  logic            [    NUM_ACC-1:0]                                 closed;
-  cq_layer_ready_t [    NUM_ACC-1:0]                                 layer_q;
-  logic                                                              select_q;
+  logic            [    NUM_ACC-1:0][           1:0]                  busy_q;
+  logic            [    NUM_ACC-1:0]                                  ready_q;
+  logic            [    NUM_ACC-1:0]                                  opened;
+  logic            [    NUM_ACC-1:0]                                  closed;
+  cq_layer_ready_t [    NUM_ACC-1:0]                                  layer_q;
+  logic                                                               select_q;
   // Keep a copy of the select per check lane, because one register choosing the accumulator for
   // every lane was the start of the longest forwarding path
-  (* keep *)logic            [       CIRC-1:0]                                 select_lane_q;
-  logic            [    COUNT_W-1:0]                                 index_q;
-  logic            [    NUM_ACC-1:0][LAYER_MAX-1:0][EDGE_ADDR_W-1:0] slot_q;
-  logic                                                              select_next;
-  logic            [    COUNT_W-1:0]                                 index_next;
-  logic            [EDGE_ADDR_W-1:0]                                 slot_next;
-  cq_edge_side_t                                                     side_next;
-  logic            [EDGE_ADDR_W-1:0]                                 slot_now_q;
-  cq_edge_side_t                                                     side_now_q;
+  (* keep *)logic            [       CIRC-1:0]                                  select_lane_q;
+  logic            [    COUNT_W-1:0]                                  index_q;
+  logic            [    NUM_ACC-1:0][ LAYER_MAX-1:0][EDGE_ADDR_W-1:0] slot_q;
+  logic            [    NUM_ACC-1:0][ENTRY_SPAN-1:0][EDGE_ADDR_W-1:0] slot_rank;
+  logic                                                               select_next;
+  logic            [    COUNT_W-1:0]                                  index_next;
+  logic            [EDGE_ADDR_W-1:0]                                  slot_next;
+  cq_edge_side_t                                                      side_next;
+  logic            [EDGE_ADDR_W-1:0]                                  slot_now_q;
+  cq_edge_side_t                                                      side_now_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // The stored copy keeps its valid and accumulator fields, which the selection already implies
-  cq_layer_ready_t                                                   layer;
+  cq_layer_ready_t                                                    layer;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                              active;
-  logic                                                              finalize;
-  logic                                                              layer_last;
-  logic            [    COUNT_W-1:0]                                 remaining;
-  cq_post_word_t                                                     post_lane;
-  cq_post_word_t                                                     post_var;
+  logic                                                               active;
+  logic                                                               finalize;
+  logic                                                               layer_last;
+  logic            [    COUNT_W-1:0]                                  remaining;
+  cq_post_word_t                                                      post_lane;
+  cq_post_word_t                                                      post_var;
 
   assign layer = layer_q[select_q];
   assign active = ready_q[select_q];
@@ -131,6 +132,11 @@ module cq_proc_writeback
     end
   end
 
+  // Pad the slot map to every rank value
+  for (genvar a = 0; a < NUM_ACC; a++) begin : g_slot_rank
+    assign slot_rank[a] = (ENTRY_SPAN * EDGE_ADDR_W)'(slot_q[a]);
+  end
+
   // Look up the slot and sideband of the next write-back a cycle ahead, taking a rank or slot
   // written in this cycle from the read stage, so that the write address leaves from flops
   always_comb begin
@@ -144,7 +150,7 @@ module cq_proc_writeback
       select_next = select_q;
       index_next  = index_q;
     end
-    slot_next = slot_q[select_next][index_next[ENTRY_W-1:0]];
+    slot_next = slot_rank[select_next][index_next[ENTRY_W-1:0]];
     if (read_writeback_slot.valid && (read_writeback_slot.acc == select_next) &&
         (COUNT_W'(read_writeback_slot.rank) == index_next)) begin
       slot_next = read_writeback_slot.edge_slot;

@@ -27,7 +27,11 @@ module cq_ram_1r1w #(
     end
   end
 
-  // Read port
-  assign rdata = mem_q[raddr];
+  // Read port, an address past the last word reading zero
+  if (DEPTH == (1 << ADDR_W)) begin : g_full
+    assign rdata = mem_q[raddr];
+  end else begin : g_partial
+    assign rdata = (raddr < ADDR_W'(DEPTH)) ? mem_q[raddr] : '0;
+  end
 
 endmodule
