@@ -37,6 +37,8 @@ module cq_proc_read
   localparam int unsigned SCALED_W = PRIOR_W + STRENGTH_W + 2;
   localparam int unsigned PRIOR_SCALED_W = PRIOR_W + STRENGTH_W;
   localparam int unsigned SUM_W = POST_W + 3;
+  localparam int unsigned FAR_MIN = 2 * MAG_MAX;
+  localparam int unsigned NEAR_W = MAG_W + 3;
 
   cq_post_word_t                                   post_first;
   cq_chan_word_t                                   chan_first;
@@ -186,35 +188,50 @@ module cq_proc_read
     end
   end
 
-  // Add the new channel term and subtract the old message, and take the magnitude and sign for
-  // the check node. The refreshed posterior clamps at +-63 before the subtraction, so the sums
-  // are formed side by side and chosen by the range of the posterior, and the magnitude comes
-  // from the negated sum rather than from a negation after it.
+  // Add the new channel term and subtract the old message. The refreshed posterior clamps at
+  // +-63 before the subtraction, so the sums are formed side by side and chosen by the range of
+  // the posterior.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       logic signed [SUM_W-1:0] message;
       logic signed [SUM_W-1:0] total;
       logic signed [SUM_W-1:0] difference;
-      logic signed [SUM_W-1:0] negated;
-      logic signed [SUM_W-1:0] size;
       message = message_r2_q[k].negative ?
           -SUM_W'(message_r2_q[k].magnitude) : SUM_W'(message_r2_q[k].magnitude);
       total = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
       if (total > $signed(SUM_W'(POST_MAX))) begin
         difference = $signed(SUM_W'(POST_MAX)) - message;
-        negated = message - $signed(SUM_W'(POST_MAX));
       end else if (total < -$signed(SUM_W'(POST_MAX))) begin
         difference = -$signed(SUM_W'(POST_MAX)) - message;
-        negated = message + $signed(SUM_W'(POST_MAX));
       end else begin
         difference = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k])) -
             message;
-        negated = message - SUM_W'($signed(base_r2_q[k])) - SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
       end
-      sign_r2[k] = difference[SUM_W-1];
-      size = sign_r2[k] ? negated : difference;
-      mag_r2[k] = (size > $signed(SUM_W'(MAG_MAX))) ? MAG_W'(MAG_MAX) : MAG_W'(size);
       v2c_r2[k] = sat_post(difference);
+    end
+  end
+
+  // Take the magnitude and sign for the check node apart from the sum above, because this path
+  // runs on through the check node. A posterior at least twice the largest magnitude away from
+  // zero gives the largest magnitude and its own sign whatever the old message, and the clamp
+  // never acts below that, so the other case needs only a narrow difference.
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      logic signed [ SUM_W-1:0] total;
+      logic signed [NEAR_W-1:0] message;
+      logic signed [NEAR_W-1:0] near_difference;
+      logic signed [NEAR_W-1:0] near_negated;
+      logic        [NEAR_W-1:0] near_size;
+      logic                     far;
+      total = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
+      far = (total >= $signed(SUM_W'(FAR_MIN))) || (total <= -$signed(SUM_W'(FAR_MIN)));
+      message = message_r2_q[k].negative ?
+          -NEAR_W'(message_r2_q[k].magnitude) : NEAR_W'(message_r2_q[k].magnitude);
+      near_difference = NEAR_W'(base_r2_q[k]) + NEAR_W'(cq_prior_t'(chan_new_r2_q[k])) - message;
+      near_negated = message - NEAR_W'(base_r2_q[k]) - NEAR_W'(cq_prior_t'(chan_new_r2_q[k]));
+      near_size = near_difference[NEAR_W-1] ? near_negated : near_difference;
+      sign_r2[k] = far ? total[SUM_W-1] : near_difference[NEAR_W-1];
+      mag_r2[k] = (far || (near_size > NEAR_W'(MAG_MAX))) ? MAG_W'(MAG_MAX) : MAG_W'(near_size);
     end
   end
 
