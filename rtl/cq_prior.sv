@@ -11,19 +11,17 @@ module cq_prior
     output cq_prior_t        [NUM_PROC-1:0] prior_proc_value
 );
 
+  localparam int unsigned BLOCK_SPAN = 1 << CB_W;
+
+  logic [BLOCK_SPAN-1:0][CLASS_W-1:0] block_class;
+
+  // Pad the classes to every column block index, so that the lookup needs no default
+  assign block_class = (BLOCK_SPAN * CLASS_W)'(cfg_prior_active.prior_class);
+
   for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc
     logic [CLASS_W-1:0] prior_class;
 
-    // Look up the class of the column block
-    always_comb begin
-      prior_class = '0;
-      for (int unsigned block = 0; block < COL_BLOCKS; block++) begin
-        if (proc_prior_var_req[proc].col_block == CB_W'(block)) begin
-          prior_class = cfg_prior_active.prior_class[block];
-        end
-      end
-    end
-
+    assign prior_class = block_class[proc_prior_var_req[proc].col_block];
     assign prior_proc_value[proc] =
         cfg_prior_active.prior_value[proc_prior_var_req[proc].bank.side][prior_class];
   end
