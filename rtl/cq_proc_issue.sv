@@ -40,6 +40,17 @@ module cq_proc_issue
 
   localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
 
+  // Circulant of one entry with the bank slot and strength of its variable round
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [CB_W-1:0]    col_block;
+    logic [SHIFT_W-1:0] shift;
+    cq_strength_t       strength;
+  } cq_entry_info_t;
+
+  typedef cq_entry_info_t [LAYER_MAX-1:0] cq_layer_info_t;
+
+
   // Entry chosen for the next read
   typedef struct packed {
     logic valid;
@@ -57,62 +68,101 @@ module cq_proc_issue
     logic [ROW_W-1:0] row;
   } cq_choice_t;
 
-  logic       [  LAYER_MAX-1:0]                issued_q;
-  logic       [ EDGE_DEPTH-1:0]                edge_free_q;
-  logic                                        acc_q;
-  cq_choice_t                                  choice_stay_q;
-  cq_choice_t                                  choice_after_q;
-  logic                                        accepted_q;
-  cq_choice_t                                  choice_q;
+  logic           [  LAYER_MAX-1:0]                issued_q;
+  logic           [ EDGE_DEPTH-1:0]                edge_free_q;
+  logic                                            acc_q;
+  // Keep a copy of the previous layer's accumulator for the write-back test, because the fan-out
+  // of the accumulator register started the longest path of the next choice
+  (* keep *)logic                                            previous_acc_q;
+  cq_choice_t                                      choice_stay_q;
+  cq_choice_t                                      choice_after_q;
+  logic                                            accepted_q;
+  cq_choice_t                                      choice_q;
 
-  logic       [  NUM_SIDES-1:0][SLOT_SPAN-1:0] fold_busy;
-  logic       [  LAYER_MAX-1:0]                written;
-  logic       [  LAYER_MAX-1:0]                issued_after;
-  cq_choice_t                                  choice_stay;
-  cq_choice_t                                  choice_after;
-  logic       [EDGE_ADDR_W-1:0]                edge_slot;
-  logic                                        edge_room;
-  logic                                        fold_clear;
-  logic                                        acc_clear;
-  logic                                        accept;
+  cq_layer_info_t                                  info_now;
+  cq_layer_info_t                                  info_next;
+  logic                                            previous_idle;
+  logic                                            previous_writing;
+  logic           [  NUM_SIDES-1:0][SLOT_SPAN-1:0] fold_busy;
+  logic           [  LAYER_MAX-1:0]                written;
+  logic           [  LAYER_MAX-1:0]                issued_after;
+  cq_choice_t                                      choice_stay;
+  cq_choice_t                                      choice_after;
+  logic           [EDGE_ADDR_W-1:0]                edge_slot;
+  logic                                            edge_room;
+  logic                                            fold_clear;
+  logic                                            acc_clear;
+  logic                                            accept;
+
+  // Look up the circulant, bank slot and strength of every entry of a layer ahead of the choice,
+  // so that the chosen entry only selects among them
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the side, row and position of the layer and the entries of the row are needed
+  function automatic cq_layer_info_t layer_info(input cq_layer_t layer);
+    cq_layer_info_t result;
+    cq_row_table_t  row;
+    row = table_row(cfg_issue_row[layer.side], layer.row);
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      int unsigned target;
+      target = int'(layer.position) + int'(row.entry[j].coupling);
+      if (target > WINDOW - 1) begin
+        target = WINDOW - 1;
+      end
+      result[j].slot = seq_issue_window[target].slot;
+      result[j].col_block = row.entry[j].col_block;
+      result[j].shift = row.entry[j].shift;
+      result[j].strength = cq_strength_t'(cfg_issue_strength[target]);
+    end
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Choose the lowest entry not yet issued, preferring one whose word is written back
   // verilator lint_off UNUSEDSIGNAL
-  function automatic cq_choice_t choose(input cq_layer_t layer, input logic layer_valid,
-                                        input logic [LAYER_MAX-1:0] issued,
+  function automatic cq_choice_t choose(input cq_layer_t layer, input cq_layer_info_t info,
+                                        input logic layer_valid, input logic [LAYER_MAX-1:0] issued,
                                         input logic [LAYER_MAX-1:0] preferred);
     cq_choice_t result;
     logic [LAYER_MAX-1:0] remaining;
     logic [LAYER_MAX-1:0] candidates;
+    logic [LAYER_MAX-1:0] pick;
+    logic found;
     logic [ENTRY_W-1:0] entry;
-    cq_circ_entry_t circulant;
-    int unsigned target;
+    logic [ENTRY_W-1:0] rank;
+    cq_entry_info_t chosen;
     remaining = layer.live & ~issued;
     candidates = ((remaining & preferred) != '0) ? (remaining & preferred) : remaining;
-    entry = '0;
-    for (int j = LAYER_MAX - 1; j >= 0; j--) begin
-      if (candidates[j]) begin
-        entry = ENTRY_W'(j);
+
+    // Select the lowest candidate with a one-hot pick, which keeps the fan-out of each select low
+    found = 1'b0;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      pick[j] = candidates[j] && !found;
+      found   = found || candidates[j];
+    end
+    entry  = '0;
+    rank   = '0;
+    chosen = '0;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      if (pick[j]) begin
+        entry  = entry | ENTRY_W'(j);
+        rank   = rank | layer.rank[j];
+        chosen = chosen | info[j];
       end
     end
-    circulant = row_entry(table_row(cfg_issue_row[layer.side], layer.row), entry);
-    target = int'(layer.position) + int'(circulant.coupling);
-    if (target > WINDOW - 1) begin
-      target = WINDOW - 1;
-    end
+
     result = '0;
     result.valid = layer_valid && (remaining != '0);
     result.entry = entry;
     result.first = (issued == '0);
-    result.last = ((remaining & ~(LAYER_MAX'(1) << entry)) == '0);
-    result.rank = layer.rank[entry];
+    result.last = ((remaining & ~pick) == '0);
+    result.rank = rank;
     result.live_count = layer.live_count;
     result.retiring = (layer.position == POS_W'(WINDOW - 1));
     result.var_bank.side = layer.side;
-    result.var_bank.slot = seq_issue_window[target].slot;
-    result.col_block = circulant.col_block;
-    result.shift = circulant.shift;
-    result.strength = cq_strength_t'(cfg_issue_strength[target]);
+    result.var_bank.slot = chosen.slot;
+    result.col_block = chosen.col_block;
+    result.shift = chosen.shift;
+    result.strength = chosen.strength;
     result.check_bank.side = layer.side;
     result.check_bank.slot = layer.slot;
     result.row = layer.row;
@@ -120,13 +170,18 @@ module cq_proc_issue
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  assign info_now = layer_info(walk_issue_layer);
+  assign info_next = layer_info(walk_issue_next_layer);
+
   // Mark entries whose word the previous layer has written back, counting a write in this cycle
+  assign previous_idle = writeback_issue_acc_idle[previous_acc_q];
+  assign previous_writing = writeback_issue_acc_single[previous_acc_q] && writeback_issue_active &&
+      (writeback_issue_select == previous_acc_q);
+
   always_comb begin
     for (int j = 0; j < LAYER_MAX; j++) begin
-      written[j] = !walk_issue_layer.depend[j] || writeback_issue_acc_idle[!acc_q] ||
-          (writeback_issue_acc_single[!acc_q] && writeback_issue_active &&
-           (writeback_issue_select == !acc_q) &&
-           (int'(walk_issue_layer.depend_rank[j]) <= int'(writeback_issue_index)));
+      written[j] = !walk_issue_layer.depend[j] || previous_idle || (previous_writing &&
+          (int'(walk_issue_layer.depend_rank[j]) <= int'(writeback_issue_index)));
     end
   end
 
@@ -137,12 +192,12 @@ module cq_proc_issue
 
   always_comb begin
     issued_after = issued_q | (LAYER_MAX'(1) << choice_q.entry);
-    choice_stay  = choose(walk_issue_layer, walk_issue_valid, issued_q, written);
+    choice_stay  = choose(walk_issue_layer, info_now, walk_issue_valid, issued_q, written);
     if (choice_q.last) begin
-      choice_after =
-          choose(walk_issue_next_layer, walk_issue_next_valid, '0, ~walk_issue_next_layer.depend);
+      choice_after = choose(walk_issue_next_layer, info_next, walk_issue_next_valid, '0,
+                            ~walk_issue_next_layer.depend);
     end else begin
-      choice_after = choose(walk_issue_layer, walk_issue_valid, issued_after, written);
+      choice_after = choose(walk_issue_layer, info_now, walk_issue_valid, issued_after, written);
     end
   end
 
@@ -207,10 +262,12 @@ module cq_proc_issue
     if (!rst_n) begin
       issued_q <= '0;
       acc_q <= 1'b0;
+      previous_acc_q <= 1'b1;
     end else if (accept) begin
       if (choice_q.last) begin
         issued_q <= '0;
         acc_q <= !acc_q;
+        previous_acc_q <= acc_q;
       end else begin
         issued_q <= issued_after;
       end
