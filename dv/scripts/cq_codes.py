@@ -43,7 +43,19 @@ other scripts read) and <code>.apb (the APB writes that load the shadow bank,
 one "AAAA DDDDDDDD" pair in hexadecimal a line). The .apb file does not
 request the swap.
 
-Usage: cq_codes.py [--output DIR]
+With --random the script instead draws random legal codes at the largest
+limits for the slot-time tests, random_01 to random_20 from seeds 1 to 20,
+and writes only their .apb files. Each uses A = a(y) I with two monomials on
+different couplings, which commutes with any B, and a B of 28 circulants on
+random blocks, couplings and shifts, at most six in any block row or block
+column. Every side then has 38 data and 10 measurement circulants, 48 in
+all, with 8 data and 2 measurement circulants in at least one block row. A
+draw is taken again from the same seed when H2 stays empty or k falls
+outside 1 to 16. Codes with an even seed keep the reference order. Codes
+with an odd seed shuffle the issue order and the write-back order of every
+row, which the table check also accepts.
+
+Usage: cq_codes.py [--output DIR] [--random]
 """
 
 import argparse
@@ -115,6 +127,39 @@ def add_measurement(rows):
     return rows
 
 
+RANDOM_SEEDS = range(1, 21)
+RANDOM_B_CIRCULANTS = 28
+RANDOM_LINE_MAX = 6
+
+
+def random_blocks(rng):
+    """One draw of A = a(y) I and a sparse B, or None when B cannot be placed."""
+    block_rows = common.BLOCK_ROWS
+    couplings = rng.choice(3, size=2, replace=False)
+    shifts = rng.choice(CIRC, size=2, replace=False)
+    a_blocks = {(row, row): [(int(shifts[0]), int(couplings[0])), (int(shifts[1]), int(couplings[1]))]
+                for row in range(block_rows)}
+
+    # Place B on distinct (row, column, coupling) places, at most six in a block row or column
+    places = [(row, col, coupling) for row in range(block_rows) for col in range(block_rows)
+              for coupling in range(3)]
+    row_count = [0] * block_rows
+    col_count = [0] * block_rows
+    b_blocks = {}
+    placed = 0
+    for index in rng.permutation(len(places)):
+        row, col, coupling = places[index]
+        if row_count[row] == RANDOM_LINE_MAX or col_count[col] == RANDOM_LINE_MAX:
+            continue
+        b_blocks.setdefault((row, col), []).append((int(rng.integers(CIRC)), coupling))
+        row_count[row] += 1
+        col_count[col] += 1
+        placed += 1
+        if placed == RANDOM_B_CIRCULANTS:
+            return block_rows, a_blocks, b_blocks
+    return None
+
+
 def largest_blocks():
     a_blocks = {(row, row): [(0, 0), (15, 1)] for row in range(5)}
     b_terms = [(0, 3, 0), (1, 13, 0), (2, 12, 0), (3, 14, 2), (4, 11, 2)]
@@ -165,14 +210,14 @@ def logical_basis(kernel_of, rowspace_of):
     return GF2(np.array(logicals)) if logicals else GF2(np.zeros((0, kernel_of.shape[1]), dtype=np.uint8))
 
 
-def check_limits(name, rows, data_blocks, meas_blocks):
+def check_limits(name, rows, data_blocks, meas_blocks, sorted_rows=True):
     """Fail on any entry list that the hardware table check would refuse."""
     total = sum(len(entries) for entries in rows)
     if total > common.SIDE_CIRC_MAX:
         sys.exit("{}: {} circulants on one side".format(name, total))
     for row, entries in enumerate(rows):
         keys = [(coupling, block) for coupling, block, _ in entries]
-        if len(entries) > common.LAYER_MAX or len(set(keys)) != len(keys) or keys != sorted(keys):
+        if len(entries) > common.LAYER_MAX or len(set(keys)) != len(keys) or (sorted_rows and keys != sorted(keys)):
             sys.exit("{}: block row {} breaks the row rules: {}".format(name, row, entries))
         for coupling, block, shift in entries:
             in_data = block < data_blocks
@@ -182,7 +227,7 @@ def check_limits(name, rows, data_blocks, meas_blocks):
     return total
 
 
-def build_code(name, builder, strength, title):
+def build_code(name, builder, strength, title, shuffle=None, strict=True):
     block_rows, a_blocks, b_blocks = builder()
     data_blocks = 2 * block_rows
     meas_blocks = block_rows
@@ -191,8 +236,16 @@ def build_code(name, builder, strength, title):
     print("code {}: {} block rows, {} data and {} measurement column blocks".format(
         name, block_rows, data_blocks, meas_blocks))
 
+    # Shuffle the issue order and draw a write-back order when asked
+    writeback = [[list(range(len(entries))) for entries in rows] for rows in (rows_x, rows_z)]
+    if shuffle is not None:
+        for side, rows in enumerate((rows_x, rows_z)):
+            for row, entries in enumerate(rows):
+                shuffle.shuffle(entries)
+                writeback[side][row] = [int(position) for position in shuffle.permutation(len(entries))]
+
     # Check the table limits
-    totals = [check_limits(name, rows, data_blocks, meas_blocks) for rows in (rows_x, rows_z)]
+    totals = [check_limits(name, rows, data_blocks, meas_blocks, shuffle is None) for rows in (rows_x, rows_z)]
 
     # Check H_X H_Z^T = 0 over GF(2)
     static_x = static_matrix(rows_x, data_blocks)
@@ -213,6 +266,9 @@ def build_code(name, builder, strength, title):
         sys.exit("{}: logical basis sizes {} and {} differ from k = {}".format(
             name, obs_x.shape[0], obs_z.shape[0], dimension))
     if dimension == 0 or dimension > common.NUM_OBS:
+        if not strict:
+            print("  k = {} does not fit the observable table, drawing again".format(dimension))
+            return None
         sys.exit("{}: k = {} does not fit the observable table".format(name, dimension))
     if np.count_nonzero(static_x @ obs_z.T) or np.count_nonzero(static_z @ obs_x.T):
         sys.exit("{}: a logical operator fails its own checks".format(name))
@@ -230,7 +286,7 @@ def build_code(name, builder, strength, title):
     prior = common.quantized_prior(DESIGN_RATE)
     prior_class = [0] * data_blocks + [0] * (common.DATA_BLOCKS - data_blocks) + [1] * common.MEAS_BLOCKS
     pad = np.zeros(DATA_VARS - used_vars, dtype=np.uint8)
-    return {
+    code = {
         "name": name,
         "generated_by": "dv/scripts/cq_codes.py, do not edit",
         "title": title,
@@ -251,6 +307,10 @@ def build_code(name, builder, strength, title):
         "obs_x": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_x],
         "obs_z": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_z],
     }
+    if shuffle is not None:
+        code["writeback_x"] = writeback[0]
+        code["writeback_z"] = writeback[1]
+    return code
 
 
 def signed_field(value, width):
@@ -282,11 +342,13 @@ def register_writes(code):
     for side, key in enumerate(("rows_x", "rows_z")):
         for row in range(common.BLOCK_ROWS):
             entries = code[key][row] if row < code["block_rows"] else []
+            orders = code.get("writeback_" + key[-1])
             for index in range(common.LAYER_MAX):
                 word_index = (side * 8 + row) * 16 + index
                 if index < len(entries):
                     coupling, block, shift = entries[index]
-                    data = shift | (block << 4) | (coupling << 8) | (index << 16) | (1 << 31)
+                    position = orders[row][index] if orders else index
+                    data = shift | (block << 4) | (coupling << 8) | (position << 16) | (1 << 31)
                 else:
                     data = 0
                 note = "{} block row {}".format(common.SIDE_NAMES[side], row)
@@ -300,6 +362,55 @@ def register_writes(code):
                 writes.append((REG_OBS_BASE + 4 * word_index, data,
                                "{} observable {}".format(common.SIDE_NAMES[side], obs)))
     return writes
+
+
+def write_table(code, output, command):
+    apb_path = output / "{}.apb".format(code["name"])
+    with open(apb_path, "w") as handle:
+        handle.write("# Generated by {}, do not edit\n".format(command))
+        handle.write("# {}\n".format(code["title"]))
+        handle.write("# format: address data, both hexadecimal, one APB write a line\n")
+        previous_group = None
+        for address, data, group in register_writes(code):
+            if group != previous_group:
+                handle.write("# {}\n".format(group))
+                previous_group = group
+            handle.write("{:04X} {:08X}\n".format(address, data))
+    print("  wrote {}".format(apb_path))
+
+
+def check_largest(code):
+    """Stop unless a code sits at the limits of the largest configuration."""
+    for key in ("rows_x", "rows_z"):
+        rows = code[key]
+        full = [row for row in rows
+                if sum(1 for e in row if e[1] < 10) == 8 and sum(1 for e in row if e[1] >= 10) == 2]
+        if sum(len(row) for row in rows) != common.SIDE_CIRC_MAX or not full:
+            sys.exit("{}: not at the limits on side {}".format(code["name"], key))
+        if not any(e[0] == 2 for row in rows for e in row):
+            sys.exit("{}: H2 is empty on side {}".format(code["name"], key))
+
+
+def random_codes(output):
+    """Draw, check and write the random codes at the largest limits."""
+    for seed in RANDOM_SEEDS:
+        name = "random_{:02d}".format(seed)
+        rng = np.random.default_rng(seed)
+        order = "reference order" if seed % 2 == 0 else "shuffled issue and write-back order"
+        for attempt in range(100):
+            blocks = random_blocks(rng)
+            if blocks is None or not any(term[1] == 2 for terms in blocks[2].values() for term in terms):
+                continue
+            code = build_code(name, lambda: blocks, STRENGTH_ON,
+                              "random code from seed {}, draw {}, largest limits, {}".format(seed, attempt, order),
+                              shuffle=rng if seed % 2 else None, strict=False)
+            if code is not None:
+                break
+        else:
+            sys.exit("{}: no legal draw in 100 attempts".format(name))
+        check_largest(code)
+        write_table(code, output, "python3 dv/scripts/cq_codes.py --random")
+    print("all random codes pass")
 
 
 def write_files(code, output):
@@ -328,9 +439,13 @@ def write_files(code, output):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--output", default=str(common.CASES))
+    parser.add_argument("--random", action="store_true", help="write the random codes at the largest limits")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
+    if args.random:
+        random_codes(output)
+        return
 
     # Build, check and write every code
     codes = [
@@ -347,15 +462,7 @@ def main():
         write_files(code, output)
 
     # Confirm the largest code sits at the specification limits
-    largest = codes[0]
-    for key in ("rows_x", "rows_z"):
-        rows = largest[key]
-        full = [row for row in rows
-                if sum(1 for e in row if e[1] < 10) == 8 and sum(1 for e in row if e[1] >= 10) == 2]
-        if sum(len(row) for row in rows) != common.SIDE_CIRC_MAX or not full:
-            sys.exit("largest: not at the limits on side {}".format(key))
-        if not any(e[0] == 2 for row in rows for e in row):
-            sys.exit("largest: H2 is empty on side {}".format(key))
+    check_largest(codes[0])
     print("all codes pass")
 
 
