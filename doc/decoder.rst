@@ -107,7 +107,7 @@ Each side has one table of circulants, organized by block row. Row ``b`` holds u
 ``k`` (0, 1 or 2, selecting H0, H1 or H2), a column block ``c`` and a shift ``s``. Check
 ``t`` of the row is connected to variable ``(t + s) mod CIRC`` of column block ``c`` in
 the round that is ``k`` rounds older than the check's round. Each row also has a
-write-back order, which is a permutation of its entries.
+write-back order, which is a permutation of its entries and does not change the result.
 
 The observable matrix holds, per side, ``NUM_OBS`` rows of 160 bits over the data
 variables. Priors are given per class. Each column block has a 2-bit class, shared by both
@@ -116,16 +116,15 @@ entries indexed by window position, and the normalization factor ``norm`` is a 4
 unsigned number of eighths (8 means 1.0, 6 means 0.75). The register map in
 :doc:`interface` shows how software loads these tables.
 
-The ordering rule
-~~~~~~~~~~~~~~~~~
+Row order
+~~~~~~~~~
 
-Correctness never depends on the order of a row. Throughput does, because the next layer
-stalls when it reads a column that the previous layer has not yet written back. The
-reference codes order every row by ascending ``(k, c)``, for issue and for write-back
-alike. With that order the columns that a layer shares with the next layer of the same
-processor (usually its entries with a lower coupling index) are written back first, and
-the columns that it shares with the previous layer (its entries with a higher coupling
-index) are read last.
+Neither the result nor the throughput depends on the order of a row. The result does not,
+because the hardware forms each check message as the pass in entry order below would,
+whatever order the entries arrive in, and every entry of a row writes a different word. The throughput does not, because the processors
+choose their own issue and write-back order from the coupling index and column block of
+each entry, as :doc:`microarchitecture` (Schedule as built) describes. The reference codes
+still order every row by ascending ``(k, c)``.
 
 Window, slots and phases
 ------------------------
@@ -275,9 +274,10 @@ normalized and the parity takes the check's syndrome bit ``syn`` as it stands at
 The message ``{min1, min2, index, signs, parity}`` is stored for the check, and the row is
 no longer FRESH. A check with one live edge keeps ``min2 = 15`` before scaling.
 
-Write-back then visits the live entries in the row's write-back order. For each entry it
-rebuilds ``c2v_new`` from the new message exactly as ``c2v_old`` above and writes
-``P = sat7(v2c + c2v_new)`` back to the variable. ``L`` does not change at write-back.
+Write-back then visits every live entry once. For each entry it rebuilds ``c2v_new`` from
+the new message exactly as ``c2v_old`` above and writes ``P = sat7(v2c + c2v_new)`` back to
+the variable. ``L`` does not change at write-back. The entries of a row write different
+words, so the order of the write-backs does not change the result.
 
 Because ``c2v_old`` comes from the stored parity, it is reproduced exactly even after a
 later fold changes the syndrome.

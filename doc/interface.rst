@@ -358,7 +358,8 @@ used. The others read 0 and ignore writes.
    * - 9:8
      - coupling index ``k``, selecting H0, H1 or H2
    * - 19:16
-     - write-back position of this entry in its row
+     - write-back position of this entry in its row, checked but without effect on the
+       result or the timing
    * - 31
      - valid
 
@@ -375,8 +376,10 @@ write until the outcome is known, so the first STATUS read after the request sho
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
 48 valid entries on one side, a coupling index above 2, a column block outside
 ``CODE_DIM``, two entries with the same coupling index and column block, or write-back
-positions that are not a permutation of 0 to count minus 1. A bank that passes sets
-``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
+positions that are not a permutation of 0 to count minus 1. The order of the entries in a
+row and their write-back positions are not refused, because the processors choose their
+own issue and write-back order, so every accepted table has the same slot time as the same
+entries in ascending ``(k, c)`` order. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.
 

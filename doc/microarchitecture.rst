@@ -30,7 +30,8 @@ Units
      - Shadow and active banks, table check, swap, observable rows
    * - Prior unit
      - ``cq_prior.sv``
-     - Combinational prior lookup for each processor's read
+     - Combinational prior lookup for each processor's read, from the class table padded to
+       16 column blocks
    * - Message and posterior store
      - ``cq_store.sv``, ``cq_store_bank.sv``, ``cq_store_scoreboard.sv``,
        ``cq_store_state.sv``, ``cq_store_syndrome.sv``, ``cq_ram_1r1w.sv``,
@@ -203,7 +204,7 @@ channel array and a check-message array. Every request carries its bank tag
    * - ``proc_store_var_req``, ``store_proc_var_ready``, ``store_proc_var_data``
      - Read of one column block. Ready and data (state before the read, P and L of 16
        lanes) are combinational in the request cycle. An accepted read sets the pending
-       bit and makes the block CURRENT.
+       bit and makes the block CURRENT. A read of a pending block is refused.
    * - ``proc_store_chan_write``
      - Write of L for a block, any cycle, in the processor's R1 stage
    * - ``proc_store_post_write``
@@ -228,11 +229,16 @@ channel array and a check-message array. Every request carries its bank tag
    * - ``commit_store_block_valid``, ``commit_store_block_slot``
      - Reads of the named bank are refused while valid
 
-A read is ready unless the block's pending bit is set or the bank is blocked. A posterior
-write-back from any processor to the same word in the same cycle is forwarded into the read
-data and makes the read ready. The bit then stays set for the new read's own write-back.
-A read in a shift cycle counts as before the shift, although the sequencer never lets the
-two meet.
+A read is ready unless the block's pending bit is set or the bank is blocked. A write-back
+is never forwarded into a read of the same cycle, because that path ran from one
+processor's write-back through the crossbar into another processor's read stage. A read of
+a pending word is therefore refused in the cycle of its write-back too, and is accepted
+from the next cycle, when the array holds the new value. A read in a shift cycle counts as
+before the shift, although the sequencer never lets the two meet.
+
+The bank outputs, block states and row flags are indexed by the raw tag bits and padded to
+whole address ranges, and ``cq_ram_1r1w`` and ``cq_ram_1r2w`` read zero past their last
+word, so no read passes the end of an array.
 
 The capture mask of FRESH blocks has one exception. At every shift the store keeps the
 FRESH mask of the slot being refilled (``retired_fresh_q``), and a capture of that slot
@@ -316,9 +322,9 @@ Pipeline
    * - walk
      - ahead
      - Evaluates one candidate layer a cycle in the phase's row and offset order, keeps the
-       live ones, ranks each entry by write-back order, marks the entries whose word the
-       previous layer also uses, and queues up to two layers (``queue_q``) behind a
-       found-layer register
+       live ones, ranks each entry for write-back, marks the entries whose word the
+       previous layer also uses, puts the entries in issue order, and queues up to two
+       layers (``queue_q``) behind a found-layer register
    * - issue
      - I
      - ``choice_q`` drives the block request. The store answers in the same cycle. The
@@ -341,11 +347,17 @@ Pipeline
    * - write-back
      - I + 3 on
      - The message row is written with the first posterior. One posterior per cycle in
-       write-back order, ``P = sat7(v2c + c2v_new)``, rotated back.
+       rank order, ``P = sat7(v2c + c2v_new)``, rotated back.
 
-Issue chooses the lowest entry not yet issued, preferring entries with no dependency or
-whose dependency is already written back. The next choice is prepared both for an accepted
-and for a refused read, so the store's ready only selects between two registered values.
+Issue chooses the first entry in issue order not yet issued, preferring entries with no
+dependency or whose dependency is already written back. The circulant, bank slot and
+strength of every entry of the current and the next layer are looked up ahead, and the
+choice selects among them one-hot. The next choice is prepared both for an accepted and for
+a refused read, so the store's ready only selects between two registered values.
+
+Every index into a table row, an entry list or the window is padded to a whole range, so
+that no read passes the end of an array. Padded rows and entries read as empty, and
+positions past the window read as empty rounds.
 
 Storage
 ~~~~~~~
@@ -405,8 +417,8 @@ Hazards
    * - Hazard
      - Handling
    * - Read after write, same or other processor
-     - The store refuses a read of a pending word. A write-back of that word in the same
-       cycle is forwarded and the read is accepted.
+     - The store refuses a read of a pending word until the cycle after its write-back.
+       Nothing is forwarded.
    * - Accumulator reuse
      - A layer uses the accumulator of the layer two before it. Its first read waits
        until that layer has at most two write-backs left, so the r2 update lands after
@@ -429,13 +441,27 @@ Schedule as built
 ~~~~~~~~~~~~~~~~~
 
 The processor issues one circulant per cycle. The first write-back of a layer lands three
-cycles after the layer's last read, in write-back rank 0, so a read of that word in the same
-cycle is forwarded. Write-back of a layer takes one cycle per live entry and starts as soon
-as the previous layer's write-back ends, so the reads of one layer overlap the write-back of
-the one before. A layer runs without a stall when at least two of its entries are
-unshared with the previous layer, so that they fill the two cycles before the first
-forwarded write, and the previous layer writes the shared words back first. The ordering
-rule in :doc:`decoder` (The code tables) is meant to give this.
+cycles after the layer's last read, in rank 0, and a read of that word can follow in the
+next cycle. Write-back of a layer takes one cycle per live entry and starts as soon as the
+previous layer's write-back ends, so the reads of one layer overlap the write-back of the
+one before. A layer runs without a stall when at least three of its entries are unshared
+with the previous layer, so that they fill the cycles before the first shared word is
+written, and the previous layer writes the shared words back first.
+
+The processor chooses both orders itself, so the table's row order changes neither the
+result nor the slot time:
+
+* Issue order is by coupling index and then column block, ascending. Issue still takes an
+  entry whose word is written back ahead of one that waits.
+* Write-back rank is by coupling index and then column block. The coupling order is
+  ascending, and descending when the next layer of the walk sits at a higher position
+  (offset 0 of either phase in the shipped build), because that layer shares the words of
+  the previous layer's highest coupling.
+
+The largest slot time over every random code of ``dv/tests/cases`` (``top_random_01`` to
+``top_random_20``, half of them in shuffled row order) and the largest code in reversed
+order (``top_shared_columns``) stays within 320 cycles, at 304 to 309 cycles as ``make test``
+measures it.
 
 The issue stalls in these cases:
 
@@ -700,7 +726,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
    * - ``cq_store_checker``
      - ``cq_store``
      - Every request, write, fold and shift inside the window. A write-back only to a
-       pending word, a pending read only with forwarding. The capture block rises before
+       pending word, no accepted read of a pending word. The capture block rises before
        any read after the shift, and no write follows such a read before the capture.
        Only processor 0 writes rows of the newest round. One writer per posterior word,
        one per write port and bank, one reader per bank, one channel and one message
@@ -708,7 +734,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
    * - ``cq_window_proc_checker``
      - ``cq_window_proc``
      - An accepted read enters r1 and nothing else does. The processor's own scoreboard
-       (no read of its pending word unless forwarded, no write without a read, no word
+       (no read of its pending word, no write without a read, no word
        twice in one layer). One write-back per read of a layer, the message written at
        the start of write-back. ``issued`` once per start and ``drained`` after
        ``issued``. No layer opens on a fold-busy round. Edge slots written only when free
