@@ -54,7 +54,6 @@ module cq_proc_issue
   // Entry chosen for the next read
   typedef struct packed {
     logic valid;
-    logic [ENTRY_W-1:0] position;
     logic [ENTRY_W-1:0] entry;
     logic first;
     logic last;
@@ -104,24 +103,21 @@ module cq_proc_issue
     cq_row_table_t  row;
     row = table_row(cfg_issue_row[layer.side], layer.row);
     for (int j = 0; j < LAYER_MAX; j++) begin
-      cq_circ_entry_t circulant;
       int unsigned target;
-      circulant = row_entry(row, layer.entry[j]);
-      target = int'(layer.position) + int'(circulant.coupling);
+      target = int'(layer.position) + int'(row.entry[j].coupling);
       if (target > WINDOW - 1) begin
         target = WINDOW - 1;
       end
       result[j].slot = seq_issue_window[target].slot;
-      result[j].col_block = circulant.col_block;
-      result[j].shift = circulant.shift;
+      result[j].col_block = row.entry[j].col_block;
+      result[j].shift = row.entry[j].shift;
       result[j].strength = cq_strength_t'(cfg_issue_strength[target]);
     end
     return result;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Choose the first entry in issue order not yet issued, preferring one whose word is written
-  // back
+  // Choose the lowest entry not yet issued, preferring one whose word is written back
   // verilator lint_off UNUSEDSIGNAL
   function automatic cq_choice_t choose(input cq_layer_t layer, input cq_layer_info_t info,
                                         input logic layer_valid, input logic [LAYER_MAX-1:0] issued,
@@ -131,7 +127,6 @@ module cq_proc_issue
     logic [LAYER_MAX-1:0] candidates;
     logic [LAYER_MAX-1:0] pick;
     logic found;
-    logic [ENTRY_W-1:0] position;
     logic [ENTRY_W-1:0] entry;
     logic [ENTRY_W-1:0] rank;
     cq_entry_info_t chosen;
@@ -144,22 +139,19 @@ module cq_proc_issue
       pick[j] = candidates[j] && !found;
       found   = found || candidates[j];
     end
-    position = '0;
-    entry = '0;
-    rank = '0;
+    entry  = '0;
+    rank   = '0;
     chosen = '0;
     for (int j = 0; j < LAYER_MAX; j++) begin
       if (pick[j]) begin
-        position = position | ENTRY_W'(j);
-        entry = entry | layer.entry[j];
-        rank = rank | layer.rank[j];
+        entry  = entry | ENTRY_W'(j);
+        rank   = rank | layer.rank[j];
         chosen = chosen | info[j];
       end
     end
 
     result = '0;
     result.valid = layer_valid && (remaining != '0);
-    result.position = position;
     result.entry = entry;
     result.first = (issued == '0);
     result.last = ((remaining & ~pick) == '0);
@@ -199,7 +191,7 @@ module cq_proc_issue
   assign choice_q = accepted_q ? choice_after_q : choice_stay_q;
 
   always_comb begin
-    issued_after = issued_q | (LAYER_MAX'(1) << choice_q.position);
+    issued_after = issued_q | (LAYER_MAX'(1) << choice_q.entry);
     choice_stay  = choose(walk_issue_layer, info_now, walk_issue_valid, issued_q, written);
     if (choice_q.last) begin
       choice_after = choose(walk_issue_next_layer, info_next, walk_issue_next_valid, '0,

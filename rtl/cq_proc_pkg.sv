@@ -29,14 +29,12 @@ package cq_proc_pkg;
 
   typedef cq_msg_half_t [CIRC-1:0] cq_msg_word_t;
 
-  // Layer found live by the walk. The walk queues its entry fields in issue order, with the
-  // table entry of each issue position in entry.
+  // Layer found live by the walk
   typedef struct packed {
     logic side;
     logic [ROW_W-1:0] row;
     logic [POS_W-1:0] position;
     logic [SLOT_W-1:0] slot;
-    logic [LAYER_MAX-1:0][ENTRY_W-1:0] entry;
     logic [LAYER_MAX-1:0] live;
     logic [COUNT_W-1:0] live_count;
     logic [LAYER_MAX-1:0][ENTRY_W-1:0] rank;

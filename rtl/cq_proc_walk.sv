@@ -26,54 +26,50 @@ module cq_proc_walk
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(BLOCK_ROWS - 1);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(SPAN - 1);
   localparam int unsigned ORDER_W = COUPLING_W + CB_W;
-  localparam int unsigned ISSUE_KEY_W = 1 + COUPLING_W + CB_W;
   localparam int unsigned REACH_W = $clog2((1 << OFFSET_W) + COUPLING);
   localparam int unsigned REACH = 1 << REACH_W;
 
-  logic                                           walk_active_q;
-  cq_phase_e                                      phase_q;
-  logic          [    ROW_W-1:0]                  row_q;
-  logic          [   STEP_W-1:0]                  step_q;
+  logic                                       walk_active_q;
+  cq_phase_e                                  phase_q;
+  logic          [    ROW_W-1:0]              row_q;
+  logic          [   STEP_W-1:0]              step_q;
 
-  logic          [ OFFSET_W-1:0]                  candidate_offset;
-  logic                                           candidate_side;
+  logic          [ OFFSET_W-1:0]              candidate_offset;
+  logic                                       candidate_side;
   // verilator lint_off UNUSEDSIGNAL
   // Liveness needs only the count, couplings and column blocks
-  cq_row_table_t                                  candidate_table;
+  cq_row_table_t                              candidate_table;
   // verilator lint_on UNUSEDSIGNAL
-  cq_pos_flags_t [    REACH-1:0]                  reach_flags;
-  logic          [ COUPLING+1:0]                  coupling_live;
-  logic          [ COUPLING+1:0]                  coupling_final;
-  logic          [LAYER_MAX-1:0]                  entry_live;
-  logic                                           candidate_any;
-  logic                                           candidate_last;
-  logic                                           candidate_advance;
+  cq_pos_flags_t [    REACH-1:0]              reach_flags;
+  logic          [ COUPLING+1:0]              coupling_live;
+  logic          [ COUPLING+1:0]              coupling_final;
+  logic          [LAYER_MAX-1:0]              entry_live;
+  logic                                       candidate_any;
+  logic                                       candidate_last;
+  logic                                       candidate_advance;
 
-  logic                                           candidate_descending;
-  logic                                           found_valid_q;
-  logic                                           found_descending_q;
-  cq_layer_t                                      found_q;
-  cq_layer_t                                      found_next;
+  logic                                       candidate_descending;
+  logic                                       found_valid_q;
+  logic                                       found_descending_q;
+  cq_layer_t                                  found_q;
+  cq_layer_t                                  found_next;
   // verilator lint_off UNUSEDSIGNAL
-  // Ranking and ordering need only the count, couplings and column blocks
-  cq_row_table_t                                  found_table;
+  // Ranking needs only the couplings and column blocks
+  cq_row_table_t                              found_table;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [LAYER_MAX-1:0][    ORDER_W-1:0] order_key;
-  cq_word_t      [LAYER_MAX-1:0]                  found_word;
-  cq_layer_t                                      ranked_layer;
-  cq_layer_t                                      queued_layer;
-  logic          [LAYER_MAX-1:0][ISSUE_KEY_W-1:0] issue_key;
-  logic          [LAYER_MAX-1:0][    ENTRY_W-1:0] issue_position;
-  logic                                           found_push;
-  logic                                           found_load;
+  logic          [LAYER_MAX-1:0][ORDER_W-1:0] order_key;
+  cq_word_t      [LAYER_MAX-1:0]              found_word;
+  cq_layer_t                                  ranked_layer;
+  logic                                       found_push;
+  logic                                       found_load;
 
-  cq_word_t      [LAYER_MAX-1:0]                  previous_word_q;
-  logic          [LAYER_MAX-1:0]                  previous_live_q;
-  logic          [LAYER_MAX-1:0][    ENTRY_W-1:0] previous_rank_q;
-  cq_layer_t     [          1:0]                  queue_q;
-  logic                                           read_ptr_q;
-  logic                                           write_ptr_q;
-  logic          [          1:0]                  fifo_count_q;
+  cq_word_t      [LAYER_MAX-1:0]              previous_word_q;
+  logic          [LAYER_MAX-1:0]              previous_live_q;
+  logic          [LAYER_MAX-1:0][ENTRY_W-1:0] previous_rank_q;
+  cq_layer_t     [          1:0]              queue_q;
+  logic                                       read_ptr_q;
+  logic                                       write_ptr_q;
+  logic          [          1:0]              fifo_count_q;
 
   // Take the flags of the rounds that the layers can reach, a position past the window reading
   // as an empty round
@@ -212,43 +208,6 @@ module cq_proc_walk
     end
   end
 
-  // Queue the entries in issue order, by coupling and then column block, so that every table
-  // order of a row issues alike
-  always_comb begin
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      issue_key[j] = {
-        (COUNT_W'(j) >= found_table.count),
-        found_table.entry[j].coupling,
-        found_table.entry[j].col_block
-      };
-    end
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      logic [LAYER_MAX-1:0] ahead;
-      for (int i = 0; i < LAYER_MAX; i++) begin
-        ahead[i] = (issue_key[i] < issue_key[j]) || ((issue_key[i] == issue_key[j]) && (i < j));
-      end
-      issue_position[j] = ENTRY_W'($countones(ahead));
-    end
-
-    queued_layer = ranked_layer;
-    queued_layer.entry = '0;
-    queued_layer.live = '0;
-    queued_layer.rank = '0;
-    queued_layer.depend = '0;
-    queued_layer.depend_rank = '0;
-    for (int p = 0; p < LAYER_MAX; p++) begin
-      for (int j = 0; j < LAYER_MAX; j++) begin
-        if (issue_position[j] == ENTRY_W'(p)) begin
-          queued_layer.entry[p] = queued_layer.entry[p] | ENTRY_W'(j);
-          queued_layer.live[p] = queued_layer.live[p] | ranked_layer.live[j];
-          queued_layer.rank[p] = queued_layer.rank[p] | ranked_layer.rank[j];
-          queued_layer.depend[p] = queued_layer.depend[p] | ranked_layer.depend[j];
-          queued_layer.depend_rank[p] = queued_layer.depend_rank[p] | ranked_layer.depend_rank[j];
-        end
-      end
-    end
-  end
-
   // Remember the words of the last layer queued in this phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,7 +233,7 @@ module cq_proc_walk
       fifo_count_q <= '0;
     end else begin
       if (found_push) begin
-        queue_q[write_ptr_q] <= queued_layer;
+        queue_q[write_ptr_q] <= ranked_layer;
         write_ptr_q <= !write_ptr_q;
       end
       if (issue_walk_pop) begin
