@@ -119,12 +119,13 @@ unsigned number of eighths (8 means 1.0, 6 means 0.75). The register map in
 Row order
 ~~~~~~~~~
 
-Neither the result nor the throughput depends on the order of a row. The result does not,
-because the hardware forms each check message as the pass in entry order below would,
-whatever order the entries arrive in, and every entry of a row writes a different word. The throughput does not, because the processors
-choose their own issue and write-back order from the coupling index and column block of
-each entry, as :doc:`microarchitecture` (Schedule as built) describes. The reference codes
-still order every row by ascending ``(k, c)``.
+The result never depends on the order of a row, because the hardware forms each check
+message as the pass in entry order below would, whatever order the entries arrive in, and
+every entry of a row writes a different word. The throughput depends on it only a little.
+The processors choose their own write-back order from the coupling index and column block
+of each entry, and they issue the entries whose words are ready first, in entry order. The
+reference codes order every row by ascending ``(k, c)``, and :doc:`microarchitecture`
+(Schedule as built) gives the slot times measured with that order and with shuffled rows.
 
 Window, slots and phases
 ------------------------

@@ -377,9 +377,9 @@ write until the outcome is known, so the first STATUS read after the request sho
 48 valid entries on one side, a coupling index above 2, a column block outside
 ``CODE_DIM``, two entries with the same coupling index and column block, or write-back
 positions that are not a permutation of 0 to count minus 1. The order of the entries in a
-row and their write-back positions are not refused, because the processors choose their
-own issue and write-back order, so every accepted table has the same slot time as the same
-entries in ascending ``(k, c)`` order. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
+row and their write-back positions are not refused. They never change the result, and the
+processors choose their own write-back order, so the order changes the slot time by a few
+cycles only. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.
 

@@ -323,8 +323,8 @@ Pipeline
      - ahead
      - Evaluates one candidate layer a cycle in the phase's row and offset order, keeps the
        live ones, ranks each entry for write-back, marks the entries whose word the
-       previous layer also uses, puts the entries in issue order, and queues up to two
-       layers (``queue_q``) behind a found-layer register
+       previous layer also uses, and queues up to two layers (``queue_q``) behind a
+       found-layer register
    * - issue
      - I
      - ``choice_q`` drives the block request. The store answers in the same cycle. The
@@ -349,8 +349,8 @@ Pipeline
      - The message row is written with the first posterior. One posterior per cycle in
        rank order, ``P = sat7(v2c + c2v_new)``, rotated back.
 
-Issue chooses the first entry in issue order not yet issued, preferring entries with no
-dependency or whose dependency is already written back. The circulant, bank slot and
+Issue chooses the lowest entry not yet issued, preferring entries with no dependency or
+whose dependency is already written back. The circulant, bank slot and
 strength of every entry of the current and the next layer are looked up ahead, and the
 choice selects among them one-hot. The next choice is prepared both for an accepted and for
 a refused read, so the store's ready only selects between two registered values.
@@ -448,20 +448,31 @@ one before. A layer runs without a stall when at least three of its entries are 
 with the previous layer, so that they fill the cycles before the first shared word is
 written, and the previous layer writes the shared words back first.
 
-The processor chooses both orders itself, so the table's row order changes neither the
-result nor the slot time:
+The processor chooses the write-back order itself, so the table's write-back positions
+change neither the result nor the slot time. Write-back rank is by coupling index and then
+column block. The coupling order is ascending, and descending when the next layer of the
+walk sits at a higher position (offset 0 of either phase in the shipped build), because
+that layer shares the words of the previous layer's highest coupling. Issue takes the lowest
+entry whose word is written back, so the entry order of a row still moves the slot time by a
+few cycles.
 
-* Issue order is by coupling index and then column block, ascending. Issue still takes an
-  entry whose word is written back ahead of one that waits.
-* Write-back rank is by coupling index and then column block. The coupling order is
-  ascending, and descending when the next layer of the walk sits at a higher position
-  (offset 0 of either phase in the shipped build), because that layer shares the words of
-  the previous layer's highest coupling.
+``make test`` measures the largest slot time, which must stay within 320 cycles:
 
-The largest slot time over every random code of ``dv/tests/cases`` (``top_random_01`` to
-``top_random_20``, half of them in shuffled row order) and the largest code in reversed
-order (``top_shared_columns``) stays within 320 cycles, at 304 to 309 cycles as ``make test``
-measures it.
+.. list-table::
+   :header-rows: 1
+
+   * - Tables
+     - Tests
+     - Largest slot time
+   * - largest code, reference order and reversed order
+     - ``top_continuous``, ``top_shared_columns``
+     - 306 cycles
+   * - ten random codes at the largest limits, reference order
+     - ``top_random_02`` to ``top_random_20``, even numbers
+     - 306 to 309 cycles
+   * - ten random codes at the largest limits, shuffled rows and write-back positions
+     - ``top_random_01`` to ``top_random_19``, odd numbers
+     - 306 to 316 cycles
 
 The issue stalls in these cases:
 
