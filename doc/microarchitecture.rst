@@ -570,8 +570,8 @@ every unit sees the request in the cycle that it arrives.
        started run on. The state ends once ``cq_seq_phase`` shows no issue-wait and no
        drain-wait bit (``phase_seq_idle``), so every started phase has issued and drained.
    * - ``CLEAR_FLUSH``
-     - One cycle, ``seq_core_clear.flush``. Every unit empties in this cycle, as listed
-       below.
+     - One cycle, ``seq_core_clear.flush``. Every unit empties in this cycle, as its own
+       section describes.
    * - ``CLEAR_BUS``
      - Waits until ``dma_seq_busy`` is low, then returns to ``CLEAR_IDLE``.
 
@@ -623,8 +623,9 @@ build at 48 circulants per side.
 
 The chain checker asserts this bound on every clear. The commit unit never waits for the
 frame unit here, because a shift needs the Z capture of the newest round, so the round
-before it has already left the engine. The third step lasts as long as ``dma_seq_busy`` stays high, and with no burst in flight
-``active`` falls two cycles after the flush.
+before it has already left the engine. After the flush the clear lasts as long as
+``dma_seq_busy`` stays high, and with no burst in flight ``active`` falls two cycles after
+the flush.
 
 Commit and residual unit
 ------------------------
