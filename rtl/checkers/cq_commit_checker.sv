@@ -269,8 +269,9 @@ module cq_commit_checker
   else $error("commit: result before both captures");
 
   a_result_held :
-  assert property (@(posedge clk) disable iff (!checking || seq_core_clear.flush)
-      commit_obs_valid && !obs_commit_ready |=> commit_obs_valid && $stable(
+  assert property (@(posedge clk) disable iff (!checking)
+      commit_obs_valid && !obs_commit_ready && !seq_core_clear.flush |=>
+      commit_obs_valid && $stable(
       commit_obs_data
   ))
   else $error("commit: result dropped or changed before it was taken");

@@ -92,12 +92,12 @@ module cq_obs_frame_checker
   else $error("obs_frame: feed-forward transfer dropped or changed before ready");
 
   a_record_held :
-  assert property (@(posedge clk) disable iff (!checking || seq_obs_clear.active)
+  assert property (@(posedge clk) disable iff (!checking)
       obs_dma_record_valid && !dma_obs_record_ready |=>
-      obs_dma_record_valid && $stable(
+      seq_obs_clear.active || (obs_dma_record_valid && $stable(
       obs_dma_record
-  ))
-  else $error("obs_frame: record dropped or changed before ready");
+  )))
+  else $error("obs_frame: record dropped or changed before ready, outside a soft clear");
 
   a_ff_room :
   assert property (@(posedge clk) disable iff (!checking) ff_wanted |-> !ff_full)
