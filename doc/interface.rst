@@ -484,13 +484,14 @@ and the counters. It runs in three steps:
    falls, and ``tready`` may rise from that cycle on.
 
 Every beat taken up to the cycle of the write belongs to the cleared stream, so a round
-whose last beat was taken by then is dropped with the clear. The records dropped by a soft
-clear are not counted and set no error bit. The counters keep what they have counted,
-including rounds that were counted as committed before the clear dropped their transfer or
-records. A pending table
-swap stays pending and binds to the next first round after the clear. A DMA response error
-that is set stays set, so new records are still dropped until software clears it. A write
-of ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
+whose last beat was taken by then is dropped with the clear. The stream must restart with
+the first beat of a round, because the rest of a round that was cut off by the clear would
+be taken as a new round. The records dropped by a soft clear are not counted and set no
+error bit. The counters keep what they have counted, including rounds that were counted as
+committed before the clear dropped their transfer or records. A pending table swap stays
+pending and binds to the next first round after the clear. A DMA response error that is
+set stays set, so new records are still dropped until software clears it. A write of
+``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
 most the time that the processors need to finish a phase, which the microarchitecture
 states in cycles. The third step lasts as long as the bus takes to accept the owed beats
 and return the owed responses.
