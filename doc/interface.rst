@@ -109,6 +109,10 @@ A round is three 64-bit beats with ``tlast`` on the third. The three beats form 
    * - 191:112
      - 80 Z syndrome bits
 
+In the reduced build (8 checks per side) the X syndrome takes bits 39:32 and the Z syndrome
+bits 47:40, with check ``b * 4 + t`` at bit ``32 + b * 4 + t`` of its side, and the bits above
+are reserved.
+
 The syndromes are raw measurement outcomes. The block forms the detection events. A round
 that breaks the rules of :doc:`decoder` (Ingest) aborts its experiment, and the block
 never stalls the stream for it.
@@ -203,9 +207,11 @@ Each committed round gives a round record and, while ``CTRL.fault_record_enable`
 at the round's commit, its three fault records. The fault records repeat the round
 record's header fields apart from type and part. The end record follows the final round's
 records and carries that round's experiment and sequence numbers with only the final flag
-set. An aborted experiment gets one error record when its marker leaves the window. It
-carries the experiment number, the sequence number of the last good round (0 if there is
-none), the abort flag and the cause. All other header and body bits are 0.
+set. An aborted experiment gets one error record when its marker reaches window position
+11. It carries the experiment number, the sequence number of the last good round (0 if
+there is none), the abort flag and the cause. The end and error record bodies carry the
+frame and round count of the table above. All header and body bits that this section does
+not name are 0.
 
 Record ring
 -----------
@@ -227,9 +233,10 @@ Records leave in commit order. A burst carries 1 to 4 whole records, so ``awlen`
 INCR, ``awcache`` 0011, ``awprot`` 000 and every ``wstrb`` bit set. ``bready`` is high
 whenever the block is out of reset.
 
-The block keeps an issue pointer beside ``RING_TAIL``. It advances past a burst's records
-when the burst's address is issued, so records in flight count as used. A burst starts at
-the issue pointer and takes the oldest buffered records, as many as all of these allow:
+The block keeps an issue pointer beside ``RING_TAIL``. A burst is issued in the cycle that
+``awvalid`` rises, and the issue pointer then advances past its records, so records in
+flight count as used. A burst starts at the issue pointer and takes the oldest buffered
+records that are not yet in a burst. Its limit ``L`` is the smallest of these:
 
 * four records,
 * the records left before the next 4 KiB boundary,
@@ -237,17 +244,28 @@ the issue pointer and takes the oldest buffered records, as many as all of these
 * the free room, which is ``2^RING_SIZE - 1`` minus the records from ``RING_HEAD`` to the
   issue pointer.
 
-The address is issued once all the burst's records are in the block's buffer and one of
-these holds: the burst has four records, one of the other limits stops it, or its last
-record is the last record of a committed round or aborted experiment. So a record never
-waits for a later round's commit. With no free room the DMA waits for the host to move
-``RING_HEAD``. At most four bursts are in flight, counted from the address handshake to the
-write response. The W beats of a burst follow its address handshake, one beat per cycle
-while ``wready`` is high, and they never wait for a record. Every valid stays high with a
-stable payload until its ready is seen.
+With ``k`` such records buffered, the address is issued with ``n = L`` records when ``k``
+is at least ``L``, and with ``n = k`` records when ``k`` is below ``L`` and the newest of
+them is the last record of a committed round or aborted experiment. So a record never waits
+for a later round's commit. Which of the two happens depends on when the records arrive, so
+a result can leave in one burst or be split at any of its records, and a testbench should
+accept every split that keeps to these rules. With no free room (``L = 0``) the DMA waits
+for the host to move ``RING_HEAD``. After a burst is issued, the next one is issued three
+cycles later at the earliest.
+
+At most four bursts are in flight, counted from the cycle that the address is issued to the
+write response, so at most four lie between an address handshake and its response. The W
+beats of a burst follow in burst order, one beat per cycle while ``wready`` is high, and
+they never wait for a record. They can start in the cycle after the burst's address is
+first presented and do not wait for ``awready``, because an AXI4 slave may hold
+``awready`` low until it sees ``wvalid``. Every valid stays high with a stable payload
+until its ready is seen. ``bid`` is ignored, and a response must arrive only for a burst
+whose last beat has been taken, as AXI4 requires.
 
 An OKAY write response advances ``RING_TAIL`` past the burst's records, in issue order,
 and sets ``IRQ_STATUS.record written``. The records written counter counts those records.
+For a response handshaken in cycle ``c``, ``RING_TAIL`` changes at the end of cycle
+``c + 1``, and the counter and the status bit at the end of cycle ``c + 2``.
 
 The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
 16, and the sequencer lets a round move into the oldest window position only while five
@@ -262,32 +280,43 @@ Write errors
 ~~~~~~~~~~~~
 
 A write response other than OKAY (SLVERR or DECERR) sets ``ERR_STATUS.DMA response error``
-and ``IRQ_STATUS.error``. ``RING_TAIL`` is frozen at the record of the failed burst. The
-records of every burst in flight at that moment, the failed one included, are counted as
-dropped, and so are the buffered records not yet in a burst, which are discarded. While the
-error bit is set, every new record is dropped and counted, and ``ERR_STATUS.records
-dropped`` is set with each drop. The later responses of bursts issued before the error
-do not move ``RING_TAIL``, and their records are not counted again.
+and ``IRQ_STATUS.error`` at the end of the cycle after its handshake. ``RING_TAIL`` is
+frozen at the record of the failed burst. The records of every burst in flight at that
+moment, the failed one and one whose address is issued but not yet accepted included, are
+counted as dropped together. The buffered records not yet in a burst are discarded and
+counted one cycle later. While the error bit is set, every new record is taken from the
+record queue at once, dropped and counted, and ``ERR_STATUS.records dropped`` is set with
+each drop. The later responses of bursts issued before the error do not move
+``RING_TAIL``, and their records are not counted again. A later failing response sets both
+error bits again and counts nothing more. The records dropped counter can therefore grow by
+up to 17 in one cycle.
 
 Software clears the error by writing 1 to ``ERR_STATUS`` bit 6. From then on new records
 are buffered again, but the DMA issues no address until every burst issued before the
 clear has returned its response, and none of those responses moves ``RING_TAIL``. Then the
 issue pointer is set to ``RING_TAIL`` and issuing restarts there, so no record that was not
-written is ever exposed to the host. A bus error never stops the decoder, because records
-are dropped rather than held.
+written is ever exposed to the host. A failing response that arrives before then enters the
+error state again, and the records buffered since the clear are discarded and counted. A
+bus error never stops the decoder, because records are dropped rather than held.
 
 Ring settings
 ~~~~~~~~~~~~~
 
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while
-``STATUS.ring idle`` is set, which means no record is buffered and no burst is in flight. A
-write at another time, or a ``RING_SIZE`` value outside 2 to 20, completes with ``pslverr``
-and changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
-pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. After reset
-``RING_SIZE`` is 0, which leaves no room, so software must set up the ring before it sets
-``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that frees room takes
-effect for the next burst, and a value that claims more records than were written gives
-undefined ring contents.
+``STATUS.ring idle`` is set, which means no record is buffered and no burst is in flight. The
+test is made in the cycle that the write completes. A write at another time, or a
+``RING_SIZE`` value outside 2 to 20 with byte 0 strobed, completes with ``pslverr`` and
+changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
+pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. A record that the
+DMA takes in the cycle of the write is the first record of the new ring. The error state
+is kept. After reset ``RING_SIZE`` is 0, which leaves no room, so software must set up the
+ring before it sets ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that
+frees room is used by the burst decisions from the second cycle after the write completes,
+and a value that claims more records than were written gives undefined ring contents.
+The host must advance ``RING_HEAD`` past every record that it has read, not only at the end
+of a round's records. A round with fault records gives five records, more than a ring of
+``RING_SIZE`` 2 can hold unread, so a host that waits for whole rounds would stop the
+chain.
 
 Registers
 ---------
@@ -456,21 +485,26 @@ so clearing ``IRQ_STATUS.error`` alone is enough to be told of the next error.
 Reset and clear
 ---------------
 
-The block has one clock domain, so ``rst_n`` resets all of it. While reset is asserted and
-for two cycles after its release, ``s_axis_tready``, ``ff_valid``, ``m_axi_awvalid``,
-``m_axi_wvalid`` and ``m_axi_bready`` are low and ``apb_pready`` is low, so no port accepts
-a transfer. Software must not start an APB access before reset is released. In the first
-cycle after the synchronized release every port works. Reset clears the control state,
-the registers and both table banks. The message, posterior and syndrome arrays are not
-reset, and the column states make their contents unused.
+The block has one clock domain, so ``rst_n`` resets all of it. Because reset drops every
+valid at once, including an ``awvalid`` or ``ff_valid`` not yet taken and the W beats owed
+to an issued burst, ``rst_n`` must be asserted together with the reset of the AXI4
+interconnect and of the feed-forward consumer, as AXI4 requires of a reset. To empty the
+block in the middle of traffic with the bus running, use the soft clear below. While reset
+is asserted and for two cycles after its release, ``s_axis_tready``, ``ff_valid``,
+``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low and ``apb_pready`` is low,
+so no port accepts a transfer. Software must not start an APB access before reset is
+released. In the first cycle after the synchronized release every port works. Reset clears
+the control state, the registers and both table banks. The message, posterior and syndrome
+arrays are not reset, and the column states make their contents unused.
 
 The soft clear (``CTRL.soft_clear``) empties the chain but keeps the tables, the registers
 and the counters. It runs in three steps:
 
 #. From the cycle after the write, ``STATUS.clear busy`` is set, ``tready`` is low, no
-   round enters the window, no new burst address is issued, and the processors finish the
-   phase that they are in. No new phase starts, and no new feed-forward transfer or record
-   is formed. Transfers already queued are still presented and may be taken.
+   round enters the window, no new burst address is issued, the DMA takes no record from
+   the record queue, and the processors finish the phase that they are in. No new phase
+   starts, and no new feed-forward transfer or record is formed. Transfers already queued
+   are still presented and may be taken.
 #. Once the processors have stopped, the window, the round queue, the partly received
    round in the ingest, the commit unit, the frame unit's record queue and the records in
    the DMA buffer that no issued burst needs are emptied in one cycle. The open experiment
@@ -518,10 +552,21 @@ Where requests meet
      - both take effect
    * - write of RING_BASE_LO, RING_BASE_HI or RING_SIZE while the ring is not idle
      - refused with ``pslverr``, not written
-   * - write 1 to ERR_STATUS bit 6 in the cycle that another write response fails
+   * - write 1 to ERR_STATUS bit 6 completing in the cycle after the handshake of a failing write response
      - the bit stays set and the DMA stays in the error state
+   * - write 1 to ERR_STATUS bit 6 completing in the cycle of the handshake of a failing write response
+     - the bit is cleared, then set again at the end of the next cycle, and the DMA is in the error state again from then
+   * - write of RING_BASE_LO, RING_BASE_HI or RING_SIZE in the cycle that the DMA takes a record from an empty buffer
+     - the write is accepted, and the record is the first of the new ring
    * - soft clear while a swap is pending, or while a DMA response error is set
      - the swap stays pending, and the error stays set
+   * - soft clear that reaches the sequencer (the cycle after the CTRL write completes) in
+       the cycle that a pending swap would take effect
+     - the clear wins, the banks do not swap, and the swap stays pending
+   * - soft clear after a swap has taken effect while its first round still waits at the
+       queue head (possible with ``CTRL.enable`` cleared)
+     - the swap stays in effect (``STATUS.swap pending`` reads 0), and the round is emptied
+       with the round queue
    * - soft clear while a feed-forward transfer is presented and not taken
      - the transfer stays presented until taken, and the clear does not wait for it
    * - soft clear in the same CTRL write as a change of ``enable``

@@ -8,7 +8,9 @@ checkers/cq_window_proc_checker.sv
 checkers/cq_chain_seq_checker.sv
 checkers/cq_commit_checker.sv
 checkers/cq_obs_frame_checker.sv
+checkers/cq_result_dma_checker.sv
 checkers/cq_fifo_checker.sv
+checkers/cq_axi_master_checker.sv
 
 // Binds
 checkers/cq_binds_common.sv
@@ -16,3 +18,5 @@ checkers/cq_binds_frontend.sv
 checkers/cq_binds_store.sv
 checkers/cq_binds_proc.sv
 checkers/cq_binds_chain.sv
+checkers/cq_binds_dma.sv
+checkers/cq_binds_axi.sv

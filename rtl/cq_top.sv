@@ -154,6 +154,9 @@ module cq_top
       .seq_regs_window_empty(seq_regs_window_empty),
       .seq_regs_slot_done   (seq_regs_slot_done),
       .seq_regs_slot_cycles (seq_regs_slot_cycles),
+      .seq_regs_clear       (seq_core_clear),
+      .regs_dma_ring        (regs_dma_ring),
+      .dma_regs_status      (dma_regs_status),
       .irq                  (irq)
   );
 
@@ -321,9 +324,6 @@ module cq_top
       .obs_seq_idle         (obs_seq_idle),
       .obs_regs_event       (obs_regs_event)
   );
-
-  // Soft clear and ring settings, until the sequencer and registers drive them
-  assign regs_dma_ring = '0;
 
   // Result DMA
   cq_result_dma u_result_dma (
