@@ -581,7 +581,9 @@ A first round at the head is held while a validated swap is pending and not yet 
 when no position holds a valid round or a marker and the commit and frame units are idle.
 ``seq_cfg_swap`` follows one cycle later, in the cycle that the round may enter, and the
 active bank changes at the end of that cycle, before the processors' start pulse.
-``swap_done_q`` keeps the round free to enter and clears when a first round enters.
+``swap_done_q`` keeps the round free to enter and clears when a first round enters or at a
+soft clear's flush. A soft-clear request in the cycle of ``seq_cfg_swap`` masks the pulse,
+so the banks do not swap and the swap stays pending.
 
 The drain pulses are derived from the processors' ``drained`` pulses as follows.
 

@@ -283,7 +283,8 @@ module cq_chain_seq
     end
   end
 
-  assign seq_cfg_swap = seq_cfg_swap_q;
+  // Drop a swap that meets the soft clear's request, so the swap stays pending
+  assign seq_cfg_swap = seq_cfg_swap_q && !regs_seq_ctrl.soft_clear;
 
   // Output credits
   always_ff @(posedge clk or negedge rst_n) begin
