@@ -142,7 +142,9 @@ of the cycles.
    * - ``result_dma_error_race``
      - a failing response one to six cycles after an OKAY response frees a place in flight,
        with four bursts of records waiting in the buffer
-     - no burst issued from records that the failure discards, drop counts and tail
+     - a burst whose address rises in the cycle after the failure counts among the bursts
+       in flight: its records are dropped once and its answer leaves the tail after the
+       first burst
    * - ``top_smoke``
      - small code, two experiments
      - bit-exact outputs

@@ -51,6 +51,8 @@ package cq_result_dma_model_pkg;
     int unsigned     tail;
     int unsigned     issue;
     bit              error_set;
+    bit              error_pending;
+    int unsigned     race_bursts;
     int unsigned     restart_wait;
     dma_record_t     buffer                   [$];
     dma_burst        bursts                   [$];
@@ -75,6 +77,8 @@ package cq_result_dma_model_pkg;
       tail = 0;
       issue = 0;
       error_set = 1'b0;
+      error_pending = 1'b0;
+      race_bursts = 0;
       restart_wait = 0;
       buffer.delete();
       bursts.delete();
@@ -133,7 +137,7 @@ package cq_result_dma_model_pkg;
     endfunction
 
     function bit blocked();
-      return error_set || (restart_wait != 0);
+      return error_set || error_pending || (restart_wait != 0);
     endfunction
 
     // Size and reason of the burst that may be issued now, 0 when none may
@@ -276,6 +280,14 @@ package cq_result_dma_model_pkg;
       for (int i = 0; i < int'(count); i++) begin
         burst.records.push_back(buffer.pop_front());
       end
+
+      // A burst issued in the cycle after a failing response is in flight when the error
+      // takes effect, so its records are dropped with the others and its response is ignored
+      if (error_pending) begin
+        burst.stale = 1'b1;
+        dropped += count;
+        race_bursts++;
+      end
       bursts.push_back(burst);
       issue = wrap(issue + count);
       return "";
@@ -355,7 +367,7 @@ package cq_result_dma_model_pkg;
         end
       end
       if (resp == AXI_RESP_OKAY) begin
-        if (!burst.stale && !error_set) begin
+        if (!burst.stale && !error_set && !error_pending) begin
           foreach (burst.records[i]) begin
             ring[wrap(burst.first+i)] = burst.records[i];
             ring_valid[wrap(burst.first+i)] = 1'b1;
@@ -367,10 +379,11 @@ package cq_result_dma_model_pkg;
         return "";
       end
       // A failure enters the error state, also one from before an error clear that arrives
-      // before the restart, which then drops the records buffered since the clear
+      // before the restart, which then drops the records buffered since the clear. The tail
+      // freezes at once, and the buffer is dropped when the error takes effect a cycle later.
       response_errors++;
-      if (!error_set) begin
-        error_set = 1'b1;
+      if (!error_set && !error_pending) begin
+        error_pending = 1'b1;
         if (!burst.stale) dropped += burst.records.size();
         foreach (bursts[i]) begin
           if (!bursts[i].stale) begin
@@ -378,10 +391,19 @@ package cq_result_dma_model_pkg;
             bursts[i].stale = 1'b1;
           end
         end
-        dropped += buffer.size();
-        buffer.delete();
       end
       return "";
+    endfunction
+
+    // End of the cycle after a failing response: enter the error state and drop the buffer
+    function void error_take_effect();
+      if (!error_pending) begin
+        return;
+      end
+      error_pending = 1'b0;
+      error_set = 1'b1;
+      dropped += buffer.size();
+      buffer.delete();
     endfunction
 
     // Software clears the response error; restart at the tail once older bursts answer

@@ -606,6 +606,9 @@ package cq_result_dma_tb_pkg;
       if (vif.obs_dma_record_valid && !vif.dma_obs_record_ready) count_record_stall++;
       if (model.restart_wait != 0 && model.buffer.size() != 0) count_restart_wait++;
 
+      // The error takes effect at the end of the cycle after the failing response
+      if (failing_before) model.error_take_effect();
+
       // An issuable burst must go out soon once nothing holds the bus
       ready_count = model.ready_burst(head, stop);
       free_to_issue = !vif.m_axi_awvalid && !clear.active && !clear_active_before &&
@@ -1060,7 +1063,8 @@ package cq_result_dma_tb_pkg;
       slave.response_credit = 1;
       while (error_clear_request) cycle();
       clear_on_error = 1'b0;
-      check(model.error_set, "error state left by a clear that met a failed response");
+      check(model.error_set || model.error_pending,
+            "error state left by a clear that met a failed response");
       run(5);
       clear_after_failure   = 1'b1;
       error_clear_request   = 1'b1;
@@ -1132,8 +1136,11 @@ package cq_result_dma_tb_pkg;
 
     // A burst frees a place in flight just before the next one fails, with records waiting
     task case_error_issue_race();
-      int unsigned first_burst;
+      int unsigned     first_burst;
+      int unsigned     race_start;
+      longint unsigned dropped_start;
       $display("tb_result_dma: failing response as a freed place lets a new burst go");
+      race_start = model.race_bursts;
       set_bus(0, 0, 0);
       read_percent = 100;
       source.gap_percent = 0;
@@ -1148,15 +1155,25 @@ package cq_result_dma_tb_pkg;
         slave.hold_responses  = 1'b0;
         slave.response_credit = 1;
         run(gap + 1);
+        dropped_start = model.dropped;
         slave.response_credit = 1;
         run(10);
         slave.response_credit = -1;
         drain($sformatf("failure %0d cycles after a freed place", gap + 1));
+
+        // Every record after the first burst is dropped once and the tail stays after it
+        check(model.tail == BURST_RECORDS, $sformatf(
+              "tail at %0d after the failure, expected %0d", model.tail, BURST_RECORDS));
+        check(model.dropped - dropped_start == 28, $sformatf(
+              "%0d records dropped after the failure, expected 28", model.dropped - dropped_start));
         error_clear();
         source.add_random_results(8);
         drain("records after the race");
         slave.resp_plan.delete();
       end
+      $display("tb_result_dma: %0d bursts issued in the cycle after a failing response",
+               model.race_bursts - race_start);
+      check(model.race_bursts != race_start, "no burst issued in the cycle after a failure");
     endtask
 
     // Random traffic with random failures, error clears and soft clears
