@@ -231,6 +231,9 @@ of the cycles.
      - final rounds with idle input, ``awready`` and ``wready`` high half the time
      - use case 2: the end record's write answer at most 12 x 320 cycles after the final
        round entered the window
+   * - ``top_ring_flush_latency_slow_bus``
+     - as ``top_ring_flush_latency``, with write answers delayed by up to 150 cycles
+     - the same bound, which this bus misses (listed in ``dv/known_issues.list``)
    * - ``top_swap_at_head``, ``top_reduced_swap_at_head``
      - a first round held at the head of the round queue with ``CTRL.enable`` cleared and
        a swap request whose check ends before the round may enter, then a held first round
