@@ -72,7 +72,10 @@ test holds the first round at the head with ``CTRL.enable`` cleared, so that the
 the table check and the round's entry follows from the ports. When one write sets
 ``CTRL.enable`` and requests a swap, the model lets the head in before it takes the
 request, because the check is still busy at the next STATUS read. Entries behind the head
-race with the check, so the test keeps one entry queued.
+race with the check, so the test keeps one entry queued. For the same reason the model
+cannot tell whether a soft clear came before a pending swap took effect. ``top_clear_swap``
+reads ``STATUS.swap pending`` after each clear, checks that a shadow bank word holds the
+table of that outcome, and then sets the model's active bank and pending swap to match.
 
 The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
 code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
@@ -242,6 +245,21 @@ of the cycles.
      - no shift while held, the first swap bound to the held round and the others to the
        next first round, the round seen entering while the check is busy, bit-exact outputs
        with the right table
+   * - ``top_boundary_costs``
+     - first rounds after the flush has stopped, at the nominal rate after a final round,
+       at eight points of flush slots 1 to 6, and back-to-back experiments sent as fast as
+       they are accepted, with no bus or feed-forward backpressure
+     - the boundary costs of :doc:`decoder`, from the last beat to the round's shift at
+       ``seq_store_shift``: no more than a later round's path with the chain idle after the
+       flush has stopped, that path plus the largest slot time counter otherwise, and no
+       longer entry gap at the boundary than inside the experiments
+   * - ``top_clear_swap``
+     - a swap that takes effect while ``CTRL.enable`` holds a first round at the head, then a
+       soft clear, and soft clear pulses bisected around the cycle in which a pending swap
+       takes effect for a first round that waits for the window to empty
+     - ``STATUS.swap pending`` and a shadow bank word after each clear, one of the two
+       outcomes of :doc:`interface` (Where requests meet) at each pulse, the outcomes split
+       at one cycle with the clear winning in the swap cycle, bit-exact next experiments
    * - ``top_flush_stop``, ``top_reduced_flush_stop``
      - idle input for 50 flush intervals after a final round and after an abort
      - one shift after the last commit, which takes the committed entry out of the window,

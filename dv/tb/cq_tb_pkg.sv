@@ -18,4 +18,5 @@ package cq_tb_pkg;
   `include "cq_env.svh"
   `include "cq_tests.svh"
   `include "cq_tests_ring.svh"
+  `include "cq_tests_boundary.svh"
 endpackage

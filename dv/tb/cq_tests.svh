@@ -1,5 +1,7 @@
 // Top-level test scenarios
 
+typedef class cq_boundary_tests;
+
 class cq_tests;
   cq_env env;
   cq_tb_config cfg;
@@ -35,6 +37,11 @@ class cq_tests;
       "flush_stop": flush_stop();
       "reset": reset();
       "stim": stim();
+      "boundary_costs", "clear_swap": begin
+        cq_boundary_tests boundary;
+        boundary = new(env);
+        boundary.run_case();
+      end
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
     env.finish();
