@@ -438,7 +438,8 @@ used. The others read 0 and ignore writes.
    * - 9:8
      - coupling index ``k``, selecting H0, H1 or H2
    * - 19:16
-     - write-back position of this entry in its row
+     - write-back position of this entry in its row, checked but without effect on the
+       result or the timing
    * - 31
      - valid
 
@@ -455,8 +456,10 @@ write until the outcome is known, so the first STATUS read after the request sho
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
 48 valid entries on one side, a coupling index above 2, a column block outside
 ``CODE_DIM``, two entries with the same coupling index and column block, or write-back
-positions that are not a permutation of 0 to count minus 1. A bank that passes sets
-``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
+positions that are not a permutation of 0 to count minus 1. The order of the entries in a
+row and their write-back positions are not refused. They never change the result, and the
+processors choose their own write-back order, so the order changes the slot time by a few
+cycles only. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.
 
@@ -518,13 +521,14 @@ and the counters. It runs in three steps:
    falls, and ``tready`` may rise from that cycle on.
 
 Every beat taken up to the cycle of the write belongs to the cleared stream, so a round
-whose last beat was taken by then is dropped with the clear. The records dropped by a soft
-clear are not counted and set no error bit. The counters keep what they have counted,
-including rounds that were counted as committed before the clear dropped their transfer or
-records. A pending table
-swap stays pending and binds to the next first round after the clear. A DMA response error
-that is set stays set, so new records are still dropped until software clears it. A write
-of ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
+whose last beat was taken by then is dropped with the clear. The stream must restart with
+the first beat of a round, because the rest of a round that was cut off by the clear would
+be taken as a new round. The records dropped by a soft clear are not counted and set no
+error bit. The counters keep what they have counted, including rounds that were counted as
+committed before the clear dropped their transfer or records. A pending table swap stays
+pending and binds to the next first round after the clear. A DMA response error that is
+set stays set, so new records are still dropped until software clears it. A write of
+``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
 most the time that the processors need to finish a phase, which the microarchitecture
 states in cycles. The third step lasts as long as the bus takes to accept the owed beats
 and return the owed responses.
