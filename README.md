@@ -113,11 +113,11 @@ make target in the last column. Targets are those of the requirements.
 | Round acceptance, 20,000 rounds | within 480 cycles | 7 cycles worst, mean 3 | `make test-long` |
 | Observable latency after the last beat, 20,000 rounds | at most 12 x 480 + 320 = 6,080 cycles | 5,774 cycles worst, mean 5,468 | `make test-long` |
 | Final round with idle input, last beat to its feed-forward transfer (the end record's write is not built) | record within 11 flush slots after its own (12 x 320 = 3,840 cycles from its entry) | 3,702 cycles | `make test` (`top_back_to_back`) |
-| Boundary cost, first round arriving during a flush slot, last beat to its shift | the rest of that slot, at most one slot time (4 + 310 cycles) | 225 cycles worst over 8 arrival points | `make test TESTS=top_boundary_costs` |
-| Boundary cost, first round at the nominal rate after a final round | at most one slot time (4 + 310 cycles) | 47 cycles | `make test TESTS=top_boundary_costs` |
+| Boundary cost, first round arriving during a flush slot, last beat to its shift | the rest of that slot, at most one slot time (4 + 304 cycles) | 223 cycles worst over 8 arrival points | `make test TESTS=top_boundary_costs` |
+| Boundary cost, first round at the nominal rate after a final round | at most one slot time (4 + 304 cycles) | 49 cycles | `make test TESTS=top_boundary_costs` |
 | Boundary cost, first round after the flush has stopped | 0 beyond the path of any round (4 cycles from the last beat to the shift) | 4 cycles, 0 extra | `make test TESTS=top_boundary_costs` |
-| Boundary cost, back-to-back experiments with no idle input | 0 | entry gap 305 cycles at the boundary, 310 at most inside the experiments | `make test TESTS=top_boundary_costs` |
-| Final round with idle input, entry to the end record's write answer, answers delayed up to 150 cycles | at most 12 x 320 = 3,840 cycles | 3,857 to 3,881 cycles, 5,265 once (missed, listed as a known issue) | `make test TESTS=top_ring_flush_latency_slow_bus` |
+| Boundary cost, back-to-back experiments with no idle input | 0 | entry gap 301 cycles at the boundary, 304 at most inside the experiments | `make test TESTS=top_boundary_costs` |
+| Final round with idle input, entry to the end record's write answer, answers delayed up to 150 cycles | at most 12 x 320 = 3,840 cycles | 3,863 to 3,886 cycles in three of five experiments, 3,824 and 5,251 in the others (missed, listed as a known issue) | `make test TESTS=top_ring_flush_latency_slow_bus` |
 | Fixed-point against floating-point failure rate, 2,000 experiments of 16 rounds at p = 0.003 | at most 1.25 | 1.031 (3.35 % against 3.25 %) | `make accuracy` |
 | Same, memory term off (`largest_nomem`) | at most 1.25 | 1.43 | `python3 dv/scripts/cq_accuracy.py --code dv/tests/cases/largest_nomem.json` |
 | Message, posterior and prior storage | at most 131,072 bits | 130,636 bits (arrays 125,312 from the synthesis summary, pipeline registers and tables counted from the RTL) | `make synth` and the storage table in `doc/decoder.rst` |
