@@ -52,6 +52,9 @@ class cq_axi_memory;
   time error_clear_time = 0;
   cq_record_t buffered[$];
   bit buffered_last[$];
+  cq_record_t discarded[$];
+  bit discarded_last[$];
+  int unsigned late_group_bursts = 0;
   cq_burst flight[$];
   cq_record_t exposed[$];
 
@@ -222,6 +225,7 @@ class cq_axi_memory;
     cq_burst burst = new();
     longint to_page, to_end, room, room_seen, count;
     bit ends_round = 0;
+    bit late = 0;
     env.progress();
     burst.number = bursts++;
     bursts_ever++;
@@ -241,8 +245,20 @@ class cq_axi_memory;
       if (burst.records == 0) burst.records = 1;
     end
 
-    // Issue rules
-    if (dma_error) env.fail($sformatf("burst %0d issued while the response error is set", burst.number));
+    // Issue rules; a burst issued in the cycle after a failing answer joins the failed group
+    // and takes records that the error discarded
+    if (dma_error && period != 0 && $time - last_error_time == period) begin
+      late = 1;
+      burst.stale = 1;
+      stale_left++;
+      late_group_bursts++;
+      buffered = discarded;
+      buffered_last = discarded_last;
+      $display("[tb] %0d: burst %0d issued in the cycle after a failing answer joins the failed group", env.cycle,
+               burst.number);
+    end else if (dma_error) begin
+      env.fail($sformatf("burst %0d issued while the response error is set", burst.number));
+    end
     if (restart_wait) begin
       env.fail($sformatf("burst %0d issued before the %0d bursts of the failed group answered", burst.number,
                          stale_left));
@@ -292,6 +308,12 @@ class cq_axi_memory;
     end
     if (error_permille != 0 && $urandom_range(999) < error_permille) begin
       planned_response[burst.number] = $urandom_range(1) ? 2'b10 : 2'b11;
+    end
+    if (late) begin
+      buffered.delete();
+      buffered_last.delete();
+      discarded.delete();
+      discarded_last.delete();
     end
     burst.first = issue_count;
     issue_count += burst.records;
@@ -403,6 +425,8 @@ class cq_axi_memory;
 
   // Drop what is buffered, and every record from here until software clears the error
   function void enter_error();
+    discarded = buffered;
+    discarded_last = buffered_last;
     expected_dropped += buffered.size();
     buffered.delete();
     buffered_last.delete();
