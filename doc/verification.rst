@@ -38,8 +38,9 @@ Each burst address takes the oldest records held, and the testbench checks again
 * the address against the issue pointer, and the four limits (four records, the 4 KiB
   boundary, the end of the ring and the free room behind the host's ``RING_HEAD``),
 * that a burst shorter than every limit ends at the last record of a round or abort,
-* at most four bursts in flight, and no address while the error is set, while a failed
-  group still owes answers, or during a soft clear,
+* at most four bursts in flight, and no address while the error is set (apart from one
+  issued in the cycle after the failing answer, which joins the failed group), while a
+  failed group still owes answers, or during a soft clear,
 * every W beat against the record that the burst took, with no gap inside a burst once its
   first beat has gone,
 * ``bready`` high whenever the block is out of reset.
