@@ -313,10 +313,10 @@ Not covered yet
 
 The dropped count takes a record that leaves the frame unit in the cycle that an
 ``ERR_STATUS`` write clears the response error as dropped. The end record's answer in
-``top_ring_flush_latency`` is timed with answers delayed by at most 24 cycles. The final
-round commits about 3,700 cycles after it enters, so answers delayed by a few hundred
-cycles miss the 3,840-cycle limit (3,997 cycles was seen with delays up to 300). A ring
-settings write that meets a record taken from an empty buffer is not tested. A swap request that
+``top_ring_flush_latency`` is timed with answers delayed by at most 24 cycles, and
+``top_ring_flush_latency_slow_bus`` shows the miss with slower answers. A ring settings
+write that meets a record taken from an empty buffer is not tested, and the top-level tests
+have not produced a burst issued in the cycle after a failing answer. A swap request that
 meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
 with one held by feed-forward backpressure or by a slot still running, because the model
 cannot tell when such a round enters. The reduced build has no comparison with the NumPy
