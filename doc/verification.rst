@@ -43,7 +43,9 @@ Each burst address takes the oldest records held, and the testbench checks again
   failed group still owes answers, or during a soft clear,
 * every W beat against the record that the burst took, with no gap inside a burst once its
   first beat has gone,
-* ``bready`` high whenever the block is out of reset.
+* ``bready`` high whenever the block is out of reset,
+* every ring settings write taken only with the ring idle and a size from 2 to 20, where a
+  record or an answer in the cycle of the write or the one before allows either outcome.
 
 An OKAY answer exposes the burst's records and moves the expected tail. The block's tail
 (the ``RING_TAIL`` source) is compared with the expected tail in every cycle, with a lag of
@@ -210,9 +212,11 @@ of the cycles.
    * - ``top_ring_wrap``
      - rings of 4, 32 and 256 records, each placed so that it crosses a 4 KiB boundary,
        two wraps each, a host that writes ``RING_HEAD`` in the cycles that the tail moves,
-       ring settings out of range and while bursts are in flight
+       ring settings out of range and while bursts are in flight, and ``RING_SIZE``
+       written back to back while the first record after an idle ring arrives
      - every ring record, bursts split at the boundary, both writes take effect,
-       ``pslverr`` and ``STATUS.ring idle``
+       ``pslverr`` and ``STATUS.ring idle``, a record taken in the cycle of a settings
+       write placed first in the new ring
    * - ``top_ring_full``
      - a ring of 4 records and a host that takes one record every 4,000 cycles, then a fast
        host, then a soft clear with the ring full and the chain stopped
@@ -314,8 +318,7 @@ Not covered yet
 The dropped count takes a record that leaves the frame unit in the cycle that an
 ``ERR_STATUS`` write clears the response error as dropped. The end record's answer in
 ``top_ring_flush_latency`` is timed with answers delayed by at most 24 cycles, and
-``top_ring_flush_latency_slow_bus`` shows the miss with slower answers. A ring settings
-write that meets a record taken from an empty buffer is not tested, and the top-level tests
+``top_ring_flush_latency_slow_bus`` shows the miss with slower answers. The top-level tests
 have not produced a burst issued in the cycle after a failing answer. A swap request that
 meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
 with one held by feed-forward backpressure or by a slot still running, because the model

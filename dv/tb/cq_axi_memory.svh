@@ -55,6 +55,10 @@ class cq_axi_memory;
   cq_record_t discarded[$];
   bit discarded_last[$];
   int unsigned late_group_bursts = 0;
+  bit abandon_allowed = 0;
+  int unsigned abandoned_records = 0;
+  time last_cross_time = 0;
+  time last_response_time = 0;
   cq_burst flight[$];
   cq_record_t exposed[$];
 
@@ -380,6 +384,7 @@ class cq_axi_memory;
       return;
     end
     burst = flight.pop_front();
+    last_response_time = $time;
     if (vif.bresp != AXI_RESP_OKAY) error_responses++;
 
     // Late answers of a failed group move nothing
@@ -444,6 +449,7 @@ class cq_axi_memory;
     end
     buffered.push_back(record);
     buffered_last.push_back(last);
+    last_cross_time = $time;
     if (record.header.record_type == RECORD_END) end_port_cycle[int'(record.header.experiment)] = env.cycle;
   endfunction
 
@@ -478,7 +484,11 @@ class cq_axi_memory;
   endfunction
 
   function void on_ring_setting(bit [15:0] addr, bit [31:0] value);
-    if (exposed.size() != 0) env.fail($sformatf("ring set up again with %0d records unread", exposed.size()));
+    if (exposed.size() != 0 && !abandon_allowed) begin
+      env.fail($sformatf("ring set up again with %0d records unread", exposed.size()));
+    end
+    abandoned_records += exposed.size();
+    exposed.delete();
     case (addr)
       REG_RING_BASE_LO: ring_base[31:0] = value & 32'hFFFF_FFE0;
       REG_RING_BASE_HI: ring_base[39:32] = value[7:0];
@@ -500,6 +510,17 @@ class cq_axi_memory;
     cleared_records += buffered.size();
     buffered.delete();
     buffered_last.delete();
+  endfunction
+
+  // Ring idle in the cycle that a settings write completes: 1 idle, 0 busy, 2 either, because
+  // a record or an answer in that cycle or the one before leaves the order open
+  function int ring_idle_at_write();
+    bit near_cross = last_cross_time != 0 && $time - last_cross_time <= period;
+    bit near_answer = last_response_time != 0 && $time - last_response_time <= period;
+    int unsigned held = buffered.size();
+    if (near_cross && held != 0) held--;
+    if (flight.size() != 0 || held != 0) return near_answer && flight.size() == 0 && held == 0 ? 2 : 0;
+    return (near_cross || near_answer) ? 2 : 1;
   endfunction
 
   function bit settled();

@@ -264,6 +264,7 @@ class cq_env;
     last_apb_time = $time;
     if (write) begin
       progress();
+      if (is_ring_setting(addr)) check_ring_setting(addr, wdata, error);
       if (!error || !is_ring_setting(addr)) model.apb_write(addr, wdata);
       if (!error) on_ring_write(addr, wdata);
       if (!error) void'(shadow.put(addr, wdata));
@@ -310,6 +311,21 @@ class cq_env;
       $display("[tb] %0d: soft clear requested, %0d W beats and %0d responses owed, ff_valid %b", cycle,
                axi.beats_owed(), axi.responses_owed(), ff_vif.valid);
     end
+  endfunction
+
+  // A ring settings write is taken only with the ring idle and a size from 2 to 20
+  int unsigned settings_taken_with_record = 0;
+
+  function void check_ring_setting(bit [15:0] addr, bit [31:0] data, bit error);
+    int idle = axi.ring_idle_at_write();
+    bit valid = addr != REG_RING_SIZE || (data[4:0] >= RING_SIZE_MIN && data[4:0] <= RING_SIZE_MAX);
+    if (!valid || idle == 0) begin
+      if (!error) fail($sformatf("ring settings write %h = %h taken with the ring busy or the size out of range",
+                                 addr, data));
+    end else if (idle == 1 && error) begin
+      fail($sformatf("ring settings write %h = %h refused with the ring idle", addr, data));
+    end
+    if (!error && axi.last_cross_time == $time) settings_taken_with_record++;
   endfunction
 
   function void on_dma_error();

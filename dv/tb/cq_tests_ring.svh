@@ -153,6 +153,42 @@ class cq_ring_tests extends cq_tests;
     axi.hold_responses = 0;
     env.drain();
     check_status_bit(4, 1, "ring idle");
+
+    // Rewrite RING_SIZE back to back while the first record of a flushed commit arrives
+    $display("[tb] %0d: ring settings written around the first record after an idle ring", env.cycle);
+    vary_bus_on = 0;
+    axi.ready_percent = 100;
+    axi.response_delay = 4;
+    env.host_enabled = 0;
+    axi.abandon_allowed = 1;
+    for (int n = 0; n < 8; n++) begin
+      longint seen;
+      bit [31:0] rdata;
+      bit error;
+      gen.experiment_rounds(13);
+      stream_rounds();
+      seen = env.last_commit_cycle;
+
+      // Read every record and set the ring up again between two flush commits
+      while (env.last_commit_cycle == seen) @(posedge env.probe.clk);
+      while (!axi.settled() || axi.exposed.size() != 0) begin
+        wait_cycles(10);
+        if (axi.exposed.size() != 0) host.poll();
+      end
+      env.setup_ring();
+      seen = env.last_commit_cycle;
+      while (env.last_commit_cycle == seen) @(posedge env.probe.clk);
+      wait_cycles(n);
+      repeat (12) env.apb.access(1, REG_RING_SIZE, axi.setup_log2, rdata, error);
+      env.write(REG_RING_HEAD, 0);
+      env.drain();
+    end
+    env.host_enabled = 1;
+    axi.abandon_allowed = 0;
+    vary_bus_on = 1;
+    $display("[tb] %0d records left unread by the settings writes", axi.abandoned_records);
+    $display("[tb] %0d settings writes were taken in the cycle that a record arrived", env.settings_taken_with_record);
+    env.drain();
     env.finish_checks();
   endtask
 
