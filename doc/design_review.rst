@@ -3,9 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through the plan and reported faults that they could show. A second
-reading of the plan added six more cases (S1 to S6). The table keeps each failing case, its
-severity, the fix taken into the specification, and the test or run that covers it. Test
-names are those of ``dv/tests.list``.
+reading of the plan added six more cases (S1 to S6). The result DMA, the soft clear and the
+flush that stops once the window is empty changed the architecture, and a third reading by
+a reviewer who had no part in them added seven cases (T1 to T7). The table keeps each
+failing case, its severity, the fix taken into the specification, and the test or run that
+covers it. Test names are those of ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -22,9 +24,11 @@ names are those of ``dv/tests.list``.
        next experiment, and the fold is misrouted.
      - High
      - Flushing starts when a final round or marker enters and stops when any round
-       enters, so empty rounds only follow the end of an experiment.
-     - ``top_back_to_back``, and the chain checker's assertion that no empty round lies
-       between two valid rounds of one experiment
+       enters or when no valid round or marker is left in the window, so empty rounds only
+       follow the end of an experiment.
+     - ``top_back_to_back``, ``top_flush_stop``, ``top_reduced_flush_stop``, and the chain
+       checker's assertion that no empty round lies between two valid rounds of one
+       experiment
    * - R2
      - A swap after reset or after an abort waits for a final round that never comes, or a
        swap fires under the live rounds of the next experiment.
@@ -45,16 +49,18 @@ names are those of ``dv/tests.list``.
        underflow the count, and the feed-forward valid drops before ready.
      - High
      - The clear finishes issued bursts and holds a presented feed-forward transfer.
-     - ``result_dma`` for the DMA side (soft clears with bursts in flight, owed beats and
-       held responses). The held feed-forward transfer has no test of its own.
+     - ``top_ring_clear`` (soft clears with W beats and responses owed, with a stalled
+       feed-forward transfer, during a flush and with a response error set),
+       ``result_dma``, and the bound AXI master checker
    * - R5
      - The ring-full test uses the tail, so bursts in flight overwrite unread records, and
        an error response followed by OKAY exposes unwritten records.
      - High
      - An issue pointer advanced at AW decides fullness, and an error response freezes the
        tail.
-     - ``result_dma`` (full ring, free room of 0 to 3 records, an error on the first, second
-       or last of four bursts in flight followed by OKAY responses)
+     - ``top_ring_full``, ``top_ring_errors`` and ``result_dma`` (full ring, free room of 0
+       to 3 records, an error on the first, second or last of four bursts in flight
+       followed by OKAY responses)
    * - R6
      - The commit unit waits on the scoreboard bit that processor 0 set in the reused bank,
        while processor 0 waits on the commit: deadlock.
@@ -77,7 +83,8 @@ names are those of ``dv/tests.list``.
      - Medium
      - Three fault records per round, and five records reserved per round.
      - ``top_continuous`` and ``top_ff_bursts`` compare every record on the internal record
-       port with the model, fault records included. The ring itself is not built yet.
+       port with the model, fault records included, and the host model compares every
+       record that reaches the ring with the record port's.
    * - R9
      - Edge buffers carrying the channel term put storage over the limit, and the
        accumulators were not counted.
@@ -90,8 +97,9 @@ names are those of ``dv/tests.list``.
        12th, too late for the end record.
      - Medium
      - The round at position 11 commits as soon as its last iteration drains.
-     - ``top_back_to_back`` measures the final round's feed-forward latency with idle input
-       (3,702 cycles from its last beat). The end record's write is not built yet.
+     - ``top_ring_flush_latency`` asserts the end record's write response within 12 x 320
+       cycles of the final round's entry, with write backpressure. A slower bus misses it
+       (T1).
    * - S1
      - A column block that nothing reads in its first slot turns STALE at the next shift
        and is then used with another round's posteriors, and the commit reads old signs of
@@ -123,8 +131,8 @@ names are those of ``dv/tests.list``.
      - High
      - The DMA restarts at the tail only after every burst issued before the clear has
        answered, and none of those responses moves the tail.
-     - ``result_dma`` (error cleared with three responses owed, and a late failure during
-       the wait)
+     - ``top_ring_errors`` and ``result_dma`` (error cleared with three responses owed, and
+       a late failure during the wait)
    * - S5
      - A table with two entries on one column in one row, or a write-back order that is not
        a permutation, hangs the scoreboard.
@@ -137,4 +145,56 @@ names are those of ``dv/tests.list``.
      - Medium
      - Where the span does not exceed the coupling memory, both sides are captured after
        phase B of every processor.
-     - Reduced build elaboration in ``make elab``. The proofs are not built yet.
+     - The ``top_reduced_*`` tests, bit-exact against the model on the reduced build
+   * - T1
+     - Final rounds with idle input and write responses delayed up to 150 cycles. The end
+       record's address leaves about 3,710 cycles after the final round's entry, so its
+       response arrives after the 3,840 cycles of use case 2.
+     - Medium
+     - None in the design. The specification states the bus response time that the budget
+       needs (:doc:`interface`, Write bursts).
+     - ``top_ring_flush_latency`` meets it with the stated bus.
+       ``top_ring_flush_latency_slow_bus`` misses it and is a listed known issue.
+   * - T2
+     - A soft clear requested in the cycle that a pending swap fires. The banks swap, the
+       flush then drops the waiting round, and the swap is lost instead of staying pending.
+     - Medium
+     - A soft-clear request masks the swap pulse, so the swap stays pending. A swap that
+       took effect earlier stays in effect.
+     - ``top_clear_swap`` (both outcomes, with the race cycle hit)
+   * - T3
+     - ``rst_n`` while an address waits for ``awready`` or W beats are owed. The valid drops
+       without its ready, and a later burst would supply the owed beats.
+     - Medium
+     - The specification requires ``rst_n`` to be asserted with the reset of the bus and
+       of the feed-forward consumer, and names the soft clear for a reset in traffic.
+     - ``top_ring_reset``, whose bus model is reset with the block
+   * - T4
+     - The idle cycles at an experiment boundary, which use case 2 refers to, were not
+       documented.
+     - Medium
+     - A boundary cost table in :doc:`decoder` (Shifts, flush and abort).
+     - ``top_boundary_costs`` measures each case against its bound
+   * - T5
+     - The record description said that every body bit not named was 0, while the end and
+       error records carry the frame and round count.
+     - Low
+     - Wording of :doc:`interface` (Records).
+     - ``top_errors`` compares every error record with the model
+   * - T6
+     - The documents placed the error record at the marker leaving the window, one slot
+       later than the hardware emits it.
+     - Low
+     - The error record follows the marker reaching position 11, in retire order.
+     - ``top_errors`` and ``top_flush_stop`` check the order of outputs. The cycle is not
+       measured.
+   * - T7
+     - A ring of four records holds three unread records, fewer than the five of a round
+       with fault records, so a host that frees room only after whole rounds stops the
+       chain.
+     - Low
+     - The specification requires the host to advance ``RING_HEAD`` past every record that
+       it has read.
+     - ``top_ring_wrap`` runs a ring of four records with a host that advances ``RING_HEAD``
+       by the records it has read.
+       Specification only for the whole-round host.
