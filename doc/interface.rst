@@ -531,8 +531,9 @@ Every beat taken up to the cycle of the write belongs to the cleared stream, so 
 whose last beat was taken by then is dropped with the clear. The stream must restart with
 the first beat of a round, because the rest of a round that was cut off by the clear would
 be taken as a new round. The records dropped by a soft clear are not counted and set no
-error bit. The counters keep what they have counted, including rounds that were counted as
-committed before the clear dropped their transfer or records. A pending table swap stays
+error bit. The counters keep what they have counted. A round, an ended experiment or an
+aborted one is counted when the commit unit hands its result to the frame unit, so it stays
+counted when the clear then drops its transfer or records. A pending table swap stays
 pending and binds to the next first round after the clear. A DMA response error that is
 set stays set, so new records are still dropped until software clears it. A write of
 ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at

@@ -402,9 +402,10 @@ module cq_obs_frame
       event_q <= '0;
     end else begin
       event_q <= '0;
-      event_q.round_committed <= ff_push && result_q.round_valid;
-      event_q.experiment_ended <= ff_push && result_q.round_valid && result_q.final_round;
-      event_q.experiment_aborted <= ff_push && result_q.abort_marker;
+      event_q.round_committed <= accept && commit_obs_data.round_valid;
+      event_q.experiment_ended <= accept && commit_obs_data.round_valid &&
+          commit_obs_data.final_round;
+      event_q.experiment_aborted <= accept && commit_obs_data.abort_marker;
     end
   end
 
