@@ -1,0 +1,699 @@
+// Chain proof harness
+
+module cq_formal_chain
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXIS_W-1:0] s_axis_tdata,
+    input logic              s_axis_tvalid,
+    input logic              s_axis_tlast,
+
+    input logic                    apb_psel,
+    input logic                    apb_penable,
+    input logic                    apb_pwrite,
+    input logic [  APB_ADDR_W-1:0] apb_paddr,
+    input logic [  APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input logic [             2:0] apb_pprot,
+
+    input logic                m_axi_awready,
+    input logic                m_axi_wready,
+    input logic [AXI_ID_W-1:0] m_axi_bid,
+    input logic [         1:0] m_axi_bresp,
+    input logic                m_axi_bvalid,
+
+    input logic ff_ready
+);
+
+  // Processor latency bounds assumed by the flush proof
+  localparam int unsigned ISSUE_MAX = 100;
+  localparam int unsigned DRAIN_MAX = 20;
+  localparam int unsigned LATENCY_W = 8;
+  localparam int unsigned EXPECT_COUNT_W = 4;
+
+  logic           s_axis_tready;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic           apb_pready;
+  logic           apb_pslverr;
+  logic           ff_valid;
+  cq_ff_payload_t ff_payload;
+  logic           irq;
+
+  cq_top u_top (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast (s_axis_tlast),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
+      .apb_pprot    (apb_pprot),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .m_axi_awid   (),
+      .m_axi_awaddr (),
+      .m_axi_awlen  (),
+      .m_axi_awsize (),
+      .m_axi_awburst(),
+      .m_axi_awcache(),
+      .m_axi_awprot (),
+      .m_axi_awvalid(),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (),
+      .m_axi_wstrb  (),
+      .m_axi_wlast  (),
+      .m_axi_wvalid (),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (),
+      .ff_valid     (ff_valid),
+      .ff_ready     (ff_ready),
+      .ff_payload   (ff_payload),
+      .irq          (irq)
+  );
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // Ingest head: a round queue that holds its head until popped
+  logic            head_valid_q;
+  cq_round_entry_t head_q;
+  logic            pop_q;
+  logic            stream_open_q;
+  logic [EXP_W-1:0] stream_experiment_q;
+  logic [EXP_W-1:0] stream_next_q;
+  logic [SEQ_W-1:0] stream_seq_q;
+  cq_round_entry_t head;
+
+  assign head = u_top.ingest_seq_head;
+
+  always_ff @(posedge clk) begin
+    head_valid_q <= u_top.ingest_seq_head_valid;
+    head_q <= head;
+    pop_q <= u_top.seq_ingest_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!u_top.rst_n_sync) begin
+      stream_open_q <= 1'b0;
+      stream_experiment_q <= '1;
+      stream_next_q <= '0;
+      stream_seq_q <= '0;
+    end else if (u_top.seq_ingest_pop) begin
+      if (head.abort_marker) begin
+        stream_open_q <= 1'b0;
+        if (head.experiment == stream_next_q) begin
+          stream_experiment_q <= head.experiment;
+          stream_next_q <= head.experiment + 1'b1;
+        end
+      end else begin
+        stream_open_q <= !head.final_round;
+        stream_seq_q <= head.seq;
+        if (head.first_round) begin
+          stream_experiment_q <= head.experiment;
+          stream_next_q <= head.experiment + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!u_top.rst_n_sync) begin
+      assume (!u_top.ingest_seq_head_valid);
+    end
+    if (started_q && u_top.rst_n_sync && head_valid_q && !pop_q) begin
+      assume (u_top.ingest_seq_head_valid && (head == head_q));
+    end
+    if (u_top.ingest_seq_head_valid) begin
+      if (head.abort_marker) begin
+        assume ((head.cause != CAUSE_NONE) && ((stream_open_q &&
+            (head.experiment == stream_experiment_q)) || (!stream_open_q &&
+            (head.experiment == stream_next_q))));
+      end else if (head.first_round) begin
+        assume (head.experiment == stream_next_q);
+      end else begin
+        assume (stream_open_q && (head.experiment == stream_experiment_q) &&
+                (head.seq == stream_seq_q + 1'b1));
+      end
+    end
+  end
+
+  // Registers: no soft clear
+  always_comb begin
+    assume (!u_top.regs_core_ctrl.soft_clear);
+`ifdef CQ_FORMAL_FAIR
+    assume (u_top.regs_core_ctrl.enable);
+`endif
+  end
+
+  // Shifts since reset, saturating, for the induction strengthening
+  logic [3:0] shifts_q;
+
+  always_ff @(posedge clk) begin
+    if (!u_top.rst_n_sync) begin
+      shifts_q <= '0;
+    end else if (u_top.u_chain_seq.shift_fire && (shifts_q != '1)) begin
+      shifts_q <= shifts_q + 1'b1;
+    end
+  end
+
+  // Tables: the active bank changes only with a swap, and holds checked rows
+  cq_cfg_active_t active_q;
+  logic           swap_q;
+  logic           pending_q;
+
+  always_ff @(posedge clk) begin
+    active_q <= u_top.cfg_core_active;
+    swap_q <= u_top.seq_cfg_swap;
+    pending_q <= u_top.cfg_seq_swap_pending;
+  end
+
+  always_comb begin
+    if (started_q && !swap_q) begin
+      assume (u_top.cfg_core_active == active_q);
+      assume (!pending_q || u_top.cfg_seq_swap_pending);
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        assume (u_top.cfg_core_active.row[side][row].count <= COUNT_W'(LAYER_MAX));
+      end
+    end
+  end
+
+  // Processors: one issued and one drained per started phase, drained after issued
+  logic [NUM_PROC-1:0]                issue_owed_q;
+  logic [NUM_PROC-1:0][1:0]           drain_owed_q;
+  logic [NUM_PROC-1:0][LATENCY_W-1:0] issue_wait_q;
+  logic [NUM_PROC-1:0][LATENCY_W-1:0] drain_wait_q;
+
+  always_ff @(posedge clk) begin
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (!u_top.rst_n_sync) begin
+        issue_owed_q[proc] <= 1'b0;
+        drain_owed_q[proc] <= '0;
+        issue_wait_q[proc] <= '0;
+        drain_wait_q[proc] <= '0;
+      end else begin
+        if (u_top.seq_proc_ctrl.start) begin
+          issue_owed_q[proc] <= 1'b1;
+        end else if (u_top.proc_seq_status[proc].issued) begin
+          issue_owed_q[proc] <= 1'b0;
+        end
+        drain_owed_q[proc] <= drain_owed_q[proc] + 2'(u_top.proc_seq_status[proc].issued) -
+            2'(u_top.proc_seq_status[proc].drained);
+        issue_wait_q[proc] <= issue_owed_q[proc] && !u_top.proc_seq_status[proc].issued ?
+            issue_wait_q[proc] + 1'b1 : '0;
+        drain_wait_q[proc] <= (drain_owed_q[proc] != '0) &&
+            !u_top.proc_seq_status[proc].drained ? drain_wait_q[proc] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      assume (!u_top.proc_seq_status[proc].issued || (issue_owed_q[proc] &&
+                                                       !u_top.seq_proc_ctrl.start));
+      assume (!u_top.proc_seq_status[proc].drained || (drain_owed_q[proc] != '0));
+      assume (drain_owed_q[proc] != 2'd3);
+`ifdef CQ_FORMAL_FAIR
+      assume (!issue_owed_q[proc] || u_top.proc_seq_status[proc].issued ||
+              (issue_wait_q[proc] < LATENCY_W'(ISSUE_MAX)));
+      assume ((drain_owed_q[proc] == '0) || u_top.proc_seq_status[proc].drained ||
+              (drain_wait_q[proc] < LATENCY_W'(DRAIN_MAX)));
+`endif
+    end
+  end
+
+`ifdef CQ_FORMAL_FAIR
+  // Outputs taken at once
+  always_comb begin
+    assume (ff_ready);
+    assume (u_top.dma_obs_record_ready);
+  end
+`endif
+
+  // Induction strengthening: the design state agrees with the checker's tracking
+  localparam int unsigned DESC_DEPTH = 4;
+  localparam logic [2:0] ENGINE_IDLE = 3'd0;
+  localparam logic [2:0] ENGINE_SYN = 3'd1;
+  localparam logic [2:0] ENGINE_WAIT_Z = 3'd2;
+  localparam logic [2:0] ENGINE_WALK_Z = 3'd3;
+  localparam logic [2:0] ENGINE_WAIT_X = 3'd4;
+  localparam logic [2:0] ENGINE_WALK_X = 3'd5;
+  localparam logic [2:0] ENGINE_EMIT = 3'd6;
+  localparam logic [2:0] ENGINE_RELEASE = 3'd7;
+  localparam logic [1:0] FRAME_IDLE = 2'd0;
+  localparam logic [1:0] FRAME_OUT = 2'd3;
+
+  typedef struct packed {
+    logic              occupied;
+    logic              valid;
+    logic              first_round;
+    logic              final_round;
+    logic              abort_marker;
+    cq_cause_e         cause;
+    logic [EXP_W-1:0]  experiment;
+    logic [SEQ_W-1:0]  seq;
+    logic [SLOT_W-1:0] slot;
+  } cq_track_pos_t;
+
+  typedef struct packed {
+    logic             round;
+    logic [EXP_W-1:0] experiment;
+    logic [SEQ_W-1:0] seq;
+  } cq_track_slot_t;
+
+  // Aliases into the design and the checker
+  cq_track_pos_t  [WINDOW-1:0]     window;
+  cq_track_pos_t  [WINDOW-1:0]     track;
+  cq_track_pos_t  [7:0]            owed_results;
+  cq_track_slot_t [WINDOW-1:0]     slot_tag;
+  cq_retire_t     [DESC_DEPTH-1:0] desc;
+  logic [EXPECT_COUNT_W-1:0]       push_count;
+  logic [EXPECT_COUNT_W-1:0]       commit_count;
+  logic [EXPECT_COUNT_W-1:0]       record_count;
+  logic [EXPECT_COUNT_W-1:0]       ff_count;
+  logic [SLOT_W-1:0]               next_slot;
+  logic [2:0]                      engine;
+  logic [1:0]                      desc_head;
+  logic [2:0]                      desc_count;
+  cq_retire_t                      head_desc;
+
+  assign window = u_top.u_chain_seq.window_q;
+  assign track = u_top.u_chain_props_checker.track_q;
+  assign owed_results = u_top.u_chain_props_checker.expect_q;
+  assign slot_tag = u_top.u_chain_props_checker.slot_tag_q;
+  assign desc = u_top.u_commit.desc_q;
+  assign push_count = u_top.u_chain_props_checker.push_count_q;
+  assign commit_count = u_top.u_chain_props_checker.commit_count_q;
+  assign record_count = u_top.u_chain_props_checker.record_count_q;
+  assign ff_count = u_top.u_chain_props_checker.ff_count_q;
+  assign next_slot = u_top.u_chain_props_checker.next_slot_q;
+  assign engine = u_top.u_commit.state_q;
+  assign desc_head = u_top.u_commit.head_q;
+  assign desc_count = u_top.u_commit.count_q;
+  assign head_desc = desc[desc_head];
+
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input int unsigned distance);
+    return SLOT_W'((int'(slot) + distance) % WINDOW);
+  endfunction
+
+  function automatic cq_track_pos_t expect_at(input logic [EXPECT_COUNT_W-1:0] index);
+    return owed_results[index[EXPECT_COUNT_W-2:0]];
+  endfunction
+
+  logic window_agrees;
+  logic window_formed;
+  logic stream_agrees;
+  logic match_agrees;
+  logic queue_agrees;
+  logic queue_formed;
+  logic [15:0] queue_terms;
+  logic walk_agrees;
+  logic busy_agrees;
+  logic frame_agrees;
+  logic credit_agrees;
+  logic entries_sane;
+
+  // Window, slot counter and flush state
+  always_comb begin
+    window_agrees = (u_top.u_chain_seq.next_slot_q == next_slot) &&
+        (u_top.u_chain_seq.flushing_q == u_top.u_chain_props_checker.flushing_q) &&
+        (window == track);
+  end
+
+  // Slots, slot tags and sequence numbers of the rounds in the window
+  always_comb begin
+    window_formed = 1'b1;
+    if (shifts_q < 4'(WINDOW)) begin
+      window_formed &= (next_slot == SLOT_W'(shifts_q));
+    end
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (4'(pos) >= shifts_q) begin
+        window_formed &= (track[pos] == '0);
+      end else begin
+        window_formed &= (track[pos].slot == slot_add(next_slot, WINDOW - 1 - pos));
+      end
+      if (track[pos].occupied) begin
+        window_formed &= (track[pos].slot == slot_add(next_slot, WINDOW - 1 - pos)) &&
+            (slot_tag[track[pos].slot].round == !track[pos].abort_marker) &&
+            (slot_tag[track[pos].slot].experiment == track[pos].experiment) &&
+            (slot_tag[track[pos].slot].seq == track[pos].seq);
+      end
+      if (pos + 1 < WINDOW) begin
+        if (track[pos].occupied && !track[pos].abort_marker && !track[pos].first_round) begin
+          window_formed &= track[pos+1].occupied && !track[pos+1].abort_marker &&
+              !track[pos+1].final_round &&
+              (track[pos+1].experiment == track[pos].experiment) &&
+              (track[pos+1].seq + 1'b1 == track[pos].seq) &&
+              (track[pos+1].valid || !track[pos].valid);
+        end
+      end
+    end
+  end
+
+  // Stream state follows the newest entry
+  always_comb begin
+    stream_agrees = (stream_next_q == stream_experiment_q + 1'b1);
+    if (track[0].occupied && !track[0].abort_marker) begin
+      stream_agrees &= (stream_experiment_q == track[0].experiment) &&
+          (stream_seq_q == track[0].seq) && (stream_open_q == !track[0].final_round);
+    end else if (track[0].occupied) begin
+      stream_agrees &= !stream_open_q;
+    end
+    if (stream_open_q) begin
+      stream_agrees &= !u_top.u_chain_seq.flushing_q && track[0].occupied && !track[0].abort_marker && track[0].valid;
+    end
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (track[pos].occupied && ((stream_experiment_q - track[pos].experiment) > EXP_W'(pos))) begin
+        stream_agrees = 1'b0;
+      end
+    end
+  end
+
+  // Marker comparison made a cycle early
+  always_comb begin
+    match_agrees = 1'b1;
+    if (u_top.u_chain_seq.head_match_fresh_q) begin
+      match_agrees = u_top.ingest_seq_head_valid && head_valid_q && !pop_q;
+      for (int pos = 0; pos < WINDOW; pos++) begin
+        match_agrees &= (u_top.u_chain_seq.head_match_q[pos] ==
+                         (window[pos].experiment == head.experiment));
+      end
+    end
+    if (u_top.u_chain_seq.retire_push_q) begin
+      match_agrees &= (u_top.u_chain_seq.u_seq_phase.stage_q == 1'b0);
+    end
+  end
+
+  // Commit queue: its round and marker descriptors are the results still owed
+  always_comb begin
+    logic [EXPECT_COUNT_W-1:0] rank;
+    logic emitted;
+    cq_retire_t descriptor;
+    cq_track_pos_t owed;
+    emitted = (engine == ENGINE_RELEASE);
+    rank = '0;
+    queue_agrees = 1'b1;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      descriptor = desc[2'(desc_head + 2'(i))];
+      if ((3'(i) < desc_count) && (descriptor.valid || descriptor.abort_marker) &&
+          !((i == 0) && emitted)) begin
+        owed = expect_at(commit_count + rank);
+        queue_agrees &= (descriptor.experiment == owed.experiment) &&
+            (descriptor.seq == owed.seq) && (descriptor.valid == owed.valid) &&
+            (descriptor.abort_marker == owed.abort_marker) && (descriptor.cause == owed.cause) &&
+            (descriptor.final_round == owed.final_round) && (descriptor.slot == owed.slot);
+        rank = rank + 1'b1;
+      end
+    end
+    if (u_top.u_chain_seq.retire_push_q && (track[WINDOW-1].valid || track[WINDOW-1].abort_marker)) begin
+      queue_agrees &= (expect_at(commit_count + rank) == track[WINDOW-1]);
+      rank = rank + 1'b1;
+    end
+    queue_agrees &= (commit_count + rank == push_count);
+  end
+
+  // Commit queue order, slots, drain flags and engine position
+  always_comb begin
+    cq_retire_t newest;
+    logic [2:0] z_done;
+    newest = desc[2'(u_top.u_commit.tail_q - 1'b1)];
+    z_done = '0;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      if ((3'(i) < desc_count) && u_top.u_commit.desc_z_drained_q[2'(desc_head + 2'(i))]) begin
+        z_done = z_done + 1'b1;
+      end
+    end
+    queue_terms = '1;
+    queue_terms[0] = (desc_count <= 3'(DESC_DEPTH)) &&
+        (2'(desc_head + 2'(desc_count)) == u_top.u_commit.tail_q) &&
+        (u_top.u_commit.z_ptr_q == 2'(desc_head + 2'(z_done))) &&
+        (u_top.u_commit.x_ptr_q == u_top.u_commit.z_ptr_q);
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      if (3'(i) < desc_count) begin
+        if (int'(shifts_q) - int'(u_top.u_chain_seq.retire_push_q) - (int'(desc_count) - 1 - i) >=
+            WINDOW) begin
+          queue_terms[1] &= (slot_add(desc[2'(desc_head + 2'(i))].slot, int'(desc_count) - 1 - i) ==
+                             (u_top.u_chain_seq.retire_push_q ? slot_add(next_slot, WINDOW - 1) :
+                                                                next_slot));
+        end else begin
+          queue_terms[1] &= (desc[2'(desc_head + 2'(i))] == '0);
+        end
+        queue_terms[1] &= !(desc[2'(desc_head + 2'(i))].final_round &&
+                            desc[2'(desc_head + 2'(i))].fold_live_1) &&
+            (!desc[2'(desc_head + 2'(i))].fold_live_1 || desc[2'(desc_head + 2'(i))].valid) &&
+            (!desc[2'(desc_head + 2'(i))].fold_live_2 || desc[2'(desc_head + 2'(i))].fold_live_1);
+      end
+      if (3'(i) < desc_count) begin
+        queue_terms[2] &= (u_top.u_commit.desc_z_drained_q[2'(desc_head + 2'(i))] == (3'(i) < z_done)) &&
+            (u_top.u_commit.desc_x_drained_q[2'(desc_head + 2'(i))] == (3'(i) < z_done)) &&
+            !(desc[2'(desc_head + 2'(i))].valid && desc[2'(desc_head + 2'(i))].abort_marker);
+      end
+    end
+    queue_terms[12] &= (desc_count - z_done + 3'(u_top.u_chain_seq.retire_push_q) ==
+                        3'(u_top.u_chain_seq.u_seq_phase.stage_q == 1'b0) +
+                        3'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[1] != '0) +
+                        3'(u_top.u_chain_seq.u_seq_phase.seq_commit_drain_z_q));
+    queue_terms[12] &= (u_top.u_chain_seq.u_seq_phase.seq_commit_drain_z_q ==
+                        u_top.u_chain_seq.u_seq_phase.seq_commit_drain_x_q);
+    for (int i = 0; i + 1 < DESC_DEPTH; i++) begin
+      if ((3'(i + 1) < desc_count) && desc[2'(desc_head + 2'(i))].valid) begin
+        queue_terms[13] &= (i == 0) && (engine != ENGINE_IDLE) && (engine != ENGINE_SYN) &&
+            (engine != ENGINE_WAIT_Z);
+      end
+    end
+    if ((desc_count != '0) && head_desc.valid && (engine != ENGINE_IDLE) &&
+        (engine != ENGINE_SYN) && (engine != ENGINE_WAIT_Z)) begin
+      queue_terms[14] &= u_top.u_commit.desc_z_drained_q[desc_head];
+    end
+    if ((desc_count != '0) && !u_top.u_chain_seq.retire_push_q) begin
+      queue_terms[3] &= (newest.slot == track[WINDOW-1].slot) && (newest.valid == track[WINDOW-1].valid) &&
+          (newest.abort_marker == track[WINDOW-1].abort_marker) &&
+          (newest.experiment == track[WINDOW-1].experiment) &&
+          (newest.seq == track[WINDOW-1].seq) &&
+          (newest.fold_live_1 == (track[WINDOW-2].valid && !track[WINDOW-2].first_round)) &&
+          (newest.fold_live_2 == (track[WINDOW-3].valid && !track[WINDOW-3].first_round &&
+                                  !track[WINDOW-2].first_round));
+    end
+    queue_terms[4] &= (u_top.u_commit.tail_z_owed_q ==
+                     ((desc_count != '0) && newest.valid && !(((engine != ENGINE_IDLE) &&
+                       (engine != ENGINE_SYN) && (engine != ENGINE_WAIT_Z)) && (desc_count == 3'd1))));
+    if (engine != ENGINE_IDLE) begin
+      queue_terms[5] &= (desc_count != '0);
+    end
+    if ((engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z) || (engine == ENGINE_WALK_Z) ||
+        (engine == ENGINE_WAIT_X) || (engine == ENGINE_WALK_X)) begin
+      queue_terms[6] &= head_desc.valid && (u_top.u_commit.syn_slot_q == head_desc.slot) &&
+          (u_top.u_commit.capture_bank_q.slot == head_desc.slot) &&
+          (u_top.u_commit.capture_bank_q.side ==
+           (((engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z)) ? 1'(SIDE_Z) : 1'(SIDE_X)));
+    end
+    if ((engine == ENGINE_EMIT) || (engine == ENGINE_RELEASE)) begin
+      queue_terms[7] &= (head_desc.valid || head_desc.abort_marker) || (engine == ENGINE_RELEASE);
+    end
+    if ((engine == ENGINE_EMIT) != u_top.u_commit.commit_obs_valid_q) begin
+      queue_terms[15] = 1'b0;
+    end
+    if ((engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z) ||
+        ((engine == ENGINE_IDLE) && (desc_count != '0) && head_desc.valid)) begin
+      queue_terms[8] &= (desc_count == 3'd1);
+    end
+    if (head_desc.valid && (desc_count != '0) && (engine != ENGINE_EMIT) &&
+        (engine != ENGINE_RELEASE)) begin
+      if (head_desc.fold_live_1) begin
+        queue_terms[9] &= slot_tag[slot_add(head_desc.slot, 1)].round &&
+            (slot_tag[slot_add(head_desc.slot, 1)].experiment == head_desc.experiment) &&
+            (slot_tag[slot_add(head_desc.slot, 1)].seq == head_desc.seq + SEQ_W'(1));
+      end
+      if (head_desc.fold_live_2) begin
+        queue_terms[10] &= head_desc.fold_live_1 && slot_tag[slot_add(head_desc.slot, 2)].round &&
+            (slot_tag[slot_add(head_desc.slot, 2)].experiment == head_desc.experiment) &&
+            (slot_tag[slot_add(head_desc.slot, 2)].seq == head_desc.seq + SEQ_W'(2));
+      end
+      if ((engine == ENGINE_IDLE) || (engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z)) begin
+        queue_terms[11] &= slot_tag[head_desc.slot].round &&
+            (slot_tag[head_desc.slot].experiment == head_desc.experiment) &&
+            (slot_tag[head_desc.slot].seq == head_desc.seq);
+      end
+    end
+    queue_formed = &queue_terms;
+  end
+
+  // Circulant walk belongs to the head descriptor
+  always_comb begin
+    walk_agrees = 1'b1;
+    if (u_top.u_commit.u_commit_walk.index_active_q || u_top.u_commit.u_commit_walk.entry_valid_q ||
+        u_top.u_commit.u_commit_walk.mask_valid_q || u_top.u_commit.u_commit_walk.fold_valid_q) begin
+      walk_agrees = u_top.u_commit.u_commit_walk.running_q;
+    end
+    if (u_top.u_commit.u_commit_walk.running_q) begin
+      walk_agrees &= ((engine == ENGINE_WALK_Z) || (engine == ENGINE_WALK_X)) &&
+          (u_top.u_commit.u_commit_walk.slot_q == head_desc.slot) &&
+          (u_top.u_commit.u_commit_walk.live_1_q == head_desc.fold_live_1) &&
+          (u_top.u_commit.u_commit_walk.live_2_q == head_desc.fold_live_2) &&
+          (u_top.u_commit.u_commit_walk.side_q == (engine == ENGINE_WALK_Z)) &&
+          (u_top.u_commit.walk_side_q == (engine == ENGINE_WALK_Z));
+    end else begin
+      walk_agrees &= (engine != ENGINE_WALK_Z) && (engine != ENGINE_WALK_X);
+    end
+    if (u_top.u_commit.u_commit_walk.fold_valid_q) begin
+      walk_agrees &= (u_top.u_commit.u_commit_walk.fold_bank_q.side ==
+                      u_top.u_commit.u_commit_walk.side_q) &&
+          (((u_top.u_commit.u_commit_walk.fold_bank_q.slot ==
+             slot_add(u_top.u_commit.u_commit_walk.slot_q, 1)) &&
+            u_top.u_commit.u_commit_walk.live_1_q) ||
+           ((u_top.u_commit.u_commit_walk.fold_bank_q.slot ==
+             slot_add(u_top.u_commit.u_commit_walk.slot_q, 2)) &&
+            u_top.u_commit.u_commit_walk.live_2_q));
+    end
+  end
+
+  // Fold-busy counts are the folds still owed by drained descriptors
+  always_comb begin
+    logic [NUM_SIDES-1:0][WINDOW-1:0][2:0] owed;
+    cq_retire_t descriptor;
+    logic [NUM_SIDES-1:0] walked;
+    owed = '0;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      descriptor = desc[2'(desc_head + 2'(i))];
+      walked = '0;
+      if (i == 0) begin
+        walked[SIDE_Z] = (engine == ENGINE_WAIT_X) || (engine == ENGINE_WALK_X) ||
+            (engine == ENGINE_EMIT) || (engine == ENGINE_RELEASE);
+        walked[SIDE_X] = (engine == ENGINE_EMIT) || (engine == ENGINE_RELEASE);
+      end
+      if ((3'(i) < desc_count) && descriptor.valid) begin
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          if (u_top.u_commit.desc_z_drained_q[2'(desc_head + 2'(i))] && !walked[side]) begin
+            if (descriptor.fold_live_1) begin
+              owed[side][slot_add(descriptor.slot, 1)] += 3'd1;
+            end
+            if (descriptor.fold_live_2) begin
+              owed[side][slot_add(descriptor.slot, 2)] += 3'd1;
+            end
+          end
+        end
+      end
+    end
+    busy_agrees = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        busy_agrees &= (3'(u_top.u_commit.busy_count_q[side][slot]) == owed[side][slot]);
+      end
+    end
+  end
+
+  // Frame unit: the result in hand, then the feed-forward queue, oldest first
+  always_comb begin
+    cq_ff_payload_t queued;
+    cq_track_pos_t owed;
+    logic holding;
+    logic [2:0] level;
+    holding = (u_top.u_obs_frame.state_q != FRAME_IDLE) && (u_top.u_obs_frame.state_q != FRAME_OUT);
+    level = u_top.u_obs_frame.u_ff_fifo.level_q;
+    frame_agrees = (level <= 3'(FF_DEPTH));
+    for (int i = 0; i < FF_DEPTH; i++) begin
+      if (3'(i) < level) begin
+        queued = u_top.u_obs_frame.u_ff_fifo.u_ram.mem_q[2'(u_top.u_obs_frame.u_ff_fifo.read_ptr_q + 2'(i))];
+        owed = expect_at(ff_count + EXPECT_COUNT_W'(i));
+        frame_agrees &= (queued.experiment == owed.experiment) && (queued.seq == owed.seq) &&
+            (queued.aborted == owed.abort_marker) && (queued.final_round == owed.final_round);
+      end
+    end
+    frame_agrees &= (2'(u_top.u_obs_frame.u_ff_fifo.read_ptr_q + 2'(level)) ==
+                     u_top.u_obs_frame.u_ff_fifo.write_ptr_q);
+    frame_agrees &= (ff_count + EXPECT_COUNT_W'(level) + EXPECT_COUNT_W'(holding) == commit_count);
+    if (holding || (u_top.u_obs_frame.state_q == FRAME_OUT)) begin
+      owed = expect_at(commit_count - 1'b1);
+      frame_agrees &= (u_top.u_obs_frame.result_q.experiment == owed.experiment) &&
+          (u_top.u_obs_frame.result_q.seq == owed.seq) &&
+          (u_top.u_obs_frame.result_q.abort_marker == owed.abort_marker) &&
+          (u_top.u_obs_frame.result_q.round_valid == owed.valid) &&
+          (u_top.u_obs_frame.result_q.cause == owed.cause) &&
+          (u_top.u_obs_frame.result_q.final_round == owed.final_round);
+    end
+    frame_agrees &= (record_count == commit_count -
+                     EXPECT_COUNT_W'(holding || ((u_top.u_obs_frame.state_q == FRAME_OUT) &&
+                                                 u_top.u_obs_frame.plan_q[0])));
+    if (u_top.u_obs_frame.state_q != FRAME_OUT) begin
+      frame_agrees &= (u_top.u_obs_frame.plan_q == '0);
+    end else begin
+      frame_agrees &= (u_top.u_obs_frame.plan_q != '0) &&
+          (!u_top.u_obs_frame.plan_q[4] || (u_top.u_obs_frame.result_q.round_valid &&
+                                           u_top.u_obs_frame.result_q.final_round));
+    end
+  end
+
+  // Owed results and window positions are well formed
+  always_comb begin
+    logic [EXPECT_COUNT_W-1:0] oldest;
+    cq_track_pos_t owed;
+    oldest = ((push_count - ff_count) > (push_count - record_count)) ? ff_count : record_count;
+    entries_sane = ((push_count - oldest) <= EXPECT_COUNT_W'(FF_DEPTH + 1)) &&
+        ((push_count - commit_count) <= (push_count - oldest)) &&
+        ((push_count - ff_count) <= EXPECT_COUNT_W'(FF_DEPTH));
+    for (int i = 0; i < 8; i++) begin
+      if (EXPECT_COUNT_W'(i) < push_count - oldest) begin
+        owed = expect_at(oldest + EXPECT_COUNT_W'(i));
+        entries_sane &= owed.occupied && (owed.valid != owed.abort_marker) &&
+            (owed.abort_marker == (owed.cause != CAUSE_NONE)) &&
+            (!owed.abort_marker || (!owed.final_round && !owed.first_round));
+      end
+    end
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (track[pos].abort_marker) begin
+        entries_sane &= track[pos].occupied && !track[pos].valid && !track[pos].first_round &&
+            !track[pos].final_round && (track[pos].cause != CAUSE_NONE);
+      end else begin
+        entries_sane &= (track[pos].cause == CAUSE_NONE);
+      end
+      if (!track[pos].occupied) begin
+        entries_sane &= !track[pos].valid && !track[pos].abort_marker &&
+            !track[pos].first_round && !track[pos].final_round;
+      end
+    end
+  end
+
+  // Feed-forward credits and reservations
+  logic [EXPECT_COUNT_W-1:0] ff_owed;
+
+  assign ff_owed = push_count - ff_count;
+  assign credit_agrees = (32'(u_top.u_chain_seq.ff_credit_q) + 32'(ff_owed) == 32'(FF_DEPTH));
+
+  always_comb begin
+    if (u_top.u_chain_props_checker.checking) begin
+      h_window_agrees : assert (window_agrees);
+      h_window_formed : assert (window_formed);
+      h_stream_agrees : assert (stream_agrees);
+      h_match_agrees : assert (match_agrees);
+      h_queue_agrees : assert (queue_agrees);
+      h_queue_formed : assert (queue_formed);
+      h_walk_agrees : assert (walk_agrees);
+      h_busy_agrees : assert (busy_agrees);
+      h_frame_agrees : assert (frame_agrees);
+      h_credit_agrees : assert (credit_agrees);
+      h_entries_sane : assert (entries_sane);
+    end
+  end
+
+endmodule

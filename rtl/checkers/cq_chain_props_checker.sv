@@ -1,0 +1,438 @@
+// Chain ordering, isolation and flush checker
+
+module cq_chain_props_checker
+  import cq_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               enable,
+    input logic               clear_flush,
+    input cq_round_entry_t    ingest_seq_head,
+    input logic               seq_ingest_pop,
+    input logic               shift_fire,
+    input cq_seq_proc_t       seq_proc_ctrl,
+    input logic               commit_obs_valid,
+    input logic               obs_commit_ready,
+    input cq_commit_t         commit_obs_data,
+    input logic        [ 2:0] commit_state,
+    input logic               capture_z,
+    input logic               capture_x,
+    input cq_bank_t           commit_store_capture_bank,
+    input logic [SLOT_W-1:0]  commit_store_syn_slot,
+    input cq_syn_fold_t       commit_store_fold,
+    input logic               record_push,
+    input cq_record_t         record_push_data,
+    input logic               obs_dma_record_valid,
+    input logic               dma_obs_record_ready,
+    input logic               ff_valid,
+    input logic               ff_ready,
+    input cq_ff_payload_t     ff_payload
+);
+
+  localparam int unsigned EXPECT_DEPTH = 8;
+  localparam int unsigned EXPECT_W = $clog2(EXPECT_DEPTH);
+  localparam int unsigned FLUSH_LIMIT = WINDOW * FLUSH_INTERVAL;
+  localparam int unsigned AGE_W = $clog2(FLUSH_LIMIT + 2);
+  localparam logic [2:0] ENGINE_SYN = 3'd1;
+
+  // Entry as the window holds it
+  typedef struct packed {
+    logic              occupied;
+    logic              valid;
+    logic              first_round;
+    logic              final_round;
+    logic              abort_marker;
+    cq_cause_e         cause;
+    logic [EXP_W-1:0]  experiment;
+    logic [SEQ_W-1:0]  seq;
+    logic [SLOT_W-1:0] slot;
+  } cq_track_pos_t;
+
+  // Round of a physical slot, kept until the slot is refilled
+  typedef struct packed {
+    logic             round;
+    logic [EXP_W-1:0] experiment;
+    logic [SEQ_W-1:0] seq;
+  } cq_track_slot_t;
+
+  // Check only once a first reset has cleared the design. The flag starts at zero before
+  // any reset, so it carries an initial value on purpose.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checking;
+
+  cq_track_pos_t  [      WINDOW-1:0] track_q;
+  cq_track_pos_t  [      WINDOW-1:0] track_d;
+  cq_track_pos_t                     entering;
+  cq_track_slot_t [      WINDOW-1:0] slot_tag_q;
+  logic           [      SLOT_W-1:0] next_slot_q;
+  logic                              flushing_q;
+
+  // Expected results in commit order, with one read pointer per observation point
+  cq_track_pos_t  [EXPECT_DEPTH-1:0] expect_q;
+  logic           [      EXPECT_W:0] push_count_q;
+  logic           [      EXPECT_W:0] commit_count_q;
+  logic           [      EXPECT_W:0] record_count_q;
+  logic           [      EXPECT_W:0] ff_count_q;
+  logic           [      EXPECT_W:0] ff_pending;
+  logic                              expect_push;
+  cq_track_pos_t                     commit_entry;
+  cq_track_pos_t                     record_entry;
+  cq_track_pos_t                     record_last_entry;
+  cq_track_pos_t                     ff_entry;
+
+  // Flush of a final round with idle input
+  logic                              flush_track_q;
+  logic                              flush_ff_done_q;
+  logic                              flush_end_done_q;
+  logic           [       AGE_W-1:0] flush_age_q;
+  logic           [       EXP_W-1:0] flush_experiment_q;
+  logic           [       SEQ_W-1:0] flush_seq_q;
+  logic                              flush_ff_now;
+  logic                              flush_end_now;
+  logic                              flush_abandon;
+
+  // Observation points
+  logic                              commit_taken;
+  logic                              ff_taken;
+  logic                              record_first;
+  logic                              record_end;
+  logic                              marker_entered_q;
+  logic           [       EXP_W-1:0] marker_experiment_q;
+
+  // Property terms
+  logic                              commit_match;
+  logic                              ff_match;
+  logic                              record_match;
+  logic                              end_match;
+  logic                              window_match;
+  logic                              window_isolated;
+  logic                              abort_cleared;
+  logic                              fold_isolated;
+  logic                              syn_isolated;
+  logic                              capture_isolated;
+  logic                              empty_behind_end;
+  logic                              flush_in_time;
+  logic                              pending_bounded;
+
+  logic                              unused_fields;
+
+  assign unused_fields = ^{ingest_seq_head.events, commit_obs_data.faults,
+                           commit_obs_data.residual, commit_obs_data.cause,
+                           commit_obs_data.first_round, record_push_data.body, ff_payload.frame,
+                           ff_payload.flips, commit_store_fold.row, commit_store_fold.mask};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
+  // Form the entering position
+  always_comb begin
+    entering = '0;
+    entering.slot = next_slot_q;
+    if (seq_ingest_pop) begin
+      entering.occupied = 1'b1;
+      entering.valid = !ingest_seq_head.abort_marker;
+      entering.first_round = !ingest_seq_head.abort_marker && ingest_seq_head.first_round;
+      entering.final_round = !ingest_seq_head.abort_marker && ingest_seq_head.final_round;
+      entering.abort_marker = ingest_seq_head.abort_marker;
+      entering.cause = ingest_seq_head.abort_marker ? ingest_seq_head.cause : CAUSE_NONE;
+      entering.experiment = ingest_seq_head.experiment;
+      entering.seq = ingest_seq_head.seq;
+    end
+  end
+
+  // Shift the window and clear the rounds of an aborted experiment
+  always_comb begin
+    track_d = track_q;
+    if (shift_fire) begin
+      track_d[0] = entering;
+      for (int pos = 1; pos < WINDOW; pos++) begin
+        track_d[pos] = track_q[pos-1];
+        if (entering.abort_marker && (track_q[pos-1].experiment == entering.experiment)) begin
+          track_d[pos].valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign expect_push = shift_fire && (track_d[WINDOW-1].valid || track_d[WINDOW-1].abort_marker);
+
+  // Observation points
+  assign commit_taken = commit_obs_valid && obs_commit_ready;
+  assign ff_taken = ff_valid && ff_ready;
+  assign record_first = record_push && ((record_push_data.header.record_type == RECORD_ROUND) ||
+                                        (record_push_data.header.record_type == RECORD_ERROR));
+  assign record_end = record_push && (record_push_data.header.record_type == RECORD_END);
+
+  assign commit_entry = expect_q[commit_count_q[EXPECT_W-1:0]];
+  assign record_entry = expect_q[record_count_q[EXPECT_W-1:0]];
+  assign record_last_entry = expect_q[record_count_q[EXPECT_W-1:0]-1'b1];
+  assign ff_entry = expect_q[ff_count_q[EXPECT_W-1:0]];
+  assign ff_pending = push_count_q - ff_count_q;
+
+  // Window and slot tracking
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      track_q <= '0;
+      marker_entered_q <= 1'b0;
+    end else begin
+      track_q <= track_d;
+      marker_entered_q <= shift_fire && entering.abort_marker;
+      if (shift_fire) begin
+        marker_experiment_q <= entering.experiment;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_slot_q <= '0;
+      flushing_q <= 1'b0;
+      slot_tag_q <= '0;
+    end else if (shift_fire) begin
+      next_slot_q <= (next_slot_q == SLOT_W'(WINDOW - 1)) ? '0 : next_slot_q + 1'b1;
+      slot_tag_q[next_slot_q].round <= entering.valid;
+      slot_tag_q[next_slot_q].experiment <= entering.experiment;
+      slot_tag_q[next_slot_q].seq <= entering.seq;
+      if (seq_ingest_pop) begin
+        flushing_q <= entering.abort_marker || entering.final_round;
+      end
+    end
+  end
+
+  // Expected results, emptied by a clear apart from a transfer on offer
+  always_ff @(posedge clk) begin
+    if (expect_push) begin
+      expect_q[push_count_q[EXPECT_W-1:0]] <= track_d[WINDOW-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_count_q <= '0;
+      commit_count_q <= '0;
+      record_count_q <= '0;
+      ff_count_q <= '0;
+    end else if (clear_flush) begin
+      push_count_q <= (ff_valid && !ff_ready) ? ff_count_q + 1'b1 : ff_count_q;
+      commit_count_q <= (ff_valid && !ff_ready) ? ff_count_q + 1'b1 : ff_count_q;
+      record_count_q <= (ff_valid && !ff_ready) ? ff_count_q + 1'b1 : ff_count_q;
+    end else begin
+      push_count_q <= push_count_q + (EXPECT_W + 1)'(expect_push);
+      commit_count_q <= commit_count_q + (EXPECT_W + 1)'(commit_taken);
+      record_count_q <= record_count_q + (EXPECT_W + 1)'(record_first);
+      ff_count_q <= ff_count_q + (EXPECT_W + 1)'(ff_taken);
+    end
+  end
+
+  // Results leave in commit order, each exactly once
+  assign commit_match = (commit_count_q != push_count_q) &&
+      (commit_obs_data.experiment == commit_entry.experiment) &&
+      (commit_obs_data.seq == commit_entry.seq) &&
+      (commit_obs_data.abort_marker == commit_entry.abort_marker) &&
+      (commit_obs_data.round_valid == commit_entry.valid) &&
+      (commit_obs_data.final_round == commit_entry.final_round);
+
+  assign ff_match = (ff_count_q != push_count_q) &&
+      (ff_payload.experiment == ff_entry.experiment) && (ff_payload.seq == ff_entry.seq) &&
+      (ff_payload.aborted == ff_entry.abort_marker) &&
+      (ff_payload.final_round == ff_entry.final_round);
+
+  assign record_match = (record_count_q != push_count_q) &&
+      (record_push_data.header.record_type ==
+       (record_entry.abort_marker ? RECORD_ERROR : RECORD_ROUND)) &&
+      (record_push_data.header.experiment == record_entry.experiment) &&
+      (record_push_data.header.seq == record_entry.seq) &&
+      (record_push_data.header.aborted == record_entry.abort_marker) &&
+      (record_push_data.header.cause == record_entry.cause);
+
+  assign end_match = record_last_entry.valid && record_last_entry.final_round &&
+      (record_push_data.header.experiment == record_last_entry.experiment) &&
+      (record_push_data.header.seq == record_last_entry.seq);
+
+  assign pending_bounded = (ff_pending <= (EXPECT_W + 1)'(FF_DEPTH));
+
+  // Window flags seen by the processors match the entered rounds
+  always_comb begin
+    window_match = 1'b1;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      window_match &= (seq_proc_ctrl.window[pos].valid == track_q[pos].valid) &&
+          (seq_proc_ctrl.window[pos].first_round == track_q[pos].first_round) &&
+          (seq_proc_ctrl.window[pos].final_round == track_q[pos].final_round) &&
+          (seq_proc_ctrl.window[pos].abort_marker == track_q[pos].abort_marker) &&
+          (seq_proc_ctrl.window[pos].slot == track_q[pos].slot);
+    end
+  end
+
+  // Rounds that the live-edge rule joins belong to one experiment
+  always_comb begin
+    window_isolated = 1'b1;
+    for (int newer = 0; newer < WINDOW; newer++) begin
+      for (int older = newer + 1; older < WINDOW; older++) begin
+        logic first_between;
+        first_between = 1'b0;
+        for (int pos = newer; pos < older; pos++) begin
+          first_between |= seq_proc_ctrl.window[pos].first_round;
+        end
+        if (seq_proc_ctrl.window[newer].valid && seq_proc_ctrl.window[older].valid &&
+            !first_between) begin
+          window_isolated &= (track_q[newer].experiment == track_q[older].experiment);
+        end
+      end
+    end
+  end
+
+  // An entered marker leaves no round of its experiment valid
+  always_comb begin
+    abort_cleared = 1'b1;
+    for (int pos = 1; pos < WINDOW; pos++) begin
+      abort_cleared &= !(seq_proc_ctrl.window[pos].valid &&
+                         (track_q[pos].experiment == marker_experiment_q));
+    end
+  end
+
+  // Folds, syndrome copies and captures stay with the committing round
+  always_comb begin
+    logic [SLOT_W-1:0] distance;
+    logic [SLOT_W-1:0] target;
+    target = commit_store_fold.bank.slot;
+    distance = (target >= commit_entry.slot) ? target - commit_entry.slot :
+        SLOT_W'(WINDOW) - commit_entry.slot + target;
+    fold_isolated = (commit_count_q != push_count_q) && commit_entry.valid &&
+        ((distance == SLOT_W'(1)) || (distance == SLOT_W'(2))) && slot_tag_q[target].round &&
+        (slot_tag_q[target].experiment == commit_entry.experiment) &&
+        (slot_tag_q[target].seq == commit_entry.seq + SEQ_W'(distance));
+  end
+
+  assign syn_isolated = (commit_count_q != push_count_q) && commit_entry.valid &&
+      (commit_store_syn_slot == commit_entry.slot) &&
+      slot_tag_q[commit_entry.slot].round &&
+      (slot_tag_q[commit_entry.slot].experiment == commit_entry.experiment) &&
+      (slot_tag_q[commit_entry.slot].seq == commit_entry.seq);
+
+  assign capture_isolated = (commit_count_q != push_count_q) && commit_entry.valid &&
+      (commit_store_capture_bank.slot == commit_entry.slot) &&
+      (commit_store_capture_bank.side == (capture_z ? 1'(SIDE_Z) : 1'(SIDE_X)));
+
+  // Empty rounds enter only behind the end of an experiment
+  assign empty_behind_end = flushing_q;
+
+  // Track a final round that enters with the input idle until its outputs leave
+  assign flush_ff_now = ff_taken && (ff_payload.experiment == flush_experiment_q) &&
+      (ff_payload.seq == flush_seq_q) && ff_payload.final_round;
+  assign flush_end_now = record_end && (record_push_data.header.experiment == flush_experiment_q) &&
+      (record_push_data.header.seq == flush_seq_q);
+  assign flush_abandon = !enable || clear_flush || (ff_valid && !ff_ready) ||
+      (obs_dma_record_valid && !dma_obs_record_ready) || (seq_ingest_pop && !entering.final_round);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_track_q <= 1'b0;
+      flush_ff_done_q <= 1'b0;
+      flush_end_done_q <= 1'b0;
+      flush_age_q <= '0;
+    end else if (shift_fire && entering.final_round) begin
+      flush_track_q <= 1'b1;
+      flush_ff_done_q <= 1'b0;
+      flush_end_done_q <= 1'b0;
+      flush_age_q <= '0;
+      flush_experiment_q <= entering.experiment;
+      flush_seq_q <= entering.seq;
+    end else if (flush_track_q) begin
+      if (flush_abandon || ((flush_ff_done_q || flush_ff_now) &&
+                            (flush_end_done_q || flush_end_now))) begin
+        flush_track_q <= 1'b0;
+      end
+      flush_ff_done_q <= flush_ff_done_q || flush_ff_now;
+      flush_end_done_q <= flush_end_done_q || flush_end_now;
+      if (flush_age_q != '1) begin
+        flush_age_q <= flush_age_q + 1'b1;
+      end
+    end
+  end
+
+  assign flush_in_time = (flush_age_q < AGE_W'(FLUSH_LIMIT));
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_commit_order : assert (!commit_taken || commit_match);
+      a_ff_order : assert (!ff_taken || ff_match);
+      a_record_order : assert (!record_first || record_match);
+      a_end_record : assert (!record_end || end_match);
+      a_pending_bounded : assert (pending_bounded);
+      a_window_flags : assert (window_match);
+      a_window_isolated : assert (window_isolated);
+      a_abort_cleared : assert (!marker_entered_q || abort_cleared);
+      a_fold_isolated : assert (!commit_store_fold.valid || fold_isolated);
+      a_syn_isolated : assert ((commit_state != ENGINE_SYN) || syn_isolated);
+      a_capture_isolated : assert (!(capture_z || capture_x) || capture_isolated);
+      a_empty_behind_end : assert (!(shift_fire && !seq_ingest_pop) || empty_behind_end);
+      a_flush_bound : assert (!flush_track_q || flush_in_time);
+    end
+  end
+`else
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!checking) commit_taken |-> commit_match)
+  else $error("chain props: commit result out of entry order, repeated or not expected");
+
+  a_ff_order :
+  assert property (@(posedge clk) disable iff (!checking) ff_taken |-> ff_match)
+  else $error("chain props: feed-forward transfer out of commit order, repeated or lost");
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!checking) record_first |-> record_match)
+  else $error("chain props: round or error record out of commit order");
+
+  a_end_record :
+  assert property (@(posedge clk) disable iff (!checking) record_end |-> end_match)
+  else $error("chain props: end record without the final round's records before it");
+
+  a_pending_bounded :
+  assert property (@(posedge clk) disable iff (!checking) pending_bounded)
+  else $error("chain props: more results owed than feed-forward credits");
+
+  a_window_flags :
+  assert property (@(posedge clk) disable iff (!checking) window_match)
+  else $error("chain props: window flags differ from the entered rounds");
+
+  a_window_isolated :
+  assert property (@(posedge clk) disable iff (!checking) window_isolated)
+  else $error("chain props: live-edge rule joins rounds of two experiments");
+
+  a_abort_cleared :
+  assert property (@(posedge clk) disable iff (!checking) marker_entered_q |-> abort_cleared)
+  else $error("chain props: round of an aborted experiment still valid");
+
+  a_fold_isolated :
+  assert property (@(posedge clk) disable iff (!checking)
+      commit_store_fold.valid |-> fold_isolated)
+  else $error("chain props: fold into a round that is not one or two younger in its experiment");
+
+  a_syn_isolated :
+  assert property (@(posedge clk) disable iff (!checking)
+      (commit_state == ENGINE_SYN) |-> syn_isolated)
+  else $error("chain props: residual copied from another round's syndromes");
+
+  a_capture_isolated :
+  assert property (@(posedge clk) disable iff (!checking)
+      (capture_z || capture_x) |-> capture_isolated)
+  else $error("chain props: capture of another round's bank");
+
+  a_empty_behind_end :
+  assert property (@(posedge clk) disable iff (!checking)
+      shift_fire && !seq_ingest_pop |-> empty_behind_end)
+  else $error("chain props: empty round outside a flush");
+
+  a_flush_bound :
+  assert property (@(posedge clk) disable iff (!checking) flush_track_q |-> flush_in_time)
+  else $error("chain props: final round not out within the flush bound");
+`endif
+
+endmodule
