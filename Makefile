@@ -58,7 +58,7 @@ define step
 	fi
 endef
 
-.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci elab \
+.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci elab formal \
 	sim-verilator synth pnr tool-versions check-lists clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
 
@@ -77,6 +77,7 @@ help:
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
 	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
 	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store and window_proc)"
+	@echo "make formal        the chain proofs on the reduced build, summary in build/formal/summary.txt"
 	@echo "make tool-versions versions of the tools in use"
 
 # File lists must name only files that exist
@@ -130,6 +131,10 @@ mutants:
 
 mutants-ci:
 	@SIM_TEST="$(SIM_TEST)" MUTANT_JOBS=$(JOBS) dv/scripts/run_mutants.sh $(MUTANT_UNITS)
+
+# Chain proofs on the reduced build
+formal:
+	@FORMAL_BUILD=$(BUILD)/formal dv/formal/run_formal.sh
 
 # Decoding accuracy of use case 3
 accuracy:

@@ -9,6 +9,7 @@ checkers/cq_chain_seq_checker.sv
 checkers/cq_commit_checker.sv
 checkers/cq_obs_frame_checker.sv
 checkers/cq_fifo_checker.sv
+checkers/cq_chain_props_checker.sv
 
 // Binds
 checkers/cq_binds_common.sv
@@ -16,3 +17,4 @@ checkers/cq_binds_frontend.sv
 checkers/cq_binds_store.sv
 checkers/cq_binds_proc.sv
 checkers/cq_binds_chain.sv
+checkers/cq_binds_props.sv

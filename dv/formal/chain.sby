@@ -1,32 +1,22 @@
 [tasks]
-bmc
-safety_pdr
-safety_ind
+safety
 flush
 
 [options]
 mode prove
-bmc: mode bmc
-bmc: depth 60
-safety_ind: depth 2
-flush: depth 40
+safety: depth 2
 
 [engines]
-safety_pdr: abc pdr
-safety_ind: smtbmc bitwuzla
-bmc: smtbmc yices
+safety: smtbmc bitwuzla
 flush: abc pdr
 
 [script]
-safety_pdr: read_slang -DFORMAL --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior --top cq_formal_chain -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
-safety_ind: read_slang -DFORMAL --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior --top cq_formal_chain -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
-bmc: read_slang -DFORMAL --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior --top cq_formal_chain -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
-flush: read_slang -DFORMAL -DCQ_FORMAL_FAIR --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior --top cq_formal_chain -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
+safety: read_slang -DFORMAL --top cq_formal_chain --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
+flush: read_slang -DFORMAL -DCQ_FORMAL_FAIR --top cq_formal_chain --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
 cutpoint -blackbox
 hierarchy -top cq_formal_chain
-safety_pdr: chformal -assert -remove c:*.a_flush_bound
-safety_ind: chformal -assert -remove c:*.a_flush_bound
-bmc: chformal -assert -remove c:*.a_flush_bound
+safety: chformal -assert -remove c:*.a_flush_bound
+flush: chformal -assert -remove c:h_* c:*.a_commit_order c:*.a_ff_order c:*.a_record_order c:*.a_end_record c:*.a_pending_bounded c:*.a_window_flags c:*.a_window_isolated c:*.a_abort_cleared c:*.a_fold_isolated c:*.a_syn_isolated c:*.a_capture_isolated c:*.a_empty_behind_end
 prep -top cq_formal_chain
 
 [files]

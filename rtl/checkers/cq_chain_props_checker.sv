@@ -87,8 +87,9 @@ module cq_chain_props_checker
   logic                              flush_ff_done_q;
   logic                              flush_end_done_q;
   logic           [       AGE_W-1:0] flush_age_q;
-  logic           [       EXP_W-1:0] flush_experiment_q;
-  logic           [       SEQ_W-1:0] flush_seq_q;
+  logic           [      POS_W-1:0] flush_position_q;
+  logic                              flush_pushed_q;
+  logic           [      EXPECT_W:0] flush_index_q;
   logic                              flush_ff_now;
   logic                              flush_end_now;
   logic                              flush_abandon;
@@ -323,11 +324,12 @@ module cq_chain_props_checker
   // Empty rounds enter only behind the end of an experiment
   assign empty_behind_end = flushing_q;
 
-  // Track a final round that enters with the input idle until its outputs leave
-  assign flush_ff_now = ff_taken && (ff_payload.experiment == flush_experiment_q) &&
-      (ff_payload.seq == flush_seq_q) && ff_payload.final_round;
-  assign flush_end_now = record_end && (record_push_data.header.experiment == flush_experiment_q) &&
-      (record_push_data.header.seq == flush_seq_q);
+  // Track a final round that enters with the input idle until its outputs leave. Its
+  // result is found by its place in the expected results, which the ordering properties
+  // tie to its experiment and sequence number.
+  assign flush_ff_now = flush_pushed_q && ff_taken && (ff_count_q == flush_index_q);
+  assign flush_end_now = flush_pushed_q && record_end &&
+      (record_count_q - 1'b1 == flush_index_q);
   assign flush_abandon = !enable || clear_flush || (ff_valid && !ff_ready) ||
       (obs_dma_record_valid && !dma_obs_record_ready) || (seq_ingest_pop && !entering.final_round);
 
@@ -337,13 +339,16 @@ module cq_chain_props_checker
       flush_ff_done_q <= 1'b0;
       flush_end_done_q <= 1'b0;
       flush_age_q <= '0;
+      flush_position_q <= '0;
+      flush_pushed_q <= 1'b0;
+      flush_index_q <= '0;
     end else if (shift_fire && entering.final_round) begin
       flush_track_q <= 1'b1;
       flush_ff_done_q <= 1'b0;
       flush_end_done_q <= 1'b0;
       flush_age_q <= '0;
-      flush_experiment_q <= entering.experiment;
-      flush_seq_q <= entering.seq;
+      flush_position_q <= '0;
+      flush_pushed_q <= 1'b0;
     end else if (flush_track_q) begin
       if (flush_abandon || ((flush_ff_done_q || flush_ff_now) &&
                             (flush_end_done_q || flush_end_now))) begin
@@ -353,6 +358,13 @@ module cq_chain_props_checker
       flush_end_done_q <= flush_end_done_q || flush_end_now;
       if (flush_age_q != '1) begin
         flush_age_q <= flush_age_q + 1'b1;
+      end
+      if (shift_fire && !flush_pushed_q) begin
+        flush_position_q <= flush_position_q + 1'b1;
+        if (flush_position_q == POS_W'(WINDOW - 2)) begin
+          flush_pushed_q <= 1'b1;
+          flush_index_q <= push_count_q;
+        end
       end
     end
   end

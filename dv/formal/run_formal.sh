@@ -1,0 +1,109 @@
+#!/usr/bin/env bash
+# Formal proof runner
+set -uo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
+formal=$root/dv/formal
+build=${FORMAL_BUILD:-$root/build/formal}
+task_timeout=${FORMAL_TIMEOUT:-540}
+tasks=(safety flush)
+summary=$build/summary.txt
+
+if ! command -v sby > /dev/null; then
+  echo "formal: sby is not installed, so no proof can run"
+  exit 1
+fi
+
+rm -rf "$build"
+mkdir -p "$build"
+
+# Start every task with its own time limit
+declare -A started=()
+for task in "${tasks[@]}"; do
+  echo "formal: start $task"
+  started[$task]=$SECONDS
+  (
+    cd "$formal" &&
+      timeout --kill-after=30 "$task_timeout" sby -f chain.sby -d "$build/$task" "$task" \
+        > "$build/$task.log" 2>&1
+    echo $? > "$build/$task.rc"
+  ) &
+done
+
+# Report each task as it ends
+declare -A seconds=()
+remaining=${#tasks[@]}
+while ((remaining > 0)); do
+  sleep 5
+  for task in "${tasks[@]}"; do
+    if [[ -z ${seconds[$task]+set} && -f $build/$task.rc ]]; then
+      seconds[$task]=$((SECONDS - started[$task]))
+      status=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
+      echo "formal: $task ${status:-NO STATUS} (${seconds[$task]} s)"
+      remaining=$((remaining - 1))
+    fi
+  done
+done
+wait
+
+# Properties of each task, from the assertion labels
+labels() {
+  grep -hoE '^\s+[ah]_[a-z_]+ : assert' "$root/rtl/checkers/cq_chain_props_checker.sv" \
+    "$formal/cq_formal_chain.sv" | awk '{print $1}' | sort -u
+}
+
+engine_of() {
+  sed -n '/^\[engines\]/,/^\[/p' "$formal/chain.sby" | awk -v task="$1:" '$1 == task {$1 = ""; sub(/^ /, ""); print}'
+}
+
+depth_of() {
+  sed -n '/^\[options\]/,/^\[/p' "$formal/chain.sby" | awk -v task="$1:" '$1 == task && $2 == "depth" {print $3}'
+}
+
+status=0
+{
+  printf '%-22s %-7s %-18s %-8s %-34s %s\n' property task engine result depth seconds
+  for task in "${tasks[@]}"; do
+    log=$build/$task.log
+    result=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
+    engine=$(engine_of "$task")
+    case $engine in
+      smtbmc*) depth="unbounded, k-induction k = $(depth_of "$task")" ;;
+      abc\ pdr) depth="unbounded, property directed" ;;
+      *) depth="unknown engine" ;;
+    esac
+    if [[ ! -r $log || -z $result ]]; then
+      result=NOLOG
+    elif [[ $(cat "$build/$task.rc" 2> /dev/null) == 124 ]]; then
+      result=TIMEOUT
+    fi
+    [[ $result == PASS ]] || status=1
+    # The task proves every label that its script keeps
+    removed=$(sed -n "s/^$task: chformal -assert -remove //p" "$formal/chain.sby")
+    for label in $(labels); do
+      kept=1
+      for pattern in $removed; do
+        pattern=${pattern#c:}
+        pattern=${pattern#\*.}
+        # shellcheck disable=SC2053
+        [[ $label == $pattern ]] && kept=0
+      done
+      ((kept)) || continue
+      shown=$result
+      if [[ $result != PASS ]] && grep -q "failed assertion.*[.\\]$label at" "$log" 2> /dev/null; then
+        shown=FAIL
+      elif [[ $result != PASS ]]; then
+        shown="$result (undecided)"
+      fi
+      printf '%-22s %-7s %-18s %-8s %-34s %s\n' "$label" "$task" "$engine" "$shown" "$depth" \
+        "${seconds[$task]:-}"
+    done
+  done
+} > "$summary"
+
+cat "$summary"
+if ((status)); then
+  echo "formal: FAILED, logs in ${build#"$root"/}"
+  exit 1
+fi
+echo "formal: every proof passed"
