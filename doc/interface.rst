@@ -85,9 +85,6 @@ Ports
      - 1
      - interrupt, level, active high
 
-The result DMA is not built yet. Until it is, the AXI4 master keeps ``awvalid`` and
-``wvalid`` low and ``bready`` low, and records are formed but not written.
-
 Syndrome stream
 ---------------
 
@@ -111,6 +108,10 @@ A round is three 64-bit beats with ``tlast`` on the third. The three beats form 
      - 80 X syndrome bits, check ``b * 16 + t`` at bit ``32 + b * 16 + t``
    * - 191:112
      - 80 Z syndrome bits
+
+In the reduced build (8 checks per side) the X syndrome takes bits 39:32 and the Z syndrome
+bits 47:40, with check ``b * 4 + t`` at bit ``32 + b * 4 + t`` of its side, and the bits above
+are reserved.
 
 The syndromes are raw measurement outcomes. The block forms the detection events. A round
 that breaks the rules of :doc:`decoder` (Ingest) aborts its experiment, and the block
@@ -213,30 +214,103 @@ none), the abort flag and the cause. All other header and body bits are 0.
 Record ring
 -----------
 
-The result DMA is not built yet. This section gives the rules that it must follow, so that
-software and tests can be written against them.
+Records are written into a ring in host memory. The ring starts at ``RING_BASE``, which is
+aligned to 32 bytes, and holds ``2^RING_SIZE`` records, with ``RING_SIZE`` from 2 to 20.
+Record ``i`` of the ring is at ``RING_BASE + 32 * i``. The host owns ``RING_HEAD``, the index
+of the next record it will read, and the block owns ``RING_TAIL``, the index after the last
+record it has written. Both count modulo the ring size, and only their low ``RING_SIZE``
+bits are used. The ring is empty when they are equal. One record of the ring is always left
+unused, so a ring of ``2^RING_SIZE`` records holds at most ``2^RING_SIZE - 1`` unread
+records.
 
-Records are written into a ring in host memory. The ring starts at ``RING_BASE`` and holds
-``2^RING_SIZE`` records. The host owns ``RING_HEAD``, the index of the next record it will
-read, and the block owns ``RING_TAIL``, the index after the last record it has written. The
-ring is empty when they are equal.
+Write bursts
+~~~~~~~~~~~~
 
-Records leave in commit order, in bursts of up to four records (16 beats of 64 bits,
-``awsize`` 3, INCR). A burst never crosses a 4 KiB boundary or the end of the ring. Its
-address is issued only when all its records are in the block's record queue, so the write
-data never waits for a record. At most four bursts are in flight, counted from the address
-handshake to the write response.
+Records leave in commit order. A burst carries 1 to 4 whole records, so ``awlen`` is
+``4n - 1`` for ``n`` records. Every burst has ``awid`` 0, ``awsize`` 3 (8 bytes), ``awburst``
+INCR, ``awcache`` 0011, ``awprot`` 000 and every ``wstrb`` bit set. ``bready`` is high
+whenever the block is out of reset.
 
-The block keeps an issue pointer that advances when a burst's address is issued. The ring
-is full when the issue pointer plus the next burst would reach ``RING_HEAD``, and the DMA
-then waits. An OKAY write response advances ``RING_TAIL`` past the burst's records, in
-issue order.
+The block keeps an issue pointer beside ``RING_TAIL``. A burst is issued in the cycle that
+``awvalid`` rises, and the issue pointer then advances past its records, so records in
+flight count as used. A burst starts at the issue pointer and takes the oldest buffered
+records that are not yet in a burst. Its limit ``L`` is the smallest of these:
 
-A write response other than OKAY sets ``ERR_STATUS.DMA response error``, freezes
-``RING_TAIL``, and counts the records of every burst in flight as dropped. New records are
-then dropped and counted until software clears the error bit. The DMA restarts issuing at
-``RING_TAIL`` only after every burst issued before the error has returned its response, and
-none of those responses moves the tail. A bus error never stops the decoder.
+* four records,
+* the records left before the next 4 KiB boundary,
+* the records left before the end of the ring,
+* the free room, which is ``2^RING_SIZE - 1`` minus the records from ``RING_HEAD`` to the
+  issue pointer.
+
+With ``k`` such records buffered, the address is issued with ``n = L`` records when ``k``
+is at least ``L``, and with ``n = k`` records when ``k`` is below ``L`` and the newest of
+them is the last record of a committed round or aborted experiment. So a record never waits
+for a later round's commit. Which of the two happens depends on when the records arrive, so
+a result can leave in one burst or be split at any of its records, and a testbench should
+accept every split that keeps to these rules. With no free room (``L = 0``) the DMA waits
+for the host to move ``RING_HEAD``. After a burst is issued, the next one is issued three
+cycles later at the earliest.
+
+At most four bursts are in flight, counted from the cycle that the address is issued to the
+write response, so at most four lie between an address handshake and its response. The W
+beats of a burst follow in burst order, one beat per cycle while ``wready`` is high, and
+they never wait for a record. They can start in the cycle after the burst's address is
+first presented and do not wait for ``awready``, because an AXI4 slave may hold
+``awready`` low until it sees ``wvalid``. Every valid stays high with a stable payload
+until its ready is seen. ``bid`` is ignored, and a response must arrive only for a burst
+whose last beat has been taken, as AXI4 requires.
+
+An OKAY write response advances ``RING_TAIL`` past the burst's records, in issue order,
+and sets ``IRQ_STATUS.record written``. The records written counter counts those records.
+For a response handshaken in cycle ``c``, ``RING_TAIL`` changes at the end of cycle
+``c + 1``, and the counter and the status bit at the end of cycle ``c + 2``.
+
+The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
+16, and the sequencer lets a round move into the oldest window position only while five
+record places are free in that queue. The buffer takes records from the queue whenever it
+has room, and it drains whenever the ring has room and the bus takes the beats. A full
+ring therefore fills the buffer, then the queue, then stops the chain, and after the round
+queue fills, ``tready`` falls. Nothing is lost. The host must read records and advance
+``RING_HEAD``. Every write of ``RING_HEAD`` that frees room lets the DMA issue again, and
+the chain resumes once records have left the queue.
+
+Write errors
+~~~~~~~~~~~~
+
+A write response other than OKAY (SLVERR or DECERR) sets ``ERR_STATUS.DMA response error``
+and ``IRQ_STATUS.error`` at the end of the cycle after its handshake. ``RING_TAIL`` is
+frozen at the record of the failed burst. The records of every burst in flight at that
+moment, the failed one and one whose address is issued but not yet accepted included, are
+counted as dropped together. The buffered records not yet in a burst are discarded and
+counted one cycle later. While the error bit is set, every new record is taken from the
+record queue at once, dropped and counted, and ``ERR_STATUS.records dropped`` is set with
+each drop. The later responses of bursts issued before the error do not move
+``RING_TAIL``, and their records are not counted again. A later failing response sets both
+error bits again and counts nothing more. The records dropped counter can therefore grow by
+up to 17 in one cycle.
+
+Software clears the error by writing 1 to ``ERR_STATUS`` bit 6. From then on new records
+are buffered again, but the DMA issues no address until every burst issued before the
+clear has returned its response, and none of those responses moves ``RING_TAIL``. Then the
+issue pointer is set to ``RING_TAIL`` and issuing restarts there, so no record that was not
+written is ever exposed to the host. A failing response that arrives before then enters the
+error state again, and the records buffered since the clear are discarded and counted. A
+bus error never stops the decoder, because records are dropped rather than held.
+
+Ring settings
+~~~~~~~~~~~~~
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` may be written only while
+``STATUS.ring idle`` is set, which means no record is buffered and no burst is in flight. The
+test is made in the cycle that the write completes. A write at another time, or a
+``RING_SIZE`` value outside 2 to 20 with byte 0 strobed, completes with ``pslverr`` and
+changes nothing. An accepted write of any of the three sets ``RING_TAIL`` and the issue
+pointer to 0, and the host should then write ``RING_HEAD`` to 0 as well. A record that the
+DMA takes in the cycle of the write is the first record of the new ring. The error state
+is kept. After reset ``RING_SIZE`` is 0, which leaves no room, so software must set up the
+ring before it sets ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that
+frees room is used by the burst decisions from the second cycle after the write completes,
+and a value that claims more records than were written gives undefined ring contents.
 
 Registers
 ---------
@@ -266,7 +340,7 @@ reads 0.
    * - 0x008
      - STATUS
      - RO
-     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy
+     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy, [4] ring idle
    * - 0x00C
      - CODE_DIM
      - RW, shadow
@@ -309,16 +383,16 @@ reads 0.
      - as IRQ_STATUS
    * - 0x040
      - RING_BASE_LO
-     - RW
+     - RW, ring idle
      - [31:5] ring base address bits 31:5
    * - 0x044
      - RING_BASE_HI
-     - RW
+     - RW, ring idle
      - [7:0] ring base address bits 39:32
    * - 0x048
      - RING_SIZE
-     - RW
-     - [4:0] log2 of the ring size in records
+     - RW, ring idle
+     - [4:0] log2 of the ring size in records, 2 to 20
    * - 0x04C
      - RING_HEAD
      - RW
@@ -395,7 +469,9 @@ Errors
    * - invalid table at a swap request
      - no swap, ``ERR_STATUS.table refused`` is set
    * - AXI write response other than OKAY
-     - ``ERR_STATUS.DMA response error`` is set (the DMA is not built yet)
+     - ``ERR_STATUS.DMA response error`` is set, records are dropped as Write errors describes
+   * - record dropped by the result DMA
+     - ``ERR_STATUS.records dropped`` is set and the records dropped counter counts it
 
 Every error event sets ``IRQ_STATUS.error``, even when its ERR_STATUS bit is already set,
 so clearing ``IRQ_STATUS.error`` alone is enough to be told of the next error.
@@ -411,13 +487,37 @@ cycle after the synchronized release every port works. Reset clears the control 
 the registers and both table banks. The message, posterior and syndrome arrays are not
 reset, and the column states make their contents unused.
 
-The soft clear (``CTRL.soft_clear``) empties the chain, the round queue and the record
-queue but keeps the tables and registers. It stops new AXI write bursts, drops records not
-yet bound to a burst, and completes the W beats and B responses of bursts already issued
-before it ends. A feed-forward transfer already presented is held until taken. While the
-clear runs ``STATUS.clear busy`` is set and ``tready`` is low. The soft clear is part of
-the result DMA work and is not built yet. Until it is, a write of ``CTRL.soft_clear`` has no
-effect and ``STATUS.clear busy`` reads 0.
+The soft clear (``CTRL.soft_clear``) empties the chain but keeps the tables, the registers
+and the counters. It runs in three steps:
+
+#. From the cycle after the write, ``STATUS.clear busy`` is set, ``tready`` is low, no
+   round enters the window, no new burst address is issued, the DMA takes no record from
+   the record queue, and the processors finish the phase that they are in. No new phase
+   starts, and no new feed-forward transfer or record is formed. Transfers already queued
+   are still presented and may be taken.
+#. Once the processors have stopped, the window, the round queue, the partly received
+   round in the ingest, the commit unit, the frame unit's record queue and the records in
+   the DMA buffer that no issued burst needs are emptied in one cycle. The open experiment
+   ends without a record or transfer, and the next round of the stream must carry the
+   first flag (the experiment counter keeps counting). The frame unit's feed-forward queue
+   is emptied too, apart from the transfer that ``ff_valid`` presents, which stays until
+   ``ff_ready`` takes it.
+#. The bursts already issued complete their W beats and B responses, because AXI4 does not
+   allow an issued address to be abandoned. Their OKAY responses move ``RING_TAIL`` as
+   usual. Once the flush is done and the last response has arrived, ``STATUS.clear busy``
+   falls, and ``tready`` may rise from that cycle on.
+
+Every beat taken up to the cycle of the write belongs to the cleared stream, so a round
+whose last beat was taken by then is dropped with the clear. The records dropped by a soft
+clear are not counted and set no error bit. The counters keep what they have counted,
+including rounds that were counted as committed before the clear dropped their transfer or
+records. A pending table
+swap stays pending and binds to the next first round after the clear. A DMA response error
+that is set stays set, so new records are still dropped until software clears it. A write
+of ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
+most the time that the processors need to finish a phase, which the microarchitecture
+states in cycles. The third step lasts as long as the bus takes to accept the owed beats
+and return the owed responses.
 
 Where requests meet
 -------------------
@@ -438,6 +538,22 @@ Where requests meet
    * - CTRL.enable cleared with rounds in the window
      - the chain stops at the next shift, and nothing is lost
    * - host write of RING_HEAD in the cycle that the block advances RING_TAIL
-     - both take effect (the DMA is not built yet)
+     - both take effect
+   * - write of RING_BASE_LO, RING_BASE_HI or RING_SIZE while the ring is not idle
+     - refused with ``pslverr``, not written
+   * - write 1 to ERR_STATUS bit 6 completing in the cycle after the handshake of a failing write response
+     - the bit stays set and the DMA stays in the error state
+   * - write 1 to ERR_STATUS bit 6 completing in the cycle of the handshake of a failing write response
+     - the bit is cleared, then set again at the end of the next cycle, and the DMA is in the error state again from then
+   * - write of RING_BASE_LO, RING_BASE_HI or RING_SIZE in the cycle that the DMA takes a record from an empty buffer
+     - the write is accepted, and the record is the first of the new ring
+   * - soft clear while a swap is pending, or while a DMA response error is set
+     - the swap stays pending, and the error stays set
+   * - soft clear while a feed-forward transfer is presented and not taken
+     - the transfer stays presented until taken, and the clear does not wait for it
+   * - soft clear in the same CTRL write as a change of ``enable``
+     - both take effect, and the clear runs whether or not the chain is enabled
+   * - soft clear while the first round of an experiment waits at the head for a pending swap
+     - the round is dropped, and the swap stays pending for the next first round
    * - counter read in the cycle that it increments
      - the read returns the value before the increment

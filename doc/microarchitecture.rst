@@ -44,13 +44,16 @@ Units
    * - Chain and termination sequencer
      - ``cq_chain_seq.sv``, ``cq_seq_phase.sv``
      - Window flags, shift decision, flush, abort clear, swap hold, phases, barriers,
-       credits
+       credits, soft clear
    * - Commit and residual unit
      - ``cq_commit.sv``, ``cq_commit_walk.sv``
      - Captures, residual syndromes, folds, fold-busy flags, results in retire order
    * - Observable and frame unit
      - ``cq_obs_frame.sv``, ``cq_obs_flips.sv``
      - Flips, frames, feed-forward queue, record formation and queue
+   * - Result DMA
+     - ``cq_result_dma.sv``, ``cq_ram_1r1w.sv``
+     - Record buffer, burst formation, AXI4 write master, ring tail, write errors
    * - Top
      - ``cq_top.sv``, ``cq_reset_sync.sv``, ``cq_pkg.sv``
      - Wiring, reset synchronizer, shared definitions
@@ -58,9 +61,10 @@ Units
 The connections follow the data. The ingest feeds the sequencer, which drives the store
 (shift), the processors (phase starts and window flags) and the commit unit (retiring
 round and drain pulses). The processors read and write the store, the commit unit reads
-and folds the store, and the frame unit takes the commit unit's results. The tables feed
-every unit that walks circulants, and the registers collect events from the ingest, the
-frame unit and the sequencer. Every port is named ``source_destination_meaning``, and the
+and folds the store, and the frame unit takes the commit unit's results. The result DMA
+takes the frame unit's records and writes them to the ring. The tables feed every unit that
+walks circulants, and the registers collect events from the ingest, the frame unit and the
+sequencer, and drive the ring settings of the DMA. Every port is named ``source_destination_meaning``, and the
 groups below use the names of ``cq_top.sv``.
 
 Clock and reset
@@ -90,6 +94,8 @@ Syndrome ingest
      - Pulse, only with a valid head, only in a shift cycle
    * - ``ingest_regs_event``
      - Registered event pulses (round accepted, gap, short, long, early first, dropped)
+   * - ``seq_ingest_clear``
+     - Soft clear from the sequencer (``cq_clear_t``)
 
 A beat is registered at the port (``beat_valid_q``), decoded in the next cycle, and the
 entries that it produces (at most a marker and a round) wait in two staging registers
@@ -97,6 +103,13 @@ entries that it produces (at most a marker and a round) wait in two staging regi
 after the beat's handshake. ``s_axis_tready`` is high only out of reset, outside a clear,
 and while the queue has room for the staged entries, two per registered beat, and two
 more.
+
+While ``seq_ingest_clear.active`` is high the ingest holds ``tready`` low, ignores a beat
+registered just before, pushes nothing into the round queue and shows no head, so its
+state stays as it was. In the flush cycle it empties the round queue and the staging
+registers, drops the partly received round and closes the open experiment, with no marker
+and no event. The experiment counter keeps its value, so the next first round takes the
+next number, and a round without the first flag is dropped and counted.
 
 .. list-table::
    :header-rows: 1
@@ -150,11 +163,21 @@ Registers, tables and priors
    * - ``seq_regs_window_empty``, ``seq_regs_slot_done``, ``seq_regs_slot_cycles``
      - Registered window-empty level, and a slot pulse with the cycles from the shift to the
        first cycle that the phase barriers allowed the next shift
+   * - ``seq_regs_clear``
+     - Soft clear from the sequencer, of which only the active level is read (clear busy)
+   * - ``regs_dma_ring``, ``dma_regs_status``
+     - Ring settings and pulses to the result DMA, and its tail, idle level and counts,
+       described under the result DMA
    * - ``proc_store_var_req`` to ``cq_prior``, ``prior_proc_value``
      - Combinational class and prior for each processor's current read request
 
 A table write is registered once more (``table_write_q``) and lands at the end of the
-response cycle, because its decode fans out to every table flop. The table check walks the shadow bank one entry a cycle, 100
+response cycle, because its decode fans out to every table flop. A write of CTRL with
+``soft_clear`` set gives a one-cycle pulse in the next cycle (``ctrl_soft_clear_q``) unless
+a clear is busy, and STATUS shows the clear busy from that pulse on. A ring setting write is
+tested against ``STATUS.ring idle`` in its completing cycle, because a record can reach the
+DMA between the decode and the completion. The counters add increments of up to 17 (the
+DMA's dropped count) to their low half. The table check walks the shadow bank one entry a cycle, 100
 cycles for both sides, and also builds each row's count and write-back permutation
 (``check_order_q``), which become active at the swap.
 
@@ -470,6 +493,15 @@ Chain and termination sequencer
    * - ``obs_seq_ff_taken``, ``obs_seq_records_taken``, ``obs_seq_idle``
      - Credit returns per transfer and per result's last record, and the frame unit's idle
        level
+   * - ``obs_seq_ff_valid``
+     - The feed-forward port's ``ff_valid``, read only in the flush cycle of a soft clear
+   * - ``regs_seq_ctrl``
+     - ``CTRL.enable`` level and the ``CTRL.soft_clear`` pulse
+   * - ``seq_core_clear``
+     - Soft clear to the ingest, commit unit, frame unit and result DMA (``cq_clear_t``):
+       ``active`` from the request cycle to the end of the clear, ``flush`` for one cycle
+   * - ``dma_seq_busy``
+     - Level from the result DMA, high while issued bursts still owe beats or responses
 
 Each position holds occupied, valid, first, final and abort flags with the cause,
 experiment, sequence number and slot (``window_q``). ``cq_seq_phase`` holds the slot stage
@@ -481,7 +513,7 @@ open phase first.
 A phase B start needs every processor's ``issued`` of phase A, every drain of the previous
 phase B, and no Z capture owed. A shift needs all of these:
 
-* ``CTRL.enable`` set and no soft clear,
+* ``CTRL.enable`` set, and no soft clear requested or running,
 * stage B, every processor's ``issued`` of phase B, and every drain of phase A,
 * no Z capture owed,
 * ``commit_seq_shift_ready``,
@@ -497,7 +529,10 @@ commit unit shows ``commit_seq_shift_ready``.
 
 A flush starts when a final round or a marker enters and ends when any other round
 enters. While flushing, and while no head may enter, the sequencer shifts an empty round
-once ``timer_q`` has reached 320. The timer restarts at 1 with every shift and saturates.
+once ``timer_q`` has reached 320, provided that the registered window flag
+(``window_empty_q``) shows a valid round or a marker somewhere in the window. The flag lags
+a shift by two cycles, which the 320-cycle interval hides. The timer restarts at 1 with
+every shift and saturates.
 
 When a marker is at the head, it enters only when the experiment comparison of every
 position (``head_match_q``), made one cycle earlier, is current, so a marker waits at least
@@ -530,6 +565,81 @@ In the shipped build only processor 3 writes variables at position 11, so the Z 
 comes a phase early and the X capture can follow the next shift. In the reduced build the
 span does not exceed the coupling memory, so processor 0 also writes position 3.
 
+Soft clear
+~~~~~~~~~~
+
+The sequencer runs the soft clear with a four-state machine (``clear_state_q``). A
+``CTRL.soft_clear`` pulse in ``CLEAR_IDLE`` starts it, and a pulse in any other state is
+ignored. ``seq_core_clear.active`` is the pulse itself or any state but ``CLEAR_IDLE``, so
+every unit sees the request in the cycle that it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Action
+   * - ``CLEAR_STOP``
+     - No shift, no pop of the round queue, no phase B start and no swap. The phases already
+       started run on. The state ends once ``cq_seq_phase`` shows no issue-wait and no
+       drain-wait bit (``phase_seq_idle``), so every started phase has issued and drained.
+   * - ``CLEAR_FLUSH``
+     - One cycle, ``seq_core_clear.flush``. Every unit empties in this cycle, as listed
+       below.
+   * - ``CLEAR_BUS``
+     - Waits until ``dma_seq_busy`` is low, then returns to ``CLEAR_IDLE``.
+
+In the flush cycle the sequencer clears the flags, experiment and sequence numbers of every
+position but keeps their slot numbers, so the slots go on in arrival order. The flush
+state, the timer, the swap hold and the phase state (stage B, no wait bits, no Z capture
+owed, no drain pulse) return to their reset values, and the record credits return to 16.
+The frame unit keeps the feed-forward transfer that it presents, so the feed-forward credit
+becomes 4 minus one when ``obs_seq_ff_valid`` is high and ``obs_seq_ff_taken`` low in
+that cycle. The transfer returns that credit when it is taken.
+
+The store is not cleared. Once every started phase has drained, each read of the
+processors has had its write-back, so no scoreboard bit is set. A round that enters a slot
+later sets the slot's column blocks and check rows FRESH and writes its syndromes at its
+shift, as after reset. A fold that leaves the commit walk in the flush cycle still lands,
+in a slot that no round holds after the flush, and the walk sends none after it.
+
+The time from the request to the flush is set by the longest phase of one processor,
+because no phase starts after the request and the wait ends two cycles after the last
+drained pulse. The bound below adds the stalls that the processor can meet in the shipped
+build at 48 circulants per side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Cycles
+   * - Start pulse to the first read, for a start decided in the cycle before the request
+     - 4
+   * - Reads of one phase, three check rounds of one side, one a cycle
+     - 144
+   * - Wait of each of the 14 later layers for the previous layer's last write-back (three
+       cycles plus ten write-backs)
+     - 182
+   * - Wait of the first layer for the other side's write-back of the previous phase
+     - 13
+   * - Walk stalls, one cycle per layer at most
+     - 15
+   * - Commit unit, which the fold-busy flags and the capture interlock wait for: the rest of
+       the older round's Z walk (53), its X drain (15), its X capture (1) and its X walk (53)
+     - 122
+   * - Last write-back and the drained pulse
+     - 14
+   * - Drained pulse to the flush cycle
+     - 2
+   * - Total, request to flush
+     - 496
+
+The chain checker asserts this bound on every clear. The commit unit never waits for the
+frame unit here, because a shift needs the Z capture of the newest round, so the round
+before it has already left the engine. The third step lasts as long as ``dma_seq_busy`` stays high, and with no burst in flight
+``active`` falls two cycles after the flush.
+
 Commit and residual unit
 ------------------------
 
@@ -544,6 +654,8 @@ Commit and residual unit
        fold is live, cleared the cycle after the side's walk ends
    * - ``commit_obs_valid``, ``obs_commit_ready``, ``commit_obs_data``
      - One result per valid round and per marker in retire order, held until taken
+   * - ``seq_commit_clear``
+     - Soft clear from the sequencer, only ``flush`` is used
 
 ``commit_seq_shift_ready`` is high when the descriptor queue has fewer than four entries,
 the newest descriptor's Z side has been captured (when it is valid), and no fold is still
@@ -586,6 +698,11 @@ stage, and H1 and H2 masks leave the fold stage into the rows of slot r + 1 and 
 count (at least 1), a side takes N + 5 cycles from its capture to the next step, 53 cycles
 at 48 circulants. A valid round with both drains already seen takes 2N + 14 cycles in the
 engine, 110 cycles at the largest configuration, if the frame unit is idle.
+
+During a soft clear the unit runs on, since the processors still drain and the captures and
+walks have to keep pace with them, but the frame unit takes no result. In the flush cycle
+the descriptor queue, its drain flags and pointers, the engine, the walk pipeline and the
+fold-busy counters return to their reset values. With an empty queue no bank is blocked.
 
 .. list-table::
    :header-rows: 1
@@ -655,6 +772,172 @@ The queues never refuse a push, because the sequencer reserved their room at the
 that moved the round into position 11. The record tag marks the last record of a result,
 and its pop returns five record credits.
 
+While ``seq_obs_clear.active`` is high the unit takes no result, pushes no transfer or
+record, and offers no record to the DMA, so ``obs_dma_record_valid`` falls without a
+handshake. Queued transfers are still presented and taken. In the flush cycle the unit
+returns to its idle state, closes its frame, stops the flip product and empties the
+record queue with its tags. The feed-forward queue keeps only the transfer that
+``ff_valid`` presents, unless ``ff_ready`` takes it in that cycle, because a presented
+transfer may not be withdrawn (``cq_fifo`` with ``CLEAR_KEEPS_HEAD``).
+
+Result DMA
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``obs_dma_record_valid``, ``dma_obs_record_ready``, ``obs_dma_record``,
+       ``obs_dma_record_last``
+     - Head of the frame unit's record queue. Ready is combinational from DMA flops and the
+       clear, high while the buffer has room or the DMA is in the error state, and low in
+       reset and while a soft clear is active.
+   * - ``regs_dma_ring``
+     - Base, size and head levels from the register flops. ``restart`` and ``error_clear``
+       are combinational from the completing APB write, in the cycle that the registers
+       change.
+   * - ``dma_regs_status``
+     - Tail and the counts of records written and dropped from flops. The idle level and
+       the response-error pulse are combinational from flops, so the registers use them
+       without another stage.
+   * - ``seq_dma_clear``, ``dma_seq_busy``
+     - Clear active level and flush pulse in, and the busy level (a burst is issued and its
+       response not yet seen) out, from flops
+   * - ``m_axi_*``
+     - Address and data channels from flops, ``bready`` equal to the synchronized reset
+
+A record taken from the queue is written into the record buffer (``cq_ram_1r1w``, 16
+records of 256 bits) at ``write_slot_q``. Records not yet in a burst are counted in
+``unbound_q``. A burst binds the oldest unbound records by advancing ``bind_slot_q``, and
+the W register reads them back one 64-bit beat a cycle at ``read_beat_q``. A record's slot
+is free once its fourth beat has been loaded into the W register. The burst queue holds the
+record count of every burst from its issue to its response, with one pointer for the beats
+and one for the responses.
+
+Pipeline and timing
+~~~~~~~~~~~~~~~~~~~
+
+The burst decision uses only flops, and no bus ready reaches it. The limits are prepared in
+two stages. The first adds the ring base and the issue pointer into the next record address
+(``next_record_addr_q``, 35 bits). The second forms the page room from its low seven bits,
+the ring-end room from the issue pointer and the size mask, and the free room from one
+20-bit addition of the head and the inverted issue pointer, and it registers the smallest,
+saturated at four, as ``limit_q``. The decision compares ``limit_q`` with ``unbound_q``,
+checks the newest record's last flag (``newest_last_q``), and loads the address register,
+the issue pointer, the bind pointer and the burst queue. Because the limits lag the issue
+pointer by two cycles, ``settle_q`` blocks the decision for two cycles after each burst, a
+ring restart and the end of an error, so bursts are issued at least three cycles apart.
+
+``awready`` only clears ``aw_valid_q``, and a new burst waits until it is low. ``wready``
+enables the W register, which loads the next beat of the oldest burst whose beats are owed.
+The beat is read through a 16-to-1 record multiplexer and a 4-to-1 word multiplexer from the
+registered read pointer. Responses are registered (``b_seen_q``, ``b_error_q``) before they
+pop the burst queue and add to the 20-bit tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle ``c``
+     - Effect
+   * - Record handshake
+     - counted as unbound in ``c + 1``, address valid from ``c + 2`` at the earliest
+   * - Burst issued (``awvalid`` rises)
+     - first beat valid from ``c + 1`` at the earliest, before or after the address
+       handshake, and the next burst from ``c + 3``
+   * - Response handshake
+     - tail, error state and error pulse in ``c + 1``, counts to the registers in ``c + 2``
+
+A round gives at most five records, 20 beats, per 480-cycle slot, so the bus needs a small
+part of its bandwidth, and bursts three cycles apart do not limit it.
+
+Errors and the soft clear
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``state_q`` is ``RING_RUN``, ``RING_ERROR`` or ``RING_DRAIN``. A failing response moves it to
+``RING_ERROR`` and, when the state was ``RING_RUN``, counts ``records_pending_q`` (the
+records of every burst in the burst queue) as dropped. ``discard_q`` then empties the
+unbound records in the next cycle and counts them, so no cycle counts more than 16 records
+plus one dropped on arrival. In ``RING_ERROR`` records are taken and dropped at once, and
+responses only pop the burst queue. The error clear moves the state to ``RING_DRAIN``, in
+which records are buffered and no burst is issued. When the burst queue is empty, the issue
+pointer is set to the tail and the state returns to ``RING_RUN``. Every burst in the queue
+at the clear was issued before it, because no burst is issued outside ``RING_RUN``.
+
+While ``seq_dma_clear.active`` is high the DMA takes no record and issues no burst. The flush
+pulse moves the write pointer back to the bind pointer without counting, and the bursts
+already issued finish as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Record buffer (``cq_ram_1r1w``)
+     - 16 x 256
+     - 4,096
+     - no
+   * - Burst queue (records per burst)
+     - 4 x 3
+     - 12
+     - yes
+   * - Buffer pointers, occupancy, unbound count, last flag
+     - 4 + 4 + 6 + 5 + 5 + 1
+     - 25
+     - yes
+   * - Issue pointer, tail, next record address, limit, settle count
+     - 20 + 20 + 35 + 3 + 2
+     - 80
+     - yes
+   * - Burst pointers and counts, records in flight, beat in burst
+     - 3 x 2 + 3 + 3 + 5 + 4
+     - 21
+     - yes
+   * - Address register (valid, address, length)
+     - 1 + 40 + 8
+     - 49
+     - yes
+   * - W register (valid and last, data)
+     - 2 + 64
+     - 66
+     - valid and last only
+   * - Response register, state, discard flag, counts
+     - 2 + 2 + 1 + 10
+     - 15
+     - yes
+
+Records are not messages, posteriors, channel terms or priors, so the record buffer does not
+count against the storage limit.
+
+Credits and deadlock
+~~~~~~~~~~~~~~~~~~~~
+
+The sequencer moves a round into position 11 only while five record places are free in the
+record queue, so the frame unit never waits for the queue and nothing ahead of the queue
+waits for the DMA. The DMA in turn needs only the bus and the host to make progress, never
+the chain:
+
+* The beats of an issued burst are already in the buffer, so they need only ``wready``, and
+  its response needs only the slave.
+* Unbound records become a burst once ``L`` of them are buffered or the newest ends a
+  result. When fewer than ``L`` are buffered and the newest does not end a result, the rest
+  of that result is already in the record queue, because the frame unit pushes a result's
+  records in consecutive cycles. If the buffer is full, at least 13 of its records are
+  bound and leave through the W channel, so room appears and the rest is taken.
+* With the ring full (``L`` is 0), the buffer fills, then the queue, the sequencer runs out
+  of record credits and stops shifting, and the round queue fills until ``tready`` falls.
+  Nothing is lost, and a host write of ``RING_HEAD`` that frees room restarts the chain
+  through the same steps in reverse.
+* In the error state records are dropped as they arrive, so an error never stops the chain.
+  In ``RING_DRAIN`` the buffer can fill, and it drains once the owed responses have arrived.
+
+A full ring therefore holds back up to 32 records, 16 in the buffer and 16 in the queue,
+before the chain stops.
+
 Storage count
 -------------
 
@@ -665,8 +948,8 @@ arrays of the RAM wrappers among them (125,312 bits). Note that the r1 stage als
 copy of the strength for each lane (4 x 16 x 4 = 256 bits) and the issue register one
 strength (4 x 4 = 16 bits). They hold no message or prior and are not counted. Counted,
 they would bring the total to 130,908 bits, still within the limit. Bus staging registers
-that carry a table word only in passing, the syndromes, the faults and the residuals are not
-counted.
+that carry a table word only in passing, the syndromes, the faults, the residuals and the
+records (the record queue and the DMA's 4,096-bit record buffer) are not counted.
 
 Checkers
 --------
@@ -686,12 +969,16 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
      - ``tready`` low in reset and during a clear, high only with two free entries. The
        master holds a refused beat. No push into a full queue, no pop without a head, the
        head stable until popped, no events on a marker, staging never over two entries.
+       No push and no head during a clear, and queue and staging empty after its flush.
    * - ``cq_regs_checker``
      - ``cq_regs``
      - ``pready`` low in reset, only in an access phase, ``pslverr`` only with ``pready``.
        The requester keeps setup, access and wait-state order. Table requests only in an
        access phase, responses only to a request. Soft clear and swap request are one-cycle
-       pulses, and ``irq`` follows status and enable.
+       pulses, and no soft clear while one is busy. A ring setting write while the ring is
+       not idle gets ``pslverr``, a restart only on an accepted ring write while idle, an
+       error clear only on a write of ERR_STATUS bit 6 that no new error meets. ``irq``
+       follows status and enable.
    * - ``cq_cfg_tables_checker``
      - ``cq_cfg_tables``
      - A swap only while pending, the active bank stable outside a swap, pending and busy
@@ -719,32 +1006,57 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        lies between two rounds of one experiment. Pops only at a shift. Retiring rounds
        and their fold flags in entry order. Every shift gives a store pulse and a retire
        push, with slots in arrival order. Shifts only after the phase B barrier, phase
-       starts in order. Empty rounds only under the flush rule, swaps only with an idle
-       window and units. Credits in range and equal to the reservations.
+       starts in order. Empty rounds only under the flush rule, which needs a valid round
+       or a marker in the copy, swaps only with an idle window and units. Credits in range
+       and equal to the reservations, the copy and the reservations emptied by a soft
+       clear flush apart from a kept transfer. During a clear no shift, no pop and no
+       phase start after its first cycle. One flush per clear, only once every started
+       phase has issued and drained, at most 496 cycles after the request, and the clear
+       ends only after its flush with ``dma_seq_busy`` low.
    * - ``cq_commit_checker``
      - ``cq_commit``
      - Drain pulses only for queued descriptors. Each capture after its drain and of the
        right bank, X after Z. The retired X bank blocked until its capture, the Z bank
        never. No shift while the newest round owes its Z capture. Fold targets busy the
        cycle after the drain and while folded, and every fold lands before its target slot
-       is reused. Results in retire order, after both captures, held until taken.
+       is reused. Results in retire order, after both captures, held until taken or
+       flushed. The history restarts at a soft clear flush.
    * - ``cq_obs_frame_checker``
      - ``cq_obs_frame``
      - Feed-forward transfers and records held until taken. Room in both queues whenever a
        push is wanted, the record queue within its depth. One transfer per result, at most
        five records per result, credits returned only for queued results. Abort transfers
        carry no flips and no final flag, and each taken transfer returns one credit.
+       During a soft clear no result taken, nothing formed and no record offered, and after
+       its flush the unit idle with an empty record queue.
+   * - ``cq_fifo_checker``
+     - ``cq_fifo``
+     - No push when full, no pop when empty, the level within the depth and counting every
+       push, and after a clear an empty queue or only the kept head.
+   * - ``cq_result_dma_checker``
+     - ``cq_result_dma``
+     - Ports closed in reset, address and beat held until ready, whole-record bursts inside
+       one page, beats only after their burst is issued, at most four bursts between
+       address handshake and response. Buffer occupancy within 16, unbound within the
+       occupancy, write and bind pointers equal to the read pointer plus those counts,
+       bound records covered by records in flight. Burst queue pointers, count, records in
+       flight equal to the queue's sum, busy level. Bursts only in the running state outside
+       a clear, within the limit and settled, and in the running state the issue pointer
+       ahead of the tail by the records in flight. The tail frozen in the error states, the
+       error state entered on a failing response, unbound records gone after a discard,
+       issuing resumed only with no burst owed, restart only while idle, counts in range.
+   * - ``cq_axi_master_checker``
+     - ``cq_result_dma``
+     - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
+       burst of 1 to 4 records (``awlen`` 3, 7, 11 or 15) with ``awsize`` 3, INCR, ID 0 and
+       the fixed cache and protection bits, inside one 4 KiB page and inside the ring of
+       ``regs_dma_ring``. At most four bursts from address handshake to response, no
+       response without a burst in flight, no W beat beyond what accepted addresses owe,
+       ``wlast`` exactly on the last beat, all strobes set, and address and W payloads held
+       until ready.
 
-The binds are grouped by area in ``cq_binds_frontend.sv``, ``cq_binds_store.sv``,
-``cq_binds_proc.sv`` and ``cq_binds_chain.sv``. The FIFO, RAM wrappers, reset synchronizer
-and prior lookup have no checker of their own.
+The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
+``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv`` and
+``cq_binds_axi.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
+their own.
 
-Not built yet
--------------
-
-The result DMA is not built. The top holds the AXI4 master idle and takes every record from
-the record queue at once, so records are formed and then dropped. The soft clear exists
-only in part. It empties the ingest and holds the sequencer for its cycle, but the window,
-the commit unit and the record queue are not cleared. Note that the dropped records still
-count as written in the counters and in ``IRQ_STATUS``. No formal proof is built yet, and the
-reduced build is only elaborated and simulated.

@@ -13,4 +13,8 @@ interface cq_probe_if (
   logic       record_valid;
   logic       record_ready;
   cq_record_t record_data;
+  logic       record_last;
+  logic       shift_valid;
+  logic       clear_active;
+  logic [RING_INDEX_W-1:0] ring_tail;
 endinterface
