@@ -403,6 +403,7 @@ module cq_formal_chain
     if (u_top.u_chain_seq.retire_push_q) begin
       match_agrees &= (u_top.u_chain_seq.u_seq_phase.stage_q == 1'b0);
     end
+    match_agrees &= (u_top.u_chain_seq.clear_state_q == 2'd0);
   end
 
   // Commit queue: its round and marker descriptors are the results still owed

@@ -178,9 +178,15 @@ module cq_chain_props_checker
   assign ff_pending = push_count_q - ff_count_q;
 
   // Window and slot tracking
+  // A clear drops every entry but keeps the slot numbers
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_flush) begin
+    if (!rst_n) begin
       track_q <= '0;
+      marker_entered_q <= 1'b0;
+    end else if (clear_flush) begin
+      for (int pos = 0; pos < WINDOW; pos++) begin
+        track_q[pos] <= '{slot: track_q[pos].slot, cause: CAUSE_NONE, default: '0};
+      end
       marker_entered_q <= 1'b0;
     end else begin
       track_q <= track_d;
@@ -196,6 +202,8 @@ module cq_chain_props_checker
       next_slot_q <= '0;
       flushing_q <= 1'b0;
       slot_tag_q <= '0;
+    end else if (clear_flush) begin
+      flushing_q <= 1'b0;
     end else if (shift_fire) begin
       next_slot_q <= (next_slot_q == SLOT_W'(WINDOW - 1)) ? '0 : next_slot_q + 1'b1;
       slot_tag_q[next_slot_q].round <= entering.valid;
@@ -221,9 +229,10 @@ module cq_chain_props_checker
       record_count_q <= '0;
       ff_count_q <= '0;
     end else if (clear_flush) begin
-      push_count_q <= (ff_valid && !ff_ready) ? ff_count_q + 1'b1 : ff_count_q;
-      commit_count_q <= (ff_valid && !ff_ready) ? ff_count_q + 1'b1 : ff_count_q;
-      record_count_q <= (ff_valid && !ff_ready) ? ff_count_q + 1'b1 : ff_count_q;
+      push_count_q <= ff_count_q + (EXPECT_W + 1)'(ff_valid);
+      commit_count_q <= ff_count_q + (EXPECT_W + 1)'(ff_valid);
+      record_count_q <= ff_count_q + (EXPECT_W + 1)'(ff_valid);
+      ff_count_q <= ff_count_q + (EXPECT_W + 1)'(ff_taken);
     end else begin
       push_count_q <= push_count_q + (EXPECT_W + 1)'(expect_push);
       commit_count_q <= commit_count_q + (EXPECT_W + 1)'(commit_taken);
@@ -321,8 +330,15 @@ module cq_chain_props_checker
       (commit_store_capture_bank.slot == commit_entry.slot) &&
       (commit_store_capture_bank.side == (capture_z ? 1'(SIDE_Z) : 1'(SIDE_X)));
 
-  // Empty rounds enter only behind the end of an experiment
-  assign empty_behind_end = flushing_q;
+  // Empty rounds enter only behind the end of an experiment, while the window still holds a
+  // valid round or a marker
+  always_comb begin
+    empty_behind_end = 1'b0;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      empty_behind_end |= track_q[pos].valid || track_q[pos].abort_marker;
+    end
+    empty_behind_end &= flushing_q;
+  end
 
   // Track a final round that enters with the input idle until its outputs leave. Its
   // result is found by its place in the expected results, which the ordering properties
@@ -440,7 +456,7 @@ module cq_chain_props_checker
   a_empty_behind_end :
   assert property (@(posedge clk) disable iff (!checking)
       shift_fire && !seq_ingest_pop |-> empty_behind_end)
-  else $error("chain props: empty round outside a flush");
+  else $error("chain props: empty round outside a flush or with nothing left to flush");
 
   a_flush_bound :
   assert property (@(posedge clk) disable iff (!checking) flush_track_q |-> flush_in_time)
