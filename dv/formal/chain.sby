@@ -1,22 +1,27 @@
 [tasks]
 safety
+flush_local
 flush
 
 [options]
 mode prove
 safety: depth 2
+flush: depth 2
 
 [engines]
 safety: smtbmc bitwuzla
-flush: abc pdr
+flush_local: abc pdr
+flush: smtbmc bitwuzla
 
 [script]
 safety: read_slang -DFORMAL --top cq_formal_chain --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
-flush: read_slang -DFORMAL -DCQ_FORMAL_FAIR --top cq_formal_chain --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
+flush_local: read_slang -DFORMAL -DCQ_FORMAL_FAIR -DCQ_FORMAL_HELPERS_ASSUMED -DCQ_FORMAL_LOCAL_ONLY --top cq_formal_chain --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
+flush: read_slang -DFORMAL -DCQ_FORMAL_FAIR -DCQ_FORMAL_HELPERS_ASSUMED -DCQ_FORMAL_LOCAL_ASSUMED --top cq_formal_chain --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_store --blackboxed-module cq_window_proc --blackboxed-module cq_result_dma --blackboxed-module cq_prior -F rtl/cq_rtl_reduced.f rtl/checkers/cq_chain_props_checker.sv rtl/checkers/cq_binds_props.sv cq_formal_chain.sv
 cutpoint -blackbox
 hierarchy -top cq_formal_chain
 safety: chformal -assert -remove c:*.a_flush_bound
-flush: chformal -assert -remove c:h_* c:*.a_commit_order c:*.a_ff_order c:*.a_record_order c:*.a_end_record c:*.a_pending_bounded c:*.a_window_flags c:*.a_window_isolated c:*.a_abort_cleared c:*.a_fold_isolated c:*.a_syn_isolated c:*.a_capture_isolated c:*.a_empty_behind_end
+flush_local: chformal -assert -remove c:*.a_*
+flush: chformal -assert -remove c:*.a_commit_order c:*.a_ff_order c:*.a_record_order c:*.a_end_record c:*.a_pending_bounded c:*.a_window_flags c:*.a_window_isolated c:*.a_abort_cleared c:*.a_fold_isolated c:*.a_syn_isolated c:*.a_capture_isolated c:*.a_empty_behind_end
 prep -top cq_formal_chain
 
 [files]

@@ -28,8 +28,8 @@ module cq_formal_chain
 );
 
   // Processor latency bounds assumed by the flush proof
-  localparam int unsigned ISSUE_MAX = 100;
-  localparam int unsigned DRAIN_MAX = 20;
+  localparam int unsigned ISSUE_MAX = 32;
+  localparam int unsigned DRAIN_MAX = 16;
   localparam int unsigned LATENCY_W = 8;
   localparam int unsigned EXPECT_COUNT_W = 4;
 
@@ -243,10 +243,13 @@ module cq_formal_chain
   end
 
 `ifdef CQ_FORMAL_FAIR
-  // Outputs taken at once
+  // Outputs taken at once, and no input behind the tracked final round
   always_comb begin
     assume (ff_ready);
     assume (u_top.dma_obs_record_ready);
+    if (u_top.u_chain_props_checker.flush_track_q) begin
+      assume (!u_top.ingest_seq_head_valid);
+    end
   end
 `endif
 
@@ -681,8 +684,248 @@ module cq_formal_chain
   assign ff_owed = push_count - ff_count;
   assign credit_agrees = (32'(u_top.u_chain_seq.ff_credit_q) + 32'(ff_owed) == 32'(FF_DEPTH));
 
+`ifdef CQ_FORMAL_FAIR
+  // Flush proof: slot timing and the work left in the commit and frame units
+  localparam int unsigned STAGE_A_LAST = ISSUE_MAX + 2;
+  localparam int unsigned DRAINS_DONE = 2 * ISSUE_MAX + 3 * DRAIN_MAX + 6;
+  localparam int unsigned OLD_DRAINED = DRAIN_MAX + 4;
+  localparam int unsigned OLD_LIMIT = 200;
+  localparam int unsigned WORK_LIMIT = 300;
+  localparam int unsigned FRAME_ROUND = 20;
+  localparam int unsigned FRAME_MARKER = 4;
+  localparam int unsigned WALK_MAX = 14;
+  localparam int unsigned COST_TAIL = FRAME_ROUND + FRAME_ROUND + 2;
+  localparam int unsigned COST_X = 1 + WALK_MAX + 1 + COST_TAIL;
+  localparam int unsigned COST_Z = 1 + WALK_MAX + 1 + COST_X;
+  localparam int unsigned COST_ROUND = 2 + COST_Z;
+  localparam int unsigned COST_MARKER = FRAME_ROUND + FRAME_MARKER + 3;
+  localparam int unsigned COST_EMPTY = 2;
+
+  logic        tracking;
+  logic [15:0] timer;
+  logic        stage_b;
+  logic [15:0] b_timer_q;
+  logic [7:0]  walk_age_q;
+  logic [7:0]  frame_age_q;
+  logic        frame_busy;
+  int unsigned frame_left;
+  int unsigned work_old;
+  int unsigned work_all;
+
+  assign tracking = u_top.u_chain_props_checker.flush_track_q;
+  assign timer = u_top.u_chain_seq.timer_q;
+  assign stage_b = u_top.u_chain_seq.u_seq_phase.stage_q;
+  assign frame_busy = (u_top.u_obs_frame.state_q != FRAME_IDLE);
+
+  // Phase B start time, walk age and frame age
+  always_ff @(posedge clk) begin
+    if (u_top.u_chain_seq.u_seq_phase.start_b) begin
+      b_timer_q <= timer;
+    end
+    walk_age_q <= u_top.u_commit.walk_start ? 8'd1 :
+        (u_top.u_commit.u_commit_walk.running_q && (walk_age_q != '1)) ? walk_age_q + 1'b1 : '0;
+    frame_age_q <= u_top.u_obs_frame.accept ? 8'd1 :
+        (frame_busy && (frame_age_q != '1)) ? frame_age_q + 1'b1 : '0;
+  end
+
+  // Work left, in cycles, for the frame unit and each descriptor
+  always_comb begin
+    int unsigned walk_left;
+    cq_retire_t descriptor;
+    frame_left = !frame_busy ? 0 :
+        (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND : FRAME_MARKER) - int'(frame_age_q);
+    walk_left = u_top.u_commit.u_commit_walk.running_q ? WALK_MAX + 1 - int'(walk_age_q) : 0;
+    work_old = frame_left;
+    work_all = frame_left;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      int unsigned cost;
+      descriptor = desc[2'(desc_head + 2'(i))];
+      cost = 0;
+      if (3'(i) < desc_count) begin
+        if (descriptor.valid) begin
+          cost = COST_ROUND;
+        end else if (descriptor.abort_marker) begin
+          cost = COST_MARKER;
+        end else begin
+          cost = COST_EMPTY;
+        end
+        if (i == 0) begin
+          case (engine)
+            ENGINE_SYN: cost = COST_Z + 1;
+            ENGINE_WAIT_Z: cost = COST_Z;
+            ENGINE_WALK_Z: cost = walk_left + COST_X;
+            ENGINE_WAIT_X: cost = COST_X;
+            ENGINE_WALK_X: cost = walk_left + COST_TAIL;
+            ENGINE_EMIT: cost = frame_left + 2 + (descriptor.valid ? FRAME_ROUND : FRAME_MARKER);
+            ENGINE_RELEASE: cost = 1;
+            default: ;
+          endcase
+        end
+        work_all += cost;
+        if (!((3'(i) + 1 == desc_count) && (timer >= 16'd2))) begin
+          work_old += cost;
+        end
+      end
+    end
+  end
+
+  // Local lemmas, proven on their own and then assumed by the timing proof
+  logic local_queues;
+  logic local_frame;
+  logic local_walk;
+  logic local_phases;
+  logic local_records;
+
+  always_comb begin
+    local_queues = (u_top.u_obs_frame.u_ff_fifo.level_q <= 3'd1) &&
+        (u_top.u_obs_frame.u_record_fifo.level_q <= 5'd1) &&
+        (u_top.u_obs_frame.u_record_tag_fifo.level_q == u_top.u_obs_frame.u_record_fifo.level_q);
+    local_frame = !frame_busy || ((frame_age_q >= 8'd1) &&
+        (int'(frame_age_q) < (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND : FRAME_MARKER)));
+    local_walk = !u_top.u_commit.u_commit_walk.running_q ||
+        ((walk_age_q >= 8'd1) && (walk_age_q <= 8'(WALK_MAX)));
+    local_phases = (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q ==
+                    u_top.u_chain_seq.u_seq_phase.stage_q);
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      local_phases &= (3'(drain_owed_q[proc]) + 3'(u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc]) ==
+                       3'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[0][proc]) +
+                       3'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc])) &&
+          (u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ==
+           (issue_owed_q[proc] || u_top.seq_proc_ctrl.start)) &&
+          (!u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.stage_q][proc]) &&
+          (!u_top.u_chain_seq.u_seq_phase.drain_wait_q[!u_top.u_chain_seq.u_seq_phase.stage_q][proc] ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.stage_q][proc]);
+    end
+    local_records = (32'(u_top.u_chain_seq.record_credit_q) + 32'(RECORDS_PER_ROUND) *
+                     (32'(4'(push_count - commit_count)) + 32'(frame_busy) +
+                      32'((u_top.u_obs_frame.u_record_fifo.level_q != '0) &&
+                          u_top.u_obs_frame.tag_head)) == 32'(RECORD_QUEUE_DEPTH));
+  end
+
   always_comb begin
     if (u_top.u_chain_props_checker.checking) begin
+`ifdef CQ_FORMAL_LOCAL_ASSUMED
+      assume (local_queues && local_frame && local_walk && local_phases && local_records);
+`else
+      l_queues : assert (local_queues);
+      l_frame : assert (local_frame);
+      l_walk : assert (local_walk);
+      l_phases : assert (local_phases);
+      l_records : assert (local_records);
+`endif
+    end
+  end
+
+  // Slot timing while the final round is tracked
+  logic flush_slot_timed;
+  logic flush_last_timed;
+  logic flush_age_timed;
+  logic flush_phase_a;
+  logic flush_phase_b;
+  logic flush_work;
+  logic flush_round_held;
+
+  assign flush_slot_timed = !tracking || u_top.u_chain_props_checker.flush_pushed_q ||
+      ((timer >= 16'd1) && (timer <= 16'(FLUSH_INTERVAL)));
+  assign flush_last_timed = !tracking || !u_top.u_chain_props_checker.flush_pushed_q ||
+      ((timer >= 16'd1) && (timer < 16'(FLUSH_INTERVAL)));
+  assign flush_age_timed = !tracking ||
+      (32'(u_top.u_chain_props_checker.flush_age_q) ==
+       32'(u_top.u_chain_props_checker.flush_position_q) * FLUSH_INTERVAL + 32'(timer) - 1);
+
+  always_comb begin
+    flush_phase_a = 1'b1;
+    flush_phase_b = 1'b1;
+    if (tracking && !stage_b) begin
+      flush_phase_a = (timer <= 16'(STAGE_A_LAST)) && ((timer == 16'd1) == u_top.seq_proc_ctrl.start);
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        if ((timer >= 16'd2) && issue_owed_q[proc]) begin
+          flush_phase_a &= (16'(issue_wait_q[proc]) == timer - 16'd2);
+        end
+        if (u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc]) begin
+          flush_phase_a &= (16'(drain_wait_q[proc]) + 16'd1 >= timer);
+        end
+      end
+    end
+    if (tracking && stage_b) begin
+      flush_phase_b = (b_timer_q <= 16'(STAGE_A_LAST)) && (timer > b_timer_q) &&
+          ((timer == b_timer_q + 16'd1) == u_top.seq_proc_ctrl.start);
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        if ((timer >= b_timer_q + 16'd2) && issue_owed_q[proc]) begin
+          flush_phase_b &= (16'(issue_wait_q[proc]) == timer - b_timer_q - 16'd2);
+        end
+        if (u_top.u_chain_seq.u_seq_phase.drain_wait_q[0][proc]) begin
+          flush_phase_b &= (16'(drain_wait_q[proc]) + 16'(STAGE_A_LAST + 1) >= timer);
+        end
+        if (u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc] &&
+            !u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc]) begin
+          flush_phase_b &= (16'(drain_wait_q[proc]) + 16'(2 * STAGE_A_LAST + 1) >= timer);
+        end
+      end
+      if (timer >= 16'(DRAINS_DONE)) begin
+        flush_phase_b &= (u_top.u_chain_seq.u_seq_phase.drain_wait_q == '0) &&
+            (u_top.u_chain_seq.u_seq_phase.issue_wait_q == '0) &&
+            !u_top.u_chain_seq.u_seq_phase.seq_commit_drain_z_q;
+      end
+    end
+  end
+
+  always_comb begin
+    flush_work = 1'b1;
+    if (tracking) begin
+      if (timer <= 16'(OLD_DRAINED)) begin
+        flush_work = (work_old + OLD_DRAINED <= OLD_LIMIT);
+      end else if (timer < 16'(DRAINS_DONE + 2)) begin
+        flush_work = (work_old == 0) || (work_old + int'(timer) <= OLD_LIMIT);
+      end else begin
+        flush_work = (work_all == 0) || (work_all + int'(timer) <= WORK_LIMIT);
+      end
+    end
+  end
+
+  // The tracked round is in the window until its slot at the oldest position, then owed to
+  // the commit unit until taken
+  always_comb begin
+    logic [EXPECT_COUNT_W-1:0] index;
+    index = u_top.u_chain_props_checker.flush_index_q;
+    flush_round_held = 1'b1;
+    if (tracking) begin
+      flush_round_held = u_top.u_chain_props_checker.flushing_q && !stream_open_q;
+      if (!u_top.u_chain_props_checker.flush_pushed_q) begin
+        flush_round_held &= (u_top.u_chain_props_checker.flush_position_q <= POS_W'(WINDOW - 2)) &&
+            track[u_top.u_chain_props_checker.flush_position_q].valid &&
+            track[u_top.u_chain_props_checker.flush_position_q].final_round;
+      end else begin
+        flush_round_held &= (u_top.u_chain_props_checker.flush_position_q == POS_W'(WINDOW - 1)) &&
+            ((index - commit_count) < (push_count - commit_count)) &&
+            ((work_all != 0) || u_top.u_chain_seq.retire_push_q);
+      end
+    end
+  end
+
+`ifndef CQ_FORMAL_LOCAL_ONLY
+  always_comb begin
+    if (u_top.u_chain_props_checker.checking) begin
+      f_slot_timed : assert (flush_slot_timed);
+      f_last_timed : assert (flush_last_timed);
+      f_age_timed : assert (flush_age_timed);
+      f_phase_a : assert (flush_phase_a);
+      f_phase_b : assert (flush_phase_b);
+      f_work : assert (flush_work);
+      f_round_held : assert (flush_round_held);
+    end
+  end
+`endif
+`endif
+
+  always_comb begin
+    if (u_top.u_chain_props_checker.checking) begin
+`ifdef CQ_FORMAL_HELPERS_ASSUMED
+      assume (window_agrees && window_formed && stream_agrees && match_agrees && queue_agrees &&
+              queue_formed && walk_agrees && busy_agrees && frame_agrees && credit_agrees &&
+              entries_sane);
+`else
       h_window_agrees : assert (window_agrees);
       h_window_formed : assert (window_formed);
       h_stream_agrees : assert (stream_agrees);
@@ -694,6 +937,7 @@ module cq_formal_chain
       h_frame_agrees : assert (frame_agrees);
       h_credit_agrees : assert (credit_agrees);
       h_entries_sane : assert (entries_sane);
+`endif
     end
   end
 

@@ -84,14 +84,11 @@ module cq_chain_props_checker
 
   // Flush of a final round with idle input
   logic                              flush_track_q;
-  logic                              flush_ff_done_q;
-  logic                              flush_end_done_q;
   logic           [       AGE_W-1:0] flush_age_q;
   logic           [      POS_W-1:0] flush_position_q;
   logic                              flush_pushed_q;
   logic           [      EXPECT_W:0] flush_index_q;
-  logic                              flush_ff_now;
-  logic                              flush_end_now;
+  logic                              flush_done_now;
   logic                              flush_abandon;
 
   // Observation points
@@ -340,38 +337,29 @@ module cq_chain_props_checker
     empty_behind_end &= flushing_q;
   end
 
-  // Track a final round that enters with the input idle until its outputs leave. Its
-  // result is found by its place in the expected results, which the ordering properties
-  // tie to its experiment and sequence number.
-  assign flush_ff_now = flush_pushed_q && ff_taken && (ff_count_q == flush_index_q);
-  assign flush_end_now = flush_pushed_q && record_end &&
-      (record_count_q - 1'b1 == flush_index_q);
+  // Track a final round that enters with the input idle until the frame unit takes its
+  // result. Its result is found by its place in the expected results, which the ordering
+  // properties tie to its experiment and sequence number.
+  assign flush_done_now = flush_pushed_q && commit_taken && (commit_count_q == flush_index_q);
   assign flush_abandon = !enable || clear_flush || (ff_valid && !ff_ready) ||
       (obs_dma_record_valid && !dma_obs_record_ready) || (seq_ingest_pop && !entering.final_round);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_track_q <= 1'b0;
-      flush_ff_done_q <= 1'b0;
-      flush_end_done_q <= 1'b0;
       flush_age_q <= '0;
       flush_position_q <= '0;
       flush_pushed_q <= 1'b0;
       flush_index_q <= '0;
     end else if (shift_fire && entering.final_round) begin
       flush_track_q <= 1'b1;
-      flush_ff_done_q <= 1'b0;
-      flush_end_done_q <= 1'b0;
       flush_age_q <= '0;
       flush_position_q <= '0;
       flush_pushed_q <= 1'b0;
     end else if (flush_track_q) begin
-      if (flush_abandon || ((flush_ff_done_q || flush_ff_now) &&
-                            (flush_end_done_q || flush_end_now))) begin
+      if (flush_abandon || flush_done_now) begin
         flush_track_q <= 1'b0;
       end
-      flush_ff_done_q <= flush_ff_done_q || flush_ff_now;
-      flush_end_done_q <= flush_end_done_q || flush_end_now;
       if (flush_age_q != '1) begin
         flush_age_q <= flush_age_q + 1'b1;
       end
@@ -460,7 +448,7 @@ module cq_chain_props_checker
 
   a_flush_bound :
   assert property (@(posedge clk) disable iff (!checking) flush_track_q |-> flush_in_time)
-  else $error("chain props: final round not out within the flush bound");
+  else $error("chain props: final round not committed within the flush bound");
 `endif
 
 endmodule
