@@ -6,11 +6,12 @@ flush
 [options]
 mode prove
 safety: depth 2
+flush_local: depth 3
 flush: depth 2
 
 [engines]
 safety: smtbmc bitwuzla
-flush_local: abc pdr
+flush_local: smtbmc bitwuzla
 flush: smtbmc bitwuzla
 
 [script]

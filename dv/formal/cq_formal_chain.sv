@@ -779,11 +779,93 @@ module cq_formal_chain
   always_comb begin
     local_queues = (u_top.u_obs_frame.u_ff_fifo.level_q <= 3'd1) &&
         (u_top.u_obs_frame.u_record_fifo.level_q <= 5'd1) &&
-        (u_top.u_obs_frame.u_record_tag_fifo.level_q == u_top.u_obs_frame.u_record_fifo.level_q);
+        (u_top.u_obs_frame.u_record_tag_fifo.level_q == u_top.u_obs_frame.u_record_fifo.level_q) &&
+        (4'(u_top.u_obs_frame.u_record_tag_fifo.read_ptr_q +
+            4'(u_top.u_obs_frame.u_record_tag_fifo.level_q)) ==
+         u_top.u_obs_frame.u_record_tag_fifo.write_ptr_q) &&
+        (u_top.u_obs_frame.u_record_tag_fifo.read_ptr_q ==
+         u_top.u_obs_frame.u_record_fifo.read_ptr_q);
     local_frame = !frame_busy || ((frame_age_q >= 8'd1) &&
         (int'(frame_age_q) < (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND : FRAME_MARKER)));
-    local_walk = !u_top.u_commit.u_commit_walk.running_q ||
-        ((walk_age_q >= 8'd1) && (walk_age_q <= 8'(WALK_MAX)));
+    case (u_top.u_obs_frame.state_q)
+      2'd1: begin
+        local_frame &= u_top.u_obs_frame.result_q.round_valid && (frame_age_q <= 8'd12) &&
+            u_top.u_obs_frame.u_obs_flips.running_q &&
+            (u_top.u_obs_frame.u_obs_flips.request_active_q == (frame_age_q <= 8'd8)) &&
+            (!u_top.u_obs_frame.u_obs_flips.request_active_q ||
+             (8'(u_top.u_obs_frame.u_obs_flips.request_index_q) == frame_age_q - 8'd1)) &&
+            (u_top.u_obs_frame.u_obs_flips.request_q.valid ==
+             ((frame_age_q >= 8'd2) && (frame_age_q <= 8'd9))) &&
+            (u_top.u_obs_frame.u_obs_flips.data_valid_q ==
+             ((frame_age_q >= 8'd3) && (frame_age_q <= 8'd10))) &&
+            (u_top.u_obs_frame.u_obs_flips.row_valid_q ==
+             ((frame_age_q >= 8'd4) && (frame_age_q <= 8'd11)));
+      end
+      2'd2: begin
+        local_frame &= (frame_age_q == (u_top.u_obs_frame.result_q.round_valid ? 8'd13 : 8'd1));
+      end
+      2'd3: begin
+        local_frame &= (int'(frame_age_q) + $countones(u_top.u_obs_frame.plan_q) <=
+                        (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND - 1 : FRAME_MARKER - 1)) &&
+            (u_top.u_obs_frame.result_q.round_valid || (u_top.u_obs_frame.plan_q[4:1] == '0));
+      end
+      default: ;
+    endcase
+    if (u_top.u_obs_frame.state_q != 2'd1) begin
+      local_frame &= !u_top.u_obs_frame.u_obs_flips.running_q &&
+          !u_top.u_obs_frame.u_obs_flips.request_active_q &&
+          !u_top.u_obs_frame.u_obs_flips.request_q.valid &&
+          !u_top.u_obs_frame.u_obs_flips.data_valid_q && !u_top.u_obs_frame.u_obs_flips.row_valid_q;
+    end
+    begin
+      int unsigned rows_before;
+      int unsigned walk_cycles;
+      int unsigned row_cycles;
+      int unsigned jobs;
+      logic walk_side;
+      walk_side = u_top.u_commit.u_commit_walk.side_q;
+      walk_cycles = 0;
+      rows_before = 0;
+      row_cycles = 1;
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        int unsigned cycles;
+        cycles = (u_top.cfg_core_active.row[walk_side][row].count == '0) ? 1 :
+            int'(u_top.cfg_core_active.row[walk_side][row].count);
+        walk_cycles += cycles;
+        if (ROW_W'(row) < u_top.u_commit.u_commit_walk.row_q) begin
+          rows_before += cycles;
+        end
+        if (ROW_W'(row) == u_top.u_commit.u_commit_walk.row_q) begin
+          row_cycles = cycles;
+        end
+      end
+      jobs = 0;
+      for (int i = 0; i < DESC_DEPTH; i++) begin
+        if ((3'(i) < desc_count) && (desc[2'(desc_head + 2'(i))].valid ||
+                                      desc[2'(desc_head + 2'(i))].abort_marker)) begin
+          jobs += 1;
+        end
+      end
+      local_walk = (int'(u_top.u_commit.job_count_q) == jobs) &&
+          (!u_top.u_commit.u_commit_walk.running_q ||
+           ((walk_age_q >= 8'd1) && (int'(walk_age_q) <= walk_cycles + 4) &&
+            (walk_age_q <= 8'(WALK_MAX)) && !u_top.seq_cfg_swap));
+      if (u_top.u_commit.u_commit_walk.index_active_q) begin
+        local_walk &= (int'(walk_age_q) == 1 + rows_before + int'(u_top.u_commit.u_commit_walk.entry_q)) &&
+            (int'(u_top.u_commit.u_commit_walk.entry_q) < row_cycles);
+      end else if (u_top.u_commit.u_commit_walk.running_q) begin
+        local_walk &= (int'(walk_age_q) >= walk_cycles + 1);
+      end
+      if (u_top.u_commit.u_commit_walk.entry_valid_q) begin
+        local_walk &= (walk_age_q >= 8'd2) && (int'(walk_age_q) <= walk_cycles + 1);
+      end
+      if (u_top.u_commit.u_commit_walk.mask_valid_q) begin
+        local_walk &= (walk_age_q >= 8'd3) && (int'(walk_age_q) <= walk_cycles + 2);
+      end
+      if (u_top.u_commit.u_commit_walk.fold_valid_q) begin
+        local_walk &= (walk_age_q >= 8'd4) && (int'(walk_age_q) <= walk_cycles + 3);
+      end
+    end
     local_phases = (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q ==
                     u_top.u_chain_seq.u_seq_phase.stage_q);
     for (int proc = 0; proc < NUM_PROC; proc++) begin
