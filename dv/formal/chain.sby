@@ -24,6 +24,7 @@ safety: chformal -assert -remove c:*.a_flush_bound
 flush_local: chformal -assert -remove c:*.a_*
 flush: chformal -assert -remove c:*.a_commit_order c:*.a_ff_order c:*.a_record_order c:*.a_end_record c:*.a_pending_bounded c:*.a_window_flags c:*.a_window_isolated c:*.a_abort_cleared c:*.a_fold_isolated c:*.a_syn_isolated c:*.a_capture_isolated c:*.a_empty_behind_end
 prep -top cq_formal_chain
+tee -q -o assertions.list select -list t:$check r:FLAVOR=assert %i
 
 [files]
 rtl ../../rtl

@@ -6,7 +6,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 formal=$root/dv/formal
 build=${FORMAL_BUILD:-$root/build/formal}
 task_timeout=${FORMAL_TIMEOUT:-540}
-tasks=(safety flush)
+tasks=(safety flush_local flush)
 summary=$build/summary.txt
 
 if ! command -v sby > /dev/null; then
@@ -46,12 +46,6 @@ while ((remaining > 0)); do
 done
 wait
 
-# Properties of each task, from the assertion labels
-labels() {
-  grep -hoE '^\s+[ah]_[a-z_]+ : assert' "$root/rtl/checkers/cq_chain_props_checker.sv" \
-    "$formal/cq_formal_chain.sv" | awk '{print $1}' | sort -u
-}
-
 engine_of() {
   sed -n '/^\[engines\]/,/^\[/p' "$formal/chain.sby" | awk -v task="$1:" '$1 == task {$1 = ""; sub(/^ /, ""); print}'
 }
@@ -62,7 +56,7 @@ depth_of() {
 
 status=0
 {
-  printf '%-22s %-7s %-18s %-8s %-34s %s\n' property task engine result depth seconds
+  printf '%-22s %-11s %-18s %-8s %-34s %s\n' property task engine result depth seconds
   for task in "${tasks[@]}"; do
     log=$build/$task.log
     result=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
@@ -76,26 +70,26 @@ status=0
       result=NOLOG
     elif [[ $(cat "$build/$task.rc" 2> /dev/null) == 124 ]]; then
       result=TIMEOUT
+    elif [[ $result == PASS && $(cat "$build/$task.rc" 2> /dev/null) != 0 ]]; then
+      result=ERROR
     fi
     [[ $result == PASS ]] || status=1
-    # The task proves every label that its script keeps
-    removed=$(sed -n "s/^$task: chformal -assert -remove //p" "$formal/chain.sby")
-    for label in $(labels); do
-      kept=1
-      for pattern in $removed; do
-        pattern=${pattern#c:}
-        pattern=${pattern#\*.}
-        # shellcheck disable=SC2053
-        [[ $label == $pattern ]] && kept=0
-      done
-      ((kept)) || continue
+    # The task proves every assertion left in its model
+    list=$build/$task/src/assertions.list
+    if [[ ! -s $list ]]; then
+      printf '%-22s %-11s %-18s %-8s %-34s %s\n' "(no list)" "$task" "$engine" NOLOG "$depth" \
+        "${seconds[$task]:-}"
+      status=1
+      continue
+    fi
+    for label in $(sed -e 's:.*[./]::' "$list" | sort); do
       shown=$result
       if [[ $result != PASS ]] && grep -q "failed assertion.*[.\\]$label at" "$log" 2> /dev/null; then
         shown=FAIL
       elif [[ $result != PASS ]]; then
         shown="$result (undecided)"
       fi
-      printf '%-22s %-7s %-18s %-8s %-34s %s\n' "$label" "$task" "$engine" "$shown" "$depth" \
+      printf '%-22s %-11s %-18s %-8s %-34s %s\n' "$label" "$task" "$engine" "$shown" "$depth" \
         "${seconds[$task]:-}"
     done
   done
