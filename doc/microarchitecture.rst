@@ -1045,6 +1045,15 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        ahead of the tail by the records in flight. The tail frozen in the error states, the
        error state entered on a failing response, unbound records gone after a discard,
        issuing resumed only with no burst owed, restart only while idle, counts in range.
+   * - ``cq_chain_props_checker``
+     - ``cq_top``
+     - Results, transfers and round and error records in entry order, each exactly once,
+       end records after final rounds, results owed within the feed-forward credits. Window
+       flags equal to an independent copy, no live edge between two experiments, aborted
+       rounds cleared, folds, residual copies and captures on the committing round's own
+       slots, empty rounds only behind the end of an experiment while the window holds a
+       valid round or a marker, and a final round with idle input committed within
+       ``WINDOW * 320`` cycles. The same properties are proven in :doc:`formal`.
    * - ``cq_axi_master_checker``
      - ``cq_result_dma``
      - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
@@ -1056,7 +1065,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        until ready.
 
 The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
-``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv`` and
-``cq_binds_axi.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
+``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv``,
+``cq_binds_axi.sv`` and ``cq_binds_props.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
 their own.
 

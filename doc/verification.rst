@@ -248,6 +248,14 @@ by up to 300 cycles.
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
 NumPy models on 2,000 experiments of 16 rounds.
 
+Formal proofs
+-------------
+
+``make formal`` proves the chain's ordering, its abort handling, the isolation of
+experiments and the flush bound on the reduced build with SymbiYosys. :doc:`formal` gives
+the proof model, its assumptions and the results. The same properties run in every
+top-level test through ``cq_chain_props_checker``.
+
 Mutants
 -------
 
@@ -270,4 +278,5 @@ cannot tell when such a round enters. The reduced build has no comparison with t
 model, which knows only the shipped sizes. When a bound assertion fails, the testbench
 still prints its own verdict, and only the simulator's exit status marks the failure,
 which the test runner reads. Line, branch and cover-point coverage are not
-measured yet, and no formal proof has been written.
+measured yet. The chain proofs of :doc:`formal` cut the processors and the store, so what
+they leave out is listed there.

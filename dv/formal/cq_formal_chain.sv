@@ -33,13 +33,13 @@ module cq_formal_chain
   localparam int unsigned LATENCY_W = 8;
   localparam int unsigned EXPECT_COUNT_W = 4;
 
-  logic           s_axis_tready;
-  logic [APB_DATA_W-1:0] apb_prdata;
-  logic           apb_pready;
-  logic           apb_pslverr;
-  logic           ff_valid;
-  cq_ff_payload_t ff_payload;
-  logic           irq;
+  logic                            s_axis_tready;
+  logic           [APB_DATA_W-1:0] apb_prdata;
+  logic                            apb_pready;
+  logic                            apb_pslverr;
+  logic                            ff_valid;
+  cq_ff_payload_t                  ff_payload;
+  logic                            irq;
 
   cq_top u_top (
       .clk          (clk),
@@ -94,14 +94,14 @@ module cq_formal_chain
   end
 
   // Ingest head: a round queue that holds its head until popped
-  logic            head_valid_q;
-  cq_round_entry_t head_q;
-  logic            pop_q;
-  logic            stream_open_q;
-  logic [EXP_W-1:0] stream_experiment_q;
-  logic [EXP_W-1:0] stream_next_q;
-  logic [SEQ_W-1:0] stream_seq_q;
-  cq_round_entry_t head;
+  logic                        head_valid_q;
+  cq_round_entry_t             head_q;
+  logic                        pop_q;
+  logic                        stream_open_q;
+  logic            [EXP_W-1:0] stream_experiment_q;
+  logic            [EXP_W-1:0] stream_next_q;
+  logic            [SEQ_W-1:0] stream_seq_q;
+  cq_round_entry_t             head;
 
   assign head = u_top.ingest_seq_head;
 
@@ -126,7 +126,7 @@ module cq_formal_chain
         end
       end else begin
         stream_open_q <= !head.final_round;
-        stream_seq_q <= head.seq;
+        stream_seq_q  <= head.seq;
         if (head.first_round) begin
           stream_experiment_q <= head.experiment;
           stream_next_q <= head.experiment + 1'b1;
@@ -200,7 +200,7 @@ module cq_formal_chain
 
   // Processors: one issued and one drained per started phase, drained after issued
   logic [NUM_PROC-1:0]                issue_owed_q;
-  logic [NUM_PROC-1:0][1:0]           drain_owed_q;
+  logic [NUM_PROC-1:0][          1:0] drain_owed_q;
   logic [NUM_PROC-1:0][LATENCY_W-1:0] issue_wait_q;
   logic [NUM_PROC-1:0][LATENCY_W-1:0] drain_wait_q;
 
@@ -285,20 +285,20 @@ module cq_formal_chain
   } cq_track_slot_t;
 
   // Aliases into the design and the checker
-  cq_track_pos_t  [WINDOW-1:0]     window;
-  cq_track_pos_t  [WINDOW-1:0]     track;
-  cq_track_pos_t  [7:0]            owed_results;
-  cq_track_slot_t [WINDOW-1:0]     slot_tag;
-  cq_retire_t     [DESC_DEPTH-1:0] desc;
-  logic [EXPECT_COUNT_W-1:0]       push_count;
-  logic [EXPECT_COUNT_W-1:0]       commit_count;
-  logic [EXPECT_COUNT_W-1:0]       record_count;
-  logic [EXPECT_COUNT_W-1:0]       ff_count;
-  logic [SLOT_W-1:0]               next_slot;
-  logic [2:0]                      engine;
-  logic [1:0]                      desc_head;
-  logic [2:0]                      desc_count;
-  cq_retire_t                      head_desc;
+  cq_track_pos_t  [        WINDOW-1:0] window;
+  cq_track_pos_t  [        WINDOW-1:0] track;
+  cq_track_pos_t  [               7:0] owed_results;
+  cq_track_slot_t [        WINDOW-1:0] slot_tag;
+  cq_retire_t     [    DESC_DEPTH-1:0] desc;
+  logic           [EXPECT_COUNT_W-1:0] push_count;
+  logic           [EXPECT_COUNT_W-1:0] commit_count;
+  logic           [EXPECT_COUNT_W-1:0] record_count;
+  logic           [EXPECT_COUNT_W-1:0] ff_count;
+  logic           [        SLOT_W-1:0] next_slot;
+  logic           [               2:0] engine;
+  logic           [               1:0] desc_head;
+  logic           [               2:0] desc_count;
+  cq_retire_t                          head_desc;
 
   assign window = u_top.u_chain_seq.window_q;
   assign track = u_top.u_chain_props_checker.track_q;
@@ -419,7 +419,7 @@ module cq_formal_chain
     rank = '0;
     queue_agrees = 1'b1;
     for (int i = 0; i < DESC_DEPTH; i++) begin
-      descriptor = desc[2'(desc_head + 2'(i))];
+      descriptor = desc[2'(desc_head+2'(i))];
       if ((3'(i) < desc_count) && (descriptor.valid || descriptor.abort_marker) &&
           !((i == 0) && emitted)) begin
         owed = expect_at(commit_count + rank);
@@ -441,10 +441,10 @@ module cq_formal_chain
   always_comb begin
     cq_retire_t newest;
     logic [2:0] z_done;
-    newest = desc[2'(u_top.u_commit.tail_q - 1'b1)];
+    newest = desc[2'(u_top.u_commit.tail_q-1'b1)];
     z_done = '0;
     for (int i = 0; i < DESC_DEPTH; i++) begin
-      if ((3'(i) < desc_count) && u_top.u_commit.desc_z_drained_q[2'(desc_head + 2'(i))]) begin
+      if ((3'(i) < desc_count) && u_top.u_commit.desc_z_drained_q[2'(desc_head+2'(i))]) begin
         z_done = z_done + 1'b1;
       end
     end
@@ -457,11 +457,11 @@ module cq_formal_chain
       if (3'(i) < desc_count) begin
         if (int'(shifts_q) - int'(u_top.u_chain_seq.retire_push_q) - (int'(desc_count) - 1 - i) >=
             WINDOW) begin
-          queue_terms[1] &= (slot_add(desc[2'(desc_head + 2'(i))].slot, int'(desc_count) - 1 - i) ==
-                             (u_top.u_chain_seq.retire_push_q ? slot_add(next_slot, WINDOW - 1) :
-                                                                next_slot));
+          queue_terms[1] &=
+              (slot_add(desc[2'(desc_head+2'(i))].slot, int'(desc_count) - 1 - i) ==
+               (u_top.u_chain_seq.retire_push_q ? slot_add(next_slot, WINDOW - 1) : next_slot));
         end else begin
-          queue_terms[1] &= (desc[2'(desc_head + 2'(i))] == '0);
+          queue_terms[1] &= (desc[2'(desc_head+2'(i))] == '0);
         end
         queue_terms[1] &= !(desc[2'(desc_head + 2'(i))].final_round &&
                             desc[2'(desc_head + 2'(i))].fold_live_1) &&
@@ -481,7 +481,7 @@ module cq_formal_chain
     queue_terms[12] &= (u_top.u_chain_seq.u_seq_phase.seq_commit_drain_z_q ==
                         u_top.u_chain_seq.u_seq_phase.seq_commit_drain_x_q);
     for (int i = 0; i + 1 < DESC_DEPTH; i++) begin
-      if ((3'(i + 1) < desc_count) && desc[2'(desc_head + 2'(i))].valid) begin
+      if ((3'(i + 1) < desc_count) && desc[2'(desc_head+2'(i))].valid) begin
         queue_terms[13] &= (i == 0) && (engine != ENGINE_IDLE) && (engine != ENGINE_SYN) &&
             (engine != ENGINE_WAIT_Z);
       end
@@ -565,10 +565,9 @@ module cq_formal_chain
                       u_top.u_commit.u_commit_walk.side_q) &&
           (((u_top.u_commit.u_commit_walk.fold_bank_q.slot ==
              slot_add(u_top.u_commit.u_commit_walk.slot_q, 1)) &&
-            u_top.u_commit.u_commit_walk.live_1_q) ||
-           ((u_top.u_commit.u_commit_walk.fold_bank_q.slot ==
-             slot_add(u_top.u_commit.u_commit_walk.slot_q, 2)) &&
-            u_top.u_commit.u_commit_walk.live_2_q));
+          u_top.u_commit.u_commit_walk.live_1_q) ||
+          ((u_top.u_commit.u_commit_walk.fold_bank_q.slot == slot_add(
+            u_top.u_commit.u_commit_walk.slot_q, 2)) && u_top.u_commit.u_commit_walk.live_2_q));
     end
   end
 
@@ -579,7 +578,7 @@ module cq_formal_chain
     logic [NUM_SIDES-1:0] walked;
     owed = '0;
     for (int i = 0; i < DESC_DEPTH; i++) begin
-      descriptor = desc[2'(desc_head + 2'(i))];
+      descriptor = desc[2'(desc_head+2'(i))];
       walked = '0;
       if (i == 0) begin
         walked[SIDE_Z] = (engine == ENGINE_WAIT_X) || (engine == ENGINE_WALK_X) ||
@@ -588,7 +587,7 @@ module cq_formal_chain
       end
       if ((3'(i) < desc_count) && descriptor.valid) begin
         for (int side = 0; side < NUM_SIDES; side++) begin
-          if (u_top.u_commit.desc_z_drained_q[2'(desc_head + 2'(i))] && !walked[side]) begin
+          if (u_top.u_commit.desc_z_drained_q[2'(desc_head+2'(i))] && !walked[side]) begin
             if (descriptor.fold_live_1) begin
               owed[side][slot_add(descriptor.slot, 1)] += 3'd1;
             end
@@ -701,16 +700,16 @@ module cq_formal_chain
   localparam int unsigned COST_MARKER = FRAME_ROUND + FRAME_MARKER + 3;
   localparam int unsigned COST_EMPTY = 2;
 
-  logic        tracking;
-  logic [15:0] timer;
-  logic        stage_b;
-  logic [15:0] b_timer_q;
-  logic [7:0]  walk_age_q;
-  logic [7:0]  frame_age_q;
-  logic        frame_busy;
-  int unsigned frame_left;
-  int unsigned work_old;
-  int unsigned work_all;
+  logic               tracking;
+  logic        [15:0] timer;
+  logic               stage_b;
+  logic        [15:0] b_timer_q;
+  logic        [ 7:0] walk_age_q;
+  logic        [ 7:0] frame_age_q;
+  logic               frame_busy;
+  int unsigned        frame_left;
+  int unsigned        work_old;
+  int unsigned        work_all;
 
   assign tracking = u_top.u_chain_props_checker.flush_track_q;
   assign timer = u_top.u_chain_seq.timer_q;
@@ -731,7 +730,7 @@ module cq_formal_chain
   // Work left, in cycles, for the frame unit and each descriptor
   always_comb begin
     int unsigned walk_left;
-    cq_retire_t descriptor;
+    cq_retire_t  descriptor;
     frame_left = !frame_busy ? 0 :
         (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND : FRAME_MARKER) - int'(frame_age_q);
     walk_left = u_top.u_commit.u_commit_walk.running_q ? WALK_MAX + 1 - int'(walk_age_q) : 0;
@@ -739,7 +738,7 @@ module cq_formal_chain
     work_all = frame_left;
     for (int i = 0; i < DESC_DEPTH; i++) begin
       int unsigned cost;
-      descriptor = desc[2'(desc_head + 2'(i))];
+      descriptor = desc[2'(desc_head+2'(i))];
       cost = 0;
       if (3'(i) < desc_count) begin
         if (descriptor.valid) begin
@@ -805,9 +804,9 @@ module cq_formal_chain
         local_frame &= (frame_age_q == (u_top.u_obs_frame.result_q.round_valid ? 8'd13 : 8'd1));
       end
       2'd3: begin
-        local_frame &= (int'(frame_age_q) + $countones(u_top.u_obs_frame.plan_q) <=
-                        (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND - 1 : FRAME_MARKER - 1)) &&
-            (u_top.u_obs_frame.result_q.round_valid || (u_top.u_obs_frame.plan_q[4:1] == '0));
+        local_frame &= (int'(frame_age_q) + $countones(u_top.u_obs_frame.plan_q) <= (
+                        u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND - 1 : FRAME_MARKER - 1)
+            ) && (u_top.u_obs_frame.result_q.round_valid || (u_top.u_obs_frame.plan_q[4:1] == '0));
       end
       default: ;
     endcase
@@ -823,10 +822,10 @@ module cq_formal_chain
       int unsigned row_cycles;
       int unsigned jobs;
       logic walk_side;
-      walk_side = u_top.u_commit.u_commit_walk.side_q;
+      walk_side   = u_top.u_commit.u_commit_walk.side_q;
       walk_cycles = 0;
       rows_before = 0;
-      row_cycles = 1;
+      row_cycles  = 1;
       for (int row = 0; row < BLOCK_ROWS; row++) begin
         int unsigned cycles;
         cycles = (u_top.cfg_core_active.row[walk_side][row].count == '0) ? 1 :

@@ -3,30 +3,30 @@
 module cq_chain_props_checker
   import cq_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               enable,
-    input logic               clear_flush,
-    input cq_round_entry_t    ingest_seq_head,
-    input logic               seq_ingest_pop,
-    input logic               shift_fire,
-    input cq_seq_proc_t       seq_proc_ctrl,
-    input logic               commit_obs_valid,
-    input logic               obs_commit_ready,
-    input cq_commit_t         commit_obs_data,
-    input logic        [ 2:0] commit_state,
-    input logic               capture_z,
-    input logic               capture_x,
-    input cq_bank_t           commit_store_capture_bank,
-    input logic [SLOT_W-1:0]  commit_store_syn_slot,
-    input cq_syn_fold_t       commit_store_fold,
-    input logic               record_push,
-    input cq_record_t         record_push_data,
-    input logic               obs_dma_record_valid,
-    input logic               dma_obs_record_ready,
-    input logic               ff_valid,
-    input logic               ff_ready,
-    input cq_ff_payload_t     ff_payload
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         enable,
+    input logic                         clear_flush,
+    input cq_round_entry_t              ingest_seq_head,
+    input logic                         seq_ingest_pop,
+    input logic                         shift_fire,
+    input cq_seq_proc_t                 seq_proc_ctrl,
+    input logic                         commit_obs_valid,
+    input logic                         obs_commit_ready,
+    input cq_commit_t                   commit_obs_data,
+    input logic            [       2:0] commit_state,
+    input logic                         capture_z,
+    input logic                         capture_x,
+    input cq_bank_t                     commit_store_capture_bank,
+    input logic            [SLOT_W-1:0] commit_store_syn_slot,
+    input cq_syn_fold_t                 commit_store_fold,
+    input logic                         record_push,
+    input cq_record_t                   record_push_data,
+    input logic                         obs_dma_record_valid,
+    input logic                         dma_obs_record_ready,
+    input logic                         ff_valid,
+    input logic                         ff_ready,
+    input cq_ff_payload_t               ff_payload
 );
 
   localparam int unsigned EXPECT_DEPTH = 8;
@@ -58,9 +58,9 @@ module cq_chain_props_checker
   // Check only once a first reset has cleared the design. The flag starts at zero before
   // any reset, so it carries an initial value on purpose.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b0;
+  logic                              reset_seen_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic checking;
+  logic                              checking;
 
   cq_track_pos_t  [      WINDOW-1:0] track_q;
   cq_track_pos_t  [      WINDOW-1:0] track_d;
@@ -85,7 +85,7 @@ module cq_chain_props_checker
   // Flush of a final round with idle input
   logic                              flush_track_q;
   logic           [       AGE_W-1:0] flush_age_q;
-  logic           [      POS_W-1:0] flush_position_q;
+  logic           [       POS_W-1:0] flush_position_q;
   logic                              flush_pushed_q;
   logic           [      EXPECT_W:0] flush_index_q;
   logic                              flush_done_now;
@@ -197,8 +197,8 @@ module cq_chain_props_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_slot_q <= '0;
-      flushing_q <= 1'b0;
-      slot_tag_q <= '0;
+      flushing_q  <= 1'b0;
+      slot_tag_q  <= '0;
     end else if (clear_flush) begin
       flushing_q <= 1'b0;
     end else if (shift_fire) begin
@@ -367,7 +367,7 @@ module cq_chain_props_checker
         flush_position_q <= flush_position_q + 1'b1;
         if (flush_position_q == POS_W'(WINDOW - 2)) begin
           flush_pushed_q <= 1'b1;
-          flush_index_q <= push_count_q;
+          flush_index_q  <= push_count_q;
         end
       end
     end
@@ -427,8 +427,7 @@ module cq_chain_props_checker
   else $error("chain props: round of an aborted experiment still valid");
 
   a_fold_isolated :
-  assert property (@(posedge clk) disable iff (!checking)
-      commit_store_fold.valid |-> fold_isolated)
+  assert property (@(posedge clk) disable iff (!checking) commit_store_fold.valid |-> fold_isolated)
   else $error("chain props: fold into a round that is not one or two younger in its experiment");
 
   a_syn_isolated :

@@ -1,0 +1,276 @@
+Formal proofs
+=============
+
+The chain's ordering, its handling of aborts, the isolation of experiments and the flush
+are proven with SymbiYosys on the reduced build (``rtl/cq_rtl_reduced.f``: two processors, a
+span of two rounds, circulants of 4 and a window of 4 positions). The properties live in
+the bound checker ``cq_chain_props_checker``. In simulation it is bound into ``cq_top`` with
+every other checker, so every top-level test runs them as concurrent assertions on the
+shipped build. For the proofs the same file is read with the macro ``FORMAL``, which gives
+each property in the form that the proof front end accepts (an immediate assertion of one
+expression) over the same tracking registers.
+
+Running the proofs
+------------------
+
+``make formal`` runs ``dv/formal/run_formal.sh``. It starts the three tasks of
+``dv/formal/chain.sby`` side by side, each in ``build/formal/<task>/`` and each with a limit
+of 540 s (``FORMAL_TIMEOUT``), prints each task's result as it ends, and writes one line per
+assertion to ``build/formal/summary.txt`` with its task, engine, result, depth and the
+task's run time. The list of assertions comes from each task's own model, so a property
+that a task drops is not reported as proven. The target fails when a task fails, runs past
+its limit, ends undecided, proves no assertion, or leaves no readable status, log or list.
+A counterexample is left in the task's ``engine_0`` folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Assertions
+     - Engine
+     - Depth
+     - Run time
+   * - ``safety``
+     - every property except the flush bound, and the invariants ``h_*``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 2
+     - 65 s
+   * - ``flush_local``
+     - the lemmas ``l_*``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 3
+     - 20 s
+   * - ``flush``
+     - the flush bound and the invariants ``f_*``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 2
+     - 30 s
+
+The run times are those of one ``make formal`` on this machine with the three tasks in
+parallel (about 70 s in all).
+
+The proof model
+---------------
+
+The harness ``dv/formal/cq_formal_chain.sv`` instantiates ``cq_top`` of the reduced build.
+The proof reads every RTL file and then replaces these units by cut points, so that each of
+their outputs becomes a free input that may change in any cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit cut
+     - Outputs that the harness constrains
+   * - ``cq_ingest``
+     - the head of the round queue
+   * - ``cq_window_proc`` (both)
+     - the ``issued`` and ``drained`` pulses
+   * - ``cq_cfg_tables``
+     - the active bank and the pending swap
+   * - ``cq_regs``
+     - the control levels
+   * - ``cq_result_dma``
+     - the record ready (flush tasks only)
+   * - ``cq_store``, ``cq_prior``
+     - none
+
+The units kept are the sequencer with its phase control, the commit unit with its walk, the
+frame unit with its flip unit and queues, the reset synchronizer and the FIFOs. No property
+reads a fault, a syndrome bit, a flip or a frame value, and no kept unit decides anything on
+such a value. Leaving the captured signs, the syndromes and the observable rows free
+therefore admits every value that the real store and tables could supply.
+
+The harness assumes the following in every task. Each is a rule that the real unit or the
+specification gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Assumption
+     - Reason
+   * - Reset is asserted in the first cycle and never again.
+     - Resets in mid-traffic are left to simulation (``top_reset``).
+   * - The head of the round queue stays valid and unchanged until popped, and no head is
+       offered in reset.
+     - The round queue is a FIFO behind the pop (:doc:`microarchitecture`, Syndrome ingest).
+   * - A first round carries the next experiment number, a later round the open experiment
+       and the previous sequence number plus 1. A marker carries the open experiment or,
+       with no experiment open, the next number, and a cause other than zero.
+     - The ingest rules of :doc:`decoder` (Ingest). A final round or a marker closes the
+       experiment.
+   * - Each processor gives one ``issued`` after each start pulse, never in the cycle of the
+       pulse, and one ``drained`` after each ``issued``.
+     - The phase protocol of the processor (:doc:`microarchitecture`, Window processor).
+   * - The active bank changes only in the cycle after ``seq_cfg_swap``, a pending swap falls
+       only then, and no row holds more than ``LAYER_MAX`` entries.
+     - The swap rule and the table check of :doc:`interface` (Table swap).
+   * - ``CTRL.soft_clear`` is never written.
+     - The soft clear ends every experiment without outputs, so it is left to simulation.
+
+The two flush tasks add five more, which turn the flush into a bound in cycles:
+
+* ``CTRL.enable`` stays set,
+* ``ff_ready`` and the record ready are always high,
+* no head is offered from the entry of the tracked final round until its commit,
+* each processor gives ``issued`` within 32 cycles of its start pulse,
+* each processor gives ``drained`` within 16 cycles of its ``issued`` or of its previous
+  ``drained``, whichever is later.
+
+A phase of the reduced build has at most 16 circulant reads, so these latencies are limits
+of the proof and not of the design.
+
+Properties
+----------
+
+The checker keeps its own copy of the window, updated from the pops and shifts only, with
+the flags, experiment and sequence number of every position. Rounds and markers that reach
+the oldest position (3 in the reduced build, 11 in the shipped one) with their valid flag
+or as a marker are the results owed. They are kept in entry order with one read pointer for
+the commit unit's results, one for the feed-forward port and one for the round and error
+records. Each physical slot keeps the experiment and sequence number of the round that last
+entered it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Rule
+   * - ``a_commit_order``
+     - Every result that the frame unit takes is the oldest one owed, with its experiment,
+       sequence number, final flag and kind (round or marker).
+   * - ``a_ff_order``
+     - Every feed-forward transfer is the oldest one owed to the port, with the same fields
+       and the aborted flag for a marker. No transfer appears without a result owed, so none
+       is repeated.
+   * - ``a_record_order``
+     - Every round or error record is the oldest owed to the record queue, with its type,
+       experiment, sequence number, aborted flag and cause.
+   * - ``a_end_record``
+     - An end record follows the round record of a final round and names that round.
+   * - ``a_pending_bounded``
+     - No more results are owed to the port than it has credits (4).
+   * - ``a_window_flags``
+     - The valid, first, final and marker flags and the slot of every position, as the
+       processors see them, equal those of the checker's window.
+   * - ``a_window_isolated``
+     - Two valid positions with no first flag from the newer up to the older belong to one
+       experiment, so no live edge joins two experiments.
+   * - ``a_abort_cleared``
+     - In the cycle after a marker enters, no position from 1 on holds a valid round of its
+       experiment.
+   * - ``a_fold_isolated``
+     - Every fold lands in the slot one or two younger than the committing round, and that
+       slot holds the round of the same experiment with the sequence number one or two
+       higher.
+   * - ``a_syn_isolated``
+     - The residual is copied from the slot of the committing round while that slot still
+       holds it.
+   * - ``a_capture_isolated``
+     - The Z and X captures read the bank of the committing round, Z first.
+   * - ``a_empty_behind_end``
+     - An empty round enters only while a flush runs (after a final round or a marker) and
+       the window holds a valid round or a marker.
+   * - ``a_flush_bound``
+     - A final round that enters with idle input is committed (the frame unit takes its
+       result) within ``WINDOW * 320`` cycles of its entry, 1,280 in the reduced build and
+       3,840 in the shipped one.
+
+Together the first five give the rule that every accepted round commits exactly once and in
+order unless its experiment is aborted. An aborted experiment's rounds still in the window
+are cleared (``a_abort_cleared``, ``a_window_flags``), and its marker's error record and
+transfer follow its last committed round in the same order (``a_record_order``,
+``a_ff_order``). The properties compare identities only, so the same checker runs unchanged
+on the shipped build in simulation.
+
+The flush bound ends at the commit. The feed-forward transfer and the end record of that
+round follow it through the frame unit, in the order that ``a_ff_order`` and
+``a_end_record`` prove, but their own delay is not bounded by a proof. In simulation the
+bound is checked only while nothing else enters and the outputs are not held back, since
+either lengthens the flush. A round that enters, a held ``ff_valid``, a held record,
+``CTRL.enable`` cleared or a soft clear ends the check for that round.
+
+Invariants
+~~~~~~~~~~
+
+k-induction needs every reachable fact that its step relies on. The harness states these
+facts as assertions, and the tasks prove them. The flush task assumes the ``h_*`` and
+``l_*`` invariants, which the two other tasks prove in a model with the same assumptions or
+fewer, so no task assumes what it proves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Statement
+   * - ``h_window_agrees``
+     - The sequencer's window, slot counter and flush state equal the checker's.
+   * - ``h_window_formed``
+     - Slots follow the shift count, slot tags match the window, and a later round of an
+       experiment sits right behind its predecessor with the sequence number one higher.
+   * - ``h_stream_agrees``
+     - The stream state of the harness follows the newest entry, and every position's
+       experiment is at most its position behind the newest.
+   * - ``h_match_agrees``
+     - The marker comparison made a cycle early is current, a retire push happens only in
+       stage A, and no soft clear runs.
+   * - ``h_queue_agrees``
+     - The commit queue's rounds and markers are the owed results, in order.
+   * - ``h_queue_formed``
+     - Queue pointers, drain flags, slots and fold flags are consistent, the drain pulses
+       owed equal the phases still open, and a valid round other than the newest has had its
+       Z capture.
+   * - ``h_walk_agrees``
+     - The walk belongs to the head descriptor and folds only into its live targets.
+   * - ``h_busy_agrees``
+     - Each fold-busy counter equals the folds still owed by drained descriptors.
+   * - ``h_frame_agrees``
+     - The frame unit's result and feed-forward queue hold the owed results in order.
+   * - ``h_credit_agrees``
+     - The feed-forward credits equal the depth less the results owed to the port.
+   * - ``h_entries_sane``
+     - Owed results and window positions are well formed (a marker is never valid, final
+       or first, and has a cause).
+   * - ``l_queues``
+     - With the outputs always ready, the feed-forward and record queues hold at most one
+       entry, and the record and tag queues move together.
+   * - ``l_frame``
+     - The frame unit's steps follow its age, and it holds a round's result for at most 19
+       cycles and a marker's for at most 3.
+   * - ``l_walk``
+     - The walk's steps follow its age: the row lengths of the table plus 4 cycles at most.
+   * - ``l_phases``
+     - The sequencer's issue and drain flags agree with the pulses still owed by each
+       processor.
+   * - ``l_records``
+     - The record credits equal the queue depth less five for every result not yet out of
+       the record queue.
+   * - ``f_phase_a``, ``f_phase_b``
+     - While a final round is tracked, phase B starts by cycle 34 of each slot and every
+       drain is in by cycle 118.
+   * - ``f_work``
+     - The commit and frame units' work left, counted in cycles per engine and frame state,
+       is done by cycle 300 of each slot.
+   * - ``f_slot_timed``, ``f_last_timed``
+     - Every flush slot ends when the timer reaches 320, and the tracked round is committed
+       in its slot at the oldest position before that.
+   * - ``f_age_timed``, ``f_round_held``
+     - The round's age is 320 times its position plus the timer less one, and the round
+       stays in the window, then in the commit queue, until it is committed.
+
+What is not proven
+------------------
+
+* The processors are cut, so their own use of the window flags (the live-edge rule in the
+  walk, and their reads and writes of the store) is not proven. ``a_window_flags`` and
+  ``a_window_isolated`` prove what the processors are given. Their use of it is checked by
+  the window processor unit test and the store checker in simulation.
+* The store is cut, so the proofs show that the right bank is named at the right time, not
+  that the bank still holds the committing round's signs.
+* Soft clears and resets after the first cycle are not in the proof model, and a table swap
+  is seen only as the sequencer sees it (the pending flag and the active bank). The checker
+  follows a soft clear in simulation.
+* The proofs run on the reduced build only. The shipped build runs the same properties in
+  simulation.

@@ -81,6 +81,7 @@ make lint test elab mutants-ci
 | `make accuracy` | use case 3: fixed-point against floating-point NumPy models on 2,000 experiments |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutants-ci` | the mutants of the units that have their own testbench (store, window processor and result DMA) |
+| `make formal` | the chain proofs on the reduced build, with one line per assertion in `build/formal/summary.txt` (see `doc/formal.rst`) |
 | `make tool-versions` | the versions of the tools in use |
 
 The shipped build is far past 40,000 cells, so the layout is run on the reduced
@@ -119,6 +120,7 @@ make target in the last column. Targets are those of the requirements.
 | Cell area | reported | 105,902 µm² (719,027 cells, no macros) | `make synth` |
 | Macro area | reported | 0 (every array is flops) | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps | no negative slack | −35.8 ps before repair; the synthesis estimate of the layout meets the clock with 43 ps to spare | `make synth` |
+| Reduced build chain proofs: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry | proven | 36 assertions proven unbounded by k-induction (13 properties and 23 invariants), about 70 s | `make formal` |
 | Reduced build layout: routed, router DRC, setup and hold slack at the slow and fast corners | all routed, no DRC, no negative slack | 0 DRC, 0 antenna violations, setup +497.1 ps, hold +7.9 ps (35,778 cells); the flow gives no count of unrouted nets, so "all routed" is not checked | `make pnr SYNTH_BUILD=reduced` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
@@ -139,7 +141,11 @@ the reason. The list is empty. Other known issues:
   past 40,000 cells.
 - Equivalence of the routed netlist with the RTL, and a gate-level run from unknown
   values, have not been run.
-- Line, branch and cover-point coverage and the formal proofs are not built.
+- Line, branch and cover-point coverage are not measured.
+- The chain proofs cut the processors and the store, so the processors' own use of the
+  window flags and the contents of the captured banks are not proven. The proofs assume no
+  soft clear and no reset after the first cycle, and the flush bound assumes processor
+  latencies of at most 32 cycles to `issued` and 16 to `drained` (`doc/formal.rst`).
 - With a table whose order ignores the ordering rule of `doc/decoder.rst`, the slot time
   can exceed 320 cycles (326 with the reversed order). Results stay bit-exact, but the
   flush interval and the nominal rate assume the reference order.
