@@ -34,17 +34,17 @@ A counterexample is left in the task's ``engine_0`` folder.
      - every property except the flush bound, and the invariants ``h_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 65 s
+     - 70 s
    * - ``flush_local``
      - the lemmas ``l_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 20 s
+     - 15 s
    * - ``flush``
      - the flush bound and the invariants ``f_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 30 s
+     - 25 s
 
 The run times are those of one ``make formal`` on this machine with the three tasks in
 parallel (about 70 s in all).
