@@ -207,9 +207,11 @@ Each committed round gives a round record and, while ``CTRL.fault_record_enable`
 at the round's commit, its three fault records. The fault records repeat the round
 record's header fields apart from type and part. The end record follows the final round's
 records and carries that round's experiment and sequence numbers with only the final flag
-set. An aborted experiment gets one error record when its marker leaves the window. It
-carries the experiment number, the sequence number of the last good round (0 if there is
-none), the abort flag and the cause. All other header and body bits are 0.
+set. An aborted experiment gets one error record when its marker reaches window position
+11. It carries the experiment number, the sequence number of the last good round (0 if
+there is none), the abort flag and the cause. The end and error record bodies carry the
+frame and round count of the table above. All header and body bits that this section does
+not name are 0.
 
 Record ring
 -----------
@@ -265,6 +267,13 @@ and sets ``IRQ_STATUS.record written``. The records written counter counts those
 For a response handshaken in cycle ``c``, ``RING_TAIL`` changes at the end of cycle
 ``c + 1``, and the counter and the status bit at the end of cycle ``c + 2``.
 
+With idle input after a final round, the end record's burst address is issued about 3,710
+cycles after the shift at which the final round entered the window (``make test``,
+``top_ring_flush_latency``). The end record's write response therefore arrives within the
+12 x 320 = 3,840 cycles of use case 2 only when the bus takes the burst's beats and returns
+its response within about 130 cycles of the address. A slower bus moves the response later
+by the same amount.
+
 The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
 16, and the sequencer lets a round move into the oldest window position only while five
 record places are free in that queue. The buffer takes records from the queue whenever it
@@ -311,6 +320,10 @@ is kept. After reset ``RING_SIZE`` is 0, which leaves no room, so software must 
 ring before it sets ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A value that
 frees room is used by the burst decisions from the second cycle after the write completes,
 and a value that claims more records than were written gives undefined ring contents.
+The host must advance ``RING_HEAD`` past every record that it has read, not only at the end
+of a round's records. A round with fault records gives five records, more than a ring of
+``RING_SIZE`` 2 can hold unread, so a host that waits for whole rounds would stop the
+chain.
 
 Registers
 ---------
@@ -432,7 +445,8 @@ used. The others read 0 and ignore writes.
    * - 9:8
      - coupling index ``k``, selecting H0, H1 or H2
    * - 19:16
-     - write-back position of this entry in its row
+     - write-back position of this entry in its row, checked but without effect on the
+       result or the timing
    * - 31
      - valid
 
@@ -449,8 +463,10 @@ write until the outcome is known, so the first STATUS read after the request sho
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
 48 valid entries on one side, a coupling index above 2, a column block outside
 ``CODE_DIM``, two entries with the same coupling index and column block, or write-back
-positions that are not a permutation of 0 to count minus 1. A bank that passes sets
-``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
+positions that are not a permutation of 0 to count minus 1. The order of the entries in a
+row and their write-back positions are not refused. They never change the result, and the
+processors choose their own write-back order, so the order changes the slot time by a few
+cycles only. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.
 
@@ -479,13 +495,17 @@ so clearing ``IRQ_STATUS.error`` alone is enough to be told of the next error.
 Reset and clear
 ---------------
 
-The block has one clock domain, so ``rst_n`` resets all of it. While reset is asserted and
-for two cycles after its release, ``s_axis_tready``, ``ff_valid``, ``m_axi_awvalid``,
-``m_axi_wvalid`` and ``m_axi_bready`` are low and ``apb_pready`` is low, so no port accepts
-a transfer. Software must not start an APB access before reset is released. In the first
-cycle after the synchronized release every port works. Reset clears the control state,
-the registers and both table banks. The message, posterior and syndrome arrays are not
-reset, and the column states make their contents unused.
+The block has one clock domain, so ``rst_n`` resets all of it. Because reset drops every
+valid at once, including an ``awvalid`` or ``ff_valid`` not yet taken and the W beats owed
+to an issued burst, ``rst_n`` must be asserted together with the reset of the AXI4
+interconnect and of the feed-forward consumer, as AXI4 requires of a reset. To empty the
+block in the middle of traffic with the bus running, use the soft clear below. While reset
+is asserted and for two cycles after its release, ``s_axis_tready``, ``ff_valid``,
+``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low and ``apb_pready`` is low,
+so no port accepts a transfer. Software must not start an APB access before reset is
+released. In the first cycle after the synchronized release every port works. Reset clears
+the control state, the registers and both table banks. The message, posterior and syndrome
+arrays are not reset, and the column states make their contents unused.
 
 The soft clear (``CTRL.soft_clear``) empties the chain but keeps the tables, the registers
 and the counters. It runs in three steps:
@@ -508,13 +528,14 @@ and the counters. It runs in three steps:
    falls, and ``tready`` may rise from that cycle on.
 
 Every beat taken up to the cycle of the write belongs to the cleared stream, so a round
-whose last beat was taken by then is dropped with the clear. The records dropped by a soft
-clear are not counted and set no error bit. The counters keep what they have counted,
-including rounds that were counted as committed before the clear dropped their transfer or
-records. A pending table
-swap stays pending and binds to the next first round after the clear. A DMA response error
-that is set stays set, so new records are still dropped until software clears it. A write
-of ``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
+whose last beat was taken by then is dropped with the clear. The stream must restart with
+the first beat of a round, because the rest of a round that was cut off by the clear would
+be taken as a new round. The records dropped by a soft clear are not counted and set no
+error bit. The counters keep what they have counted, including rounds that were counted as
+committed before the clear dropped their transfer or records. A pending table swap stays
+pending and binds to the next first round after the clear. A DMA response error that is
+set stays set, so new records are still dropped until software clears it. A write of
+``CTRL.soft_clear`` while a clear is running is ignored. The first two steps take at
 most the time that the processors need to finish a phase, which the microarchitecture
 states in cycles. The third step lasts as long as the bus takes to accept the owed beats
 and return the owed responses.
@@ -549,6 +570,13 @@ Where requests meet
      - the write is accepted, and the record is the first of the new ring
    * - soft clear while a swap is pending, or while a DMA response error is set
      - the swap stays pending, and the error stays set
+   * - soft clear that reaches the sequencer (the cycle after the CTRL write completes) in
+       the cycle that a pending swap would take effect
+     - the clear wins, the banks do not swap, and the swap stays pending
+   * - soft clear after a swap has taken effect while its first round still waits at the
+       queue head (possible with ``CTRL.enable`` cleared)
+     - the swap stays in effect (``STATUS.swap pending`` reads 0), and the round is emptied
+       with the round queue
    * - soft clear while a feed-forward transfer is presented and not taken
      - the transfer stays presented until taken, and the clear does not wait for it
    * - soft clear in the same CTRL write as a change of ``enable``

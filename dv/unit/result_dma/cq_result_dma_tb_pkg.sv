@@ -96,25 +96,27 @@ package cq_result_dma_tb_pkg;
       longint unsigned due;
     } slave_burst_t;
 
-    slave_burst_t                 queue          [$];
-    logic         [AXI_DATA_W-1:0] early_beats   [$];
-    bit                           awready_after_w;
-    logic         [AXI_DATA_W-1:0] memory        [longint unsigned];
-    logic         [          1:0] resp_plan      [int unsigned];
-    int unsigned                  awready_low_percent;
-    int unsigned                  wready_low_percent;
-    int unsigned                  b_delay_max;
-    bit                           hold_responses;
-    int                           response_credit;
-    int unsigned                  bursts_seen;
-    bit                           bvalid;
-    logic         [          1:0] bresp;
-    longint unsigned              now;
+    slave_burst_t                     queue                    [$];
+    logic            [AXI_DATA_W-1:0] early_beats              [$];
+    bit                               awready_after_w;
+    logic            [AXI_DATA_W-1:0] memory[longint unsigned];
+    logic            [           1:0] resp_plan[int unsigned];
+    int unsigned                      awready_low_percent;
+    int unsigned                      wready_low_percent;
+    int unsigned                      b_delay_max;
+    int unsigned                      error_percent;
+    bit                               hold_responses;
+    int                               response_credit;
+    int unsigned                      bursts_seen;
+    bit                               bvalid;
+    logic            [           1:0] bresp;
+    longint unsigned                  now;
 
     function new();
       awready_low_percent = 0;
       wready_low_percent = 0;
       b_delay_max = 0;
+      error_percent = 0;
       hold_responses = 1'b0;
       awready_after_w = 1'b0;
       response_credit = -1;
@@ -133,7 +135,7 @@ package cq_result_dma_tb_pkg;
                         output logic [1:0] out_bresp);
       awready = $urandom_range(99) >= awready_low_percent &&
           (!awready_after_w || early_beats.size() != 0);
-      wready  = $urandom_range(99) >= wready_low_percent;
+      wready = $urandom_range(99) >= wready_low_percent;
       if (!bvalid && queue.size() != 0 && !hold_responses && response_credit != 0) begin
         if (queue[0].beats_done == queue[0].beats && now >= queue[0].due) begin
           bvalid = 1'b1;
@@ -152,6 +154,7 @@ package cq_result_dma_tb_pkg;
         burst.beats = int'(awlen) + 1;
         burst.beats_done = 0;
         burst.resp = resp_plan.exists(bursts_seen) ? resp_plan[bursts_seen] : AXI_RESP_OKAY;
+        if ($urandom_range(99) < error_percent) burst.resp = $urandom_range(1) ? 2'b10 : 2'b11;
         burst.due = 0;
         bursts_seen++;
         queue.push_back(burst);
@@ -208,7 +211,7 @@ package cq_result_dma_tb_pkg;
     longint unsigned         base_address;
     int unsigned             size_log2;
     int unsigned             head;
-    int unsigned             heads              [$];
+    int unsigned             heads                     [              $];
     bit                      restart_request;
     bit                      error_clear_request;
     bit                      clear_on_error;
@@ -233,27 +236,27 @@ package cq_result_dma_tb_pkg;
     bit                      awvalid_before;
     bit                      awready_before;
     bit                      busy_before;
-    bit                      owed_history       [STATUS_LAG+1];
-    bit                      empty_history      [STATUS_LAG+1];
+    bit                      owed_history              [   STATUS_LAG+1];
+    bit                      empty_history             [   STATUS_LAG+1];
     int unsigned             issue_wait;
     longint unsigned         last_issue;
     int unsigned             error_cycles;
-    longint unsigned         tail_deadlines     [$];
-    longint unsigned         written_before     [$];
-    longint unsigned         dropped_before     [$];
-    longint unsigned         errors_before      [$];
+    longint unsigned         tail_deadlines            [              $];
+    longint unsigned         written_before            [              $];
+    longint unsigned         dropped_before            [              $];
+    longint unsigned         errors_before             [              $];
     int unsigned             w_gap;
     longint unsigned         written_seen;
     longint unsigned         dropped_seen;
     longint unsigned         response_errors_seen;
 
     // Scenario counts
-    int unsigned             count_burst_size   [BURST_RECORDS+1];
-    int unsigned             count_stop         [6];
-    int unsigned             count_page_split   [BURST_RECORDS];
-    int unsigned             count_room_stop    [BURST_RECORDS];
+    int unsigned             count_burst_size          [BURST_RECORDS+1];
+    int unsigned             count_stop                [              6];
+    int unsigned             count_page_split          [  BURST_RECORDS];
+    int unsigned             count_room_stop           [  BURST_RECORDS];
     int unsigned             count_room_wait;
-    int unsigned             count_ring_wrap    [RING_SIZE_MAX+1];
+    int unsigned             count_ring_wrap           [RING_SIZE_MAX+1];
     int unsigned             count_head_with_tail;
     int unsigned             count_four_in_flight;
     int unsigned             count_record_stall;
@@ -269,7 +272,11 @@ package cq_result_dma_tb_pkg;
     int unsigned             count_clear_discard;
     int unsigned             count_clear_with_error;
     int unsigned             count_reset_mid_burst;
+    int unsigned             count_reset_in_clear;
+    int unsigned             count_clear_presented;
+    int unsigned             count_reset_in_error;
     int unsigned             count_ring_restart;
+    bit                      single_case;
 
     function new(virtual cq_result_dma_if vif);
       this.vif = vif;
@@ -317,7 +324,11 @@ package cq_result_dma_tb_pkg;
       count_clear_discard = 0;
       count_clear_with_error = 0;
       count_reset_mid_burst = 0;
+      count_reset_in_clear = 0;
+      count_clear_presented = 0;
+      count_reset_in_error = 0;
       count_ring_restart = 0;
+      single_case = 1'b0;
       forget_history();
     endfunction
 
@@ -372,8 +383,12 @@ package cq_result_dma_tb_pkg;
           fail($sformatf("host reads index %0d below the tail, which no OKAY burst wrote", index));
         end else begin
           check(seen === model.ring[index].record, $sformatf(
-                "host reads index %0d as %h, expected record %0d %h", index, seen,
-                model.ring[index].serial, model.ring[index].record));
+                "host reads index %0d as %h, expected record %0d %h",
+                index,
+                seen,
+                model.ring[index].serial,
+                model.ring[index].record
+                ));
         end
       end
       head = model.wrap(head + count);
@@ -384,7 +399,7 @@ package cq_result_dma_tb_pkg;
       int unsigned tail_now;
       int unsigned unread;
       tail_now = int'(vif.dma_regs_status.tail);
-      unread = model.wrap(longint'(tail_now) + model.ring_records() - head);
+      unread   = model.wrap(longint'(tail_now) + model.ring_records() - head);
       if (read_hold != 0 || restart_request) begin
         if (read_hold != 0) read_hold--;
       end else if (chase_tail && tail_now != tail_seen && unread != 0) begin
@@ -424,7 +439,7 @@ package cq_result_dma_tb_pkg;
           flush_now = 1'b1;
           clear_flushed = 1'b1;
         end else if (clear_flushed && flush_countdown < -2 && !busy_before) begin
-          clear_active = 1'b0;
+          clear_active  = 1'b0;
           clear_flushed = 1'b0;
         end
         flush_countdown--;
@@ -472,20 +487,20 @@ package cq_result_dma_tb_pkg;
 
     // Check the outputs of this cycle and step the model through its events in order
     function void score(cq_ring_ctrl_t ring, cq_clear_t clear);
-      bit              aw_new;
-      bit              aw_fire;
-      bit              w_fire;
-      bit              b_fire;
-      bit              record_fire;
-      string           message;
-      dma_burst        burst;
-      dma_burst        owner;
-      dma_stop_e       stop;
-      int unsigned     ready_count;
-      bit              owed_now;
-      bit              free_to_issue;
-      cq_dma_status_t  status;
-      int unsigned     tail_before;
+      bit             aw_new;
+      bit             aw_fire;
+      bit             w_fire;
+      bit             b_fire;
+      bit             record_fire;
+      string          message;
+      dma_burst       burst;
+      dma_burst       owner;
+      dma_stop_e      stop;
+      int unsigned    ready_count;
+      bit             owed_now;
+      bit             free_to_issue;
+      cq_dma_status_t status;
+      int unsigned    tail_before;
 
       status = vif.dma_regs_status;
       aw_new = vif.m_axi_awvalid && !(awvalid_before && !awready_before);
@@ -500,8 +515,10 @@ package cq_result_dma_tb_pkg;
       owed_now = vif.m_axi_awvalid || model.bursts.size() != 0;
       check(!(owed_history[0] && owed_history[1] && !vif.dma_seq_busy),
             "dma_seq_busy low with a burst owed");
-      check(!(vif.dma_seq_busy && !owed_now && !owed_history[0] && !owed_history[1] &&
-              !owed_history[2]), "dma_seq_busy high with no burst owed");
+      check(
+          !(vif.dma_seq_busy && !owed_now && !owed_history[0] && !owed_history[1] &&
+              !owed_history[2]),
+          "dma_seq_busy high with no burst owed");
       check(!(status.idle && !empty_history[0] && !empty_history[1]),
             "idle high with records buffered or a burst owed");
       check(!(!status.idle && empty_history[0] && empty_history[1] && empty_history[2]),
@@ -537,8 +554,8 @@ package cq_result_dma_tb_pkg;
       end
       if (!vif.m_axi_wvalid && owner != null) begin
         w_gap++;
-        check(w_gap <= W_GAP_LIMIT, $sformatf("the W beats of the burst at %h wait %0d cycles",
-                                              owner.address, w_gap));
+        check(w_gap <= W_GAP_LIMIT, $sformatf(
+              "the W beats of the burst at %h wait %0d cycles", owner.address, w_gap));
       end else begin
         w_gap = 0;
       end
@@ -575,19 +592,22 @@ package cq_result_dma_tb_pkg;
         model.flush();
       end
       check(!(record_fire && clear_active_before), "record taken during a soft clear");
-      error_cycles = model.error_set ? error_cycles + 1 : 0;
+      error_cycles = (model.error_set && !clear.active) ? error_cycles + 1 : 0;
       check(!(error_cycles > 2 && vif.obs_dma_record_valid && !vif.dma_obs_record_ready),
             "record held while the response error is set");
       if (record_fire) begin
         dma_record_t item;
         item.record = vif.obs_dma_record;
-        item.last = vif.obs_dma_record_last;
+        item.last   = vif.obs_dma_record_last;
         item.serial = int'(vif.obs_dma_record.body[31:0]);
         if (model.error_set) count_error_drop++;
         model.accept(item);
       end
       if (vif.obs_dma_record_valid && !vif.dma_obs_record_ready) count_record_stall++;
       if (model.restart_wait != 0 && model.buffer.size() != 0) count_restart_wait++;
+
+      // The error takes effect at the end of the cycle after the failing response
+      if (failing_before) model.error_take_effect();
 
       // An issuable burst must go out soon once nothing holds the bus
       ready_count = model.ready_burst(head, stop);
@@ -597,7 +617,10 @@ package cq_result_dma_tb_pkg;
         issue_wait++;
         check(issue_wait <= ISSUE_WAIT_LIMIT, $sformatf(
               "a burst of %0d records at index %0d waits %0d cycles with the bus free",
-              ready_count, model.issue, issue_wait));
+              ready_count,
+              model.issue,
+              issue_wait
+              ));
       end else begin
         issue_wait = 0;
       end
@@ -614,8 +637,10 @@ package cq_result_dma_tb_pkg;
       check(dropped_seen <= model.dropped, $sformatf(
             "records dropped %0d ahead of the model's %0d", dropped_seen, model.dropped));
       check(response_errors_seen <= model.response_errors, $sformatf(
-            "%0d response errors reported, the model has %0d", response_errors_seen,
-            model.response_errors));
+            "%0d response errors reported, the model has %0d",
+            response_errors_seen,
+            model.response_errors
+            ));
       // Counts catch up with the model within a few cycles
       written_before.push_back(model.written);
       dropped_before.push_back(model.dropped);
@@ -627,11 +652,19 @@ package cq_result_dma_tb_pkg;
         written_due = written_before.pop_front();
         dropped_due = dropped_before.pop_front();
         errors_due  = errors_before.pop_front();
-        check(written_seen >= written_due && dropped_seen >= dropped_due &&
-              response_errors_seen >= errors_due, $sformatf(
-              "counts %0d written, %0d dropped, %0d errors still below %0d, %0d, %0d after %0d cycles",
-              written_seen, dropped_seen, response_errors_seen, written_due, dropped_due,
-              errors_due, COUNT_LAG));
+        check(
+            written_seen >= written_due && dropped_seen >= dropped_due &&
+              response_errors_seen >= errors_due,
+            $sformatf(
+            "counts %0d written, %0d dropped, %0d errors still below %0d, %0d, %0d after %0d cycles",
+            written_seen,
+            dropped_seen,
+            response_errors_seen,
+            written_due,
+            dropped_due,
+            errors_due,
+            COUNT_LAG
+            ));
       end
 
       // The tail moves only to a value that an OKAY response gave, and soon after it
@@ -651,8 +684,8 @@ package cq_result_dma_tb_pkg;
         tail_checked = status.tail;
       end
       if (tail_deadlines.size() != 0 && tail_deadlines[0] <= now) begin
-        fail($sformatf("tail not at %0d %0d cycles after its response", model.tail_steps[0],
-                       TAIL_LAG));
+        fail($sformatf(
+             "tail not at %0d %0d cycles after its response", model.tail_steps[0], TAIL_LAG));
         void'(model.tail_steps.pop_front());
         void'(tail_deadlines.pop_front());
       end
@@ -682,8 +715,11 @@ package cq_result_dma_tb_pkg;
       check(dropped_seen == model.dropped, $sformatf(
             "%s: %0d records dropped, expected %0d", label, dropped_seen, model.dropped));
       check(response_errors_seen == model.response_errors, $sformatf(
-            "%s: %0d response errors, expected %0d", label, response_errors_seen,
-            model.response_errors));
+            "%s: %0d response errors, expected %0d",
+            label,
+            response_errors_seen,
+            model.response_errors
+            ));
       model.tail_steps.delete();
       tail_deadlines.delete();
     endfunction
@@ -702,15 +738,21 @@ package cq_result_dma_tb_pkg;
         waited++;
         if (source.idle() && model.bursts.size() == 0 && slave.idle() &&
             !vif.m_axi_awvalid && (model.buffer.size() == 0 ||
-                                   allow_full && model.room(head) == 0 ||
-                                   model.error_set)) begin
+                                   allow_full && model.room(
+                head
+            ) == 0 || model.error_set)) begin
           quiet++;
         end else begin
           quiet = 0;
         end
         if (waited > DRAIN_LIMIT) begin
-          fail($sformatf("%s: not drained after %0d cycles (%0d buffered, %0d bursts owed)",
-                         label, waited, model.buffer.size(), model.bursts.size()));
+          fail($sformatf(
+               "%s: not drained after %0d cycles (%0d buffered, %0d bursts owed)",
+               label,
+               waited,
+               model.buffer.size(),
+               model.bursts.size()
+               ));
           return;
         end
       end
@@ -718,8 +760,8 @@ package cq_result_dma_tb_pkg;
         check(vif.dma_regs_status.idle, $sformatf("%s: idle low after the drain", label));
       end
       compare_quiet(label);
-      $display("tb_result_dma: cycle %0d: %s done, tail %0d, %0d written, %0d dropped", now,
-               label, model.tail, model.written, model.dropped);
+      $display("tb_result_dma: cycle %0d: %s done, tail %0d, %0d written, %0d dropped", now, label,
+               model.tail, model.written, model.dropped);
     endtask
 
     task wait_until_bursts(int unsigned accepted, string label);
@@ -748,8 +790,7 @@ package cq_result_dma_tb_pkg;
       check(vif.dma_regs_status.tail == '0, "tail not 0 after a ring restart");
     endtask
 
-    function void set_bus(int unsigned awready_low, int unsigned wready_low,
-                          int unsigned b_delay);
+    function void set_bus(int unsigned awready_low, int unsigned wready_low, int unsigned b_delay);
       slave.awready_low_percent = awready_low;
       slave.wready_low_percent = wready_low;
       slave.b_delay_max = b_delay;
@@ -881,7 +922,8 @@ package cq_result_dma_tb_pkg;
         set_ring(longint'(64'h02_0000_0000), 4);
         source.add_random_results(15 - room);
         drain($sformatf("ring filled to %0d free", room));
-        check(model.room(head) == room, $sformatf("room %0d, expected %0d", model.room(head), room));
+        check(model.room(head) == room, $sformatf("room %0d, expected %0d", model.room(head), room
+              ));
         source.add_result(4);
         source.add_result(2);
         drain($sformatf("burst against %0d free", room), 1'b1);
@@ -959,9 +1001,10 @@ package cq_result_dma_tb_pkg;
       drain("error response");
       check(model.tail == tail_start + 4 * failing, $sformatf(
             "tail %0d after the error, expected %0d", model.tail, tail_start + 4 * failing));
-      check(model.dropped - dropped_start == longint'(4 * (4 - failing) + 2 + 3), $sformatf(
-            "%0d records dropped, expected %0d", model.dropped - dropped_start,
-            4 * (4 - failing) + 5));
+      check(
+          model.dropped - dropped_start == longint'(4 * (4 - failing) + 2 + 3), $sformatf(
+          "%0d records dropped, expected %0d", model.dropped - dropped_start, 4 * (4 - failing) + 5
+          ));
       error_clear();
       source.add_random_results(30);
       drain("restart after the error");
@@ -981,7 +1024,7 @@ package cq_result_dma_tb_pkg;
       repeat (4) source.add_result(4);
       wait_until_bursts(4, "error clear case");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       error_clear();
       source.add_result(4);
@@ -1012,7 +1055,7 @@ package cq_result_dma_tb_pkg;
       repeat (3) source.add_result(4);
       wait_until_bursts(3, "error clear collision");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       run(5);
       clear_on_error = 1'b1;
@@ -1020,10 +1063,11 @@ package cq_result_dma_tb_pkg;
       slave.response_credit = 1;
       while (error_clear_request) cycle();
       clear_on_error = 1'b0;
-      check(model.error_set, "error state left by a clear that met a failed response");
+      check(model.error_set || model.error_pending,
+            "error state left by a clear that met a failed response");
       run(5);
-      clear_after_failure = 1'b1;
-      error_clear_request = 1'b1;
+      clear_after_failure   = 1'b1;
+      error_clear_request   = 1'b1;
       slave.response_credit = 1;
       while (error_clear_request) cycle();
       clear_after_failure = 1'b0;
@@ -1034,7 +1078,8 @@ package cq_result_dma_tb_pkg;
       error_clear();
       source.add_random_results(12);
       drain("records written after the second clear");
-      check(model.tail == 12, $sformatf("tail %0d after the second clear, expected 12", model.tail));
+      check(model.tail == 12, $sformatf("tail %0d after the second clear, expected 12", model.tail
+            ));
       slave.resp_plan.delete();
     endtask
 
@@ -1055,7 +1100,7 @@ package cq_result_dma_tb_pkg;
       repeat (4) source.add_result(4);
       wait_until_bursts(4, "error after clear");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       error_clear();
       source.add_result(4);
@@ -1067,7 +1112,8 @@ package cq_result_dma_tb_pkg;
       check(model.error_set, "no error state after a late failure");
       check(model.dropped - dropped_start == 22, $sformatf(
             "%0d records dropped, expected 16 in flight and 6 buffered since the clear",
-            model.dropped - dropped_start));
+            model.dropped - dropped_start
+            ));
       error_clear();
       source.add_random_results(10);
       drain("records written after the second clear");
@@ -1086,6 +1132,72 @@ package cq_result_dma_tb_pkg;
       source.add_random_results(120);
       drain("awready after W");
       slave.awready_after_w = 1'b0;
+    endtask
+
+    // A burst frees a place in flight just before the next one fails, with records waiting
+    task case_error_issue_race();
+      int unsigned     first_burst;
+      int unsigned     race_start;
+      longint unsigned dropped_start;
+      $display("tb_result_dma: failing response as a freed place lets a new burst go");
+      race_start = model.race_bursts;
+      set_bus(0, 0, 0);
+      read_percent = 100;
+      source.gap_percent = 0;
+      for (int gap = 0; gap < 6; gap++) begin
+        set_ring(longint'(64'h13_0000_0000) + longint'(gap * 4096), 6);
+        first_burst = slave.bursts_seen;
+        slave.hold_responses = 1'b1;
+        slave.resp_plan[first_burst+1] = 2'b11;
+        repeat (8) source.add_result(4);
+        wait_until_bursts(4, "error issue race");
+        run(20);
+        slave.hold_responses  = 1'b0;
+        slave.response_credit = 1;
+        run(gap + 1);
+        dropped_start = model.dropped;
+        slave.response_credit = 1;
+        run(10);
+        slave.response_credit = -1;
+        drain($sformatf("failure %0d cycles after a freed place", gap + 1));
+
+        // Every record after the first burst is dropped once and the tail stays after it
+        check(model.tail == BURST_RECORDS, $sformatf(
+              "tail at %0d after the failure, expected %0d", model.tail, BURST_RECORDS));
+        check(model.dropped - dropped_start == 28, $sformatf(
+              "%0d records dropped after the failure, expected 28", model.dropped - dropped_start));
+        error_clear();
+        source.add_random_results(8);
+        drain("records after the race");
+        slave.resp_plan.delete();
+      end
+      $display("tb_result_dma: %0d bursts issued in the cycle after a failing response",
+               model.race_bursts - race_start);
+      check(model.race_bursts != race_start, "no burst issued in the cycle after a failure");
+    endtask
+
+    // Random traffic with random failures, error clears and soft clears
+    task case_random_mix();
+      $display("tb_result_dma: random failures, error clears and soft clears under traffic");
+      set_bus(30, 30, 80);
+      read_percent = 30;
+      source.gap_percent = 20;
+      set_ring(longint'(64'h12_0000_0e00), 5);
+      slave.error_percent = 3;
+      for (int round = 0; round < 40; round++) begin
+        source.add_random_results($urandom_range(30, 5));
+        run($urandom_range(120, 20));
+        if (model.error_set && $urandom_range(1)) error_clear();
+        if ($urandom_range(3) == 0 && !clear_active) begin
+          soft_clear($urandom_range(12, 1));
+          wait_clear_done("soft clear in the mix");
+        end
+      end
+      slave.error_percent = 0;
+      drain("random mix");
+      if (model.error_set) error_clear();
+      source.add_random_results(20);
+      drain("after the random mix");
     endtask
 
     task case_soft_clear();
@@ -1117,6 +1229,36 @@ package cq_result_dma_tb_pkg;
       drain("traffic after the soft clears");
     endtask
 
+    // The flush meets an address that is presented and not yet accepted
+    task case_clear_presented();
+      int unsigned waited = 0;
+      $display("tb_result_dma: soft clear while an address waits for awready");
+      set_bus(100, 0, 10);
+      read_percent = 50;
+      source.gap_percent = 0;
+      set_ring(longint'(64'h14_0000_0000), 6);
+      source.add_result(4);
+      source.add_result(4);
+      source.add_result(3);
+      while (!vif.m_axi_awvalid) begin
+        cycle();
+        waited++;
+        if (waited > DRAIN_LIMIT) begin
+          fail("no address presented");
+          return;
+        end
+      end
+      run(6);
+      soft_clear(2);
+      run(12);
+      check(vif.m_axi_awvalid, "address withdrawn during the clear");
+      count_clear_presented++;
+      slave.awready_low_percent = 0;
+      wait_clear_done("soft clear with an address waiting");
+      source.add_random_results(12);
+      drain("traffic after the clear with an address waiting");
+    endtask
+
     task case_clear_with_error();
       int unsigned first_burst;
       $display("tb_result_dma: soft clear while a response error is set");
@@ -1130,7 +1272,7 @@ package cq_result_dma_tb_pkg;
       source.add_result(4);
       wait_until_bursts(2, "clear with error");
       slave.response_credit = 1;
-      slave.hold_responses = 1'b0;
+      slave.hold_responses  = 1'b0;
       while (!model.error_set) cycle();
       soft_clear(4);
       run(20);
@@ -1169,6 +1311,34 @@ package cq_result_dma_tb_pkg;
       reset_block(3);
       source.add_random_results(30);
       drain("traffic after the reset");
+
+      // Reset during a soft clear with bursts owed
+      slave.hold_responses = 1'b1;
+      source.add_random_results(20);
+      wait_until_bursts(4, "reset in a clear");
+      soft_clear(3);
+      run(10);
+      slave.hold_responses = 1'b0;
+      reset_block(2);
+      count_reset_in_clear++;
+      source.add_random_results(20);
+      drain("traffic after a reset in a clear");
+
+      // Reset in the error state with responses owed
+      slave.hold_responses = 1'b1;
+      slave.resp_plan[slave.bursts_seen] = 2'b10;
+      source.add_random_results(24);
+      wait_until_bursts(4, "reset in the error state");
+      slave.response_credit = 1;
+      slave.hold_responses  = 1'b0;
+      while (!model.error_set) cycle();
+      run(2);
+      reset_block(2);
+      count_reset_in_error++;
+      slave.response_credit = -1;
+      slave.resp_plan.delete();
+      source.add_random_results(20);
+      drain("traffic after a reset in the error state");
     endtask
 
     task case_restart_idle();
@@ -1197,7 +1367,16 @@ package cq_result_dma_tb_pkg;
     endtask
 
     task run_all();
+      string name;
       reset_block(4);
+      if ($value$plusargs("case=%s", name)) begin
+        single_case = 1'b1;
+        case (name)
+          "error_issue_race": case_error_issue_race();
+          default: fail($sformatf("no test case named %s", name));
+        endcase
+        return;
+      end
       case_basic();
       case_page_boundary();
       case_ring_wrap();
@@ -1210,12 +1389,14 @@ package cq_result_dma_tb_pkg;
       case_error(3, 2'b10);
       case_error_clear_outstanding();
       case_soft_clear();
+      case_clear_presented();
       case_clear_with_error();
       case_reset();
       case_restart_idle();
       case_error_clear_collision();
       case_error_after_clear();
       case_awready_after_w();
+      case_random_mix();
       case_heavy_backpressure();
     endtask
 
@@ -1223,7 +1404,7 @@ package cq_result_dma_tb_pkg;
       string padded = name;
       while (padded.len() < 44) padded = {padded, " "};
       $display("tb_result_dma:   %s %0d", padded, count);
-      if (count == 0) fail($sformatf("scenario never happened: %s", name));
+      if (count == 0 && !single_case) fail($sformatf("scenario never happened: %s", name));
     endfunction
 
     function bit report();
@@ -1254,7 +1435,10 @@ package cq_result_dma_tb_pkg;
       require("soft clears with bursts in flight", count_clear_in_flight);
       require("flushes that discarded records", count_clear_discard);
       require("soft clears with the error set", count_clear_with_error);
+      require("flushes with an address waiting", count_clear_presented);
       require("resets in mid-burst", count_reset_mid_burst);
+      require("resets during a soft clear", count_reset_in_clear);
+      require("resets in the error state", count_reset_in_error);
       require("ring restarts", count_ring_restart);
       $display("tb_result_dma: %0d cycles, %0d checks, %0d errors", now, checks, errors);
       return errors == 0;
