@@ -563,11 +563,13 @@ module cq_formal_chain
     if (u_top.u_commit.u_commit_walk.fold_valid_q) begin
       walk_agrees &= (u_top.u_commit.u_commit_walk.fold_bank_q.side ==
                       u_top.u_commit.u_commit_walk.side_q) &&
-          (((u_top.u_commit.u_commit_walk.fold_bank_q.slot ==
-             slot_add(u_top.u_commit.u_commit_walk.slot_q, 1)) &&
-          u_top.u_commit.u_commit_walk.live_1_q) ||
-          ((u_top.u_commit.u_commit_walk.fold_bank_q.slot == slot_add(
-            u_top.u_commit.u_commit_walk.slot_q, 2)) && u_top.u_commit.u_commit_walk.live_2_q));
+          (u_top.u_commit.u_commit_walk.fold_bank_q.slot ==
+           slot_add(u_top.u_commit.u_commit_walk.slot_q,
+                    int'(u_top.u_chain_props_checker.fold_coupling_q))) &&
+          (((u_top.u_chain_props_checker.fold_coupling_q == 2'd1) &&
+            u_top.u_commit.u_commit_walk.live_1_q) ||
+           ((u_top.u_chain_props_checker.fold_coupling_q == 2'd2) &&
+            u_top.u_commit.u_commit_walk.live_2_q));
     end
   end
 

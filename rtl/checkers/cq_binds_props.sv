@@ -18,6 +18,8 @@ bind cq_top cq_chain_props_checker u_chain_props_checker (
     .commit_store_capture_bank(commit_store_capture_bank),
     .commit_store_syn_slot    (commit_store_syn_slot),
     .commit_store_fold        (commit_store_fold),
+    .walk_mask_valid          (u_commit.u_commit_walk.mask_valid_q),
+    .walk_mask_coupling       (u_commit.u_commit_walk.mask_coupling_q),
     .record_push              (u_obs_frame.record_push),
     .record_push_data         (u_obs_frame.record_push_data),
     .obs_dma_record_valid     (obs_dma_record_valid),

@@ -3,30 +3,32 @@
 module cq_chain_props_checker
   import cq_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         enable,
-    input logic                         clear_flush,
-    input cq_round_entry_t              ingest_seq_head,
-    input logic                         seq_ingest_pop,
-    input logic                         shift_fire,
-    input cq_seq_proc_t                 seq_proc_ctrl,
-    input logic                         commit_obs_valid,
-    input logic                         obs_commit_ready,
-    input cq_commit_t                   commit_obs_data,
-    input logic            [       2:0] commit_state,
-    input logic                         capture_z,
-    input logic                         capture_x,
-    input cq_bank_t                     commit_store_capture_bank,
-    input logic            [SLOT_W-1:0] commit_store_syn_slot,
-    input cq_syn_fold_t                 commit_store_fold,
-    input logic                         record_push,
-    input cq_record_t                   record_push_data,
-    input logic                         obs_dma_record_valid,
-    input logic                         dma_obs_record_ready,
-    input logic                         ff_valid,
-    input logic                         ff_ready,
-    input cq_ff_payload_t               ff_payload
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             enable,
+    input logic                             clear_flush,
+    input cq_round_entry_t                  ingest_seq_head,
+    input logic                             seq_ingest_pop,
+    input logic                             shift_fire,
+    input cq_seq_proc_t                     seq_proc_ctrl,
+    input logic                             commit_obs_valid,
+    input logic                             obs_commit_ready,
+    input cq_commit_t                       commit_obs_data,
+    input logic            [           2:0] commit_state,
+    input logic                             capture_z,
+    input logic                             capture_x,
+    input cq_bank_t                         commit_store_capture_bank,
+    input logic            [    SLOT_W-1:0] commit_store_syn_slot,
+    input cq_syn_fold_t                     commit_store_fold,
+    input logic                             walk_mask_valid,
+    input logic            [COUPLING_W-1:0] walk_mask_coupling,
+    input logic                             record_push,
+    input cq_record_t                       record_push_data,
+    input logic                             obs_dma_record_valid,
+    input logic                             dma_obs_record_ready,
+    input logic                             ff_valid,
+    input logic                             ff_ready,
+    input cq_ff_payload_t                   ff_payload
 );
 
   localparam int unsigned EXPECT_DEPTH = 8;
@@ -97,6 +99,7 @@ module cq_chain_props_checker
   logic                              record_first;
   logic                              record_end;
   logic                              marker_entered_q;
+  logic           [  COUPLING_W-1:0] fold_coupling_q;
   logic           [       EXP_W-1:0] marker_experiment_q;
 
   // Property terms
@@ -212,6 +215,13 @@ module cq_chain_props_checker
     end
   end
 
+  // Coupling index of the fold in flight
+  always_ff @(posedge clk) begin
+    if (walk_mask_valid) begin
+      fold_coupling_q <= walk_mask_coupling;
+    end
+  end
+
   // Expected results, emptied by a clear apart from a transfer on offer
   always_ff @(posedge clk) begin
     if (expect_push) begin
@@ -312,7 +322,8 @@ module cq_chain_props_checker
     distance = (target >= commit_entry.slot) ? target - commit_entry.slot :
         SLOT_W'(WINDOW) - commit_entry.slot + target;
     fold_isolated = (commit_count_q != push_count_q) && commit_entry.valid &&
-        ((distance == SLOT_W'(1)) || (distance == SLOT_W'(2))) && slot_tag_q[target].round &&
+        ((distance == SLOT_W'(1)) || (distance == SLOT_W'(2))) &&
+        (distance == SLOT_W'(fold_coupling_q)) && slot_tag_q[target].round &&
         (slot_tag_q[target].experiment == commit_entry.experiment) &&
         (slot_tag_q[target].seq == commit_entry.seq + SEQ_W'(distance));
   end
@@ -428,7 +439,7 @@ module cq_chain_props_checker
 
   a_fold_isolated :
   assert property (@(posedge clk) disable iff (!checking) commit_store_fold.valid |-> fold_isolated)
-  else $error("chain props: fold into a round that is not one or two younger in its experiment");
+  else $error("chain props: fold into a round that is not k younger in its experiment");
 
   a_syn_isolated :
   assert property (@(posedge clk) disable iff (!checking)
