@@ -34,20 +34,20 @@ A counterexample is left in the task's ``engine_0`` folder.
      - every property except the flush bound, and the invariants ``h_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 70 s
+     - 60 s
    * - ``flush_local``
      - the lemmas ``l_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 15 s
+     - 10 s
    * - ``flush``
      - the flush bound and the invariants ``f_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 25 s
+     - 20 s
 
 The run times are those of one ``make formal`` on this machine with the three tasks in
-parallel (about 70 s in all).
+parallel (about 60 s in all).
 
 The proof model
 ---------------
@@ -161,9 +161,9 @@ entered it.
      - In the cycle after a marker enters, no position from 1 on holds a valid round of its
        experiment.
    * - ``a_fold_isolated``
-     - Every fold lands in the slot one or two younger than the committing round, and that
-       slot holds the round of the same experiment with the sequence number one or two
-       higher.
+     - Every fold through H1 or H2 lands in the slot one or two younger than the committing
+       round, as its coupling index says, and that slot holds the round of the same
+       experiment with the sequence number one or two higher.
    * - ``a_syn_isolated``
      - The residual is copied from the slot of the committing round while that slot still
        holds it.
@@ -223,7 +223,8 @@ fewer, so no task assumes what it proves.
        owed equal the phases still open, and a valid round other than the newest has had its
        Z capture.
    * - ``h_walk_agrees``
-     - The walk belongs to the head descriptor and folds only into its live targets.
+     - The walk belongs to the head descriptor and folds only into its live targets, at the
+       distance that the fold's coupling index gives.
    * - ``h_busy_agrees``
      - Each fold-busy counter equals the folds still owed by drained descriptors.
    * - ``h_frame_agrees``

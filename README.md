@@ -125,7 +125,7 @@ make target in the last column. Targets are those of the requirements.
 | Cell area | reported | 105,902 µm² (719,027 cells, no macros) | `make synth` |
 | Macro area | reported | 0 (every array is flops) | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps | no negative slack | −35.8 ps before repair; the synthesis estimate of the layout meets the clock with 43 ps to spare | `make synth` |
-| Reduced build chain proofs: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry | proven | 36 assertions proven unbounded by k-induction (13 properties and 23 invariants), about 70 s | `make formal` |
+| Reduced build chain proofs: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry | proven | 36 assertions proven unbounded by k-induction (13 properties and 23 invariants), about 60 s | `make formal` |
 | Reduced build layout: routed, router DRC, setup and hold slack at the slow and fast corners | all routed, no DRC, no negative slack | 0 DRC, 0 antenna violations, setup +497.1 ps, hold +7.9 ps (35,778 cells); the flow gives no count of unrouted nets, so "all routed" is not checked | `make pnr SYNTH_BUILD=reduced` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
