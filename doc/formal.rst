@@ -177,6 +177,11 @@ entered it.
        result) within ``WINDOW * 320`` cycles of its entry, 1,280 in the reduced build and
        3,840 in the shipped one.
 
+The checker holds one more property, ``a_edge_isolated``, which runs in simulation only
+because the proofs cut the processors. Every read that a processor issues must join a check
+round and a variable round of one experiment, with the variable round at most two rounds
+older.
+
 Together the first five give the rule that every accepted round commits exactly once and in
 order unless its experiment is aborted. An aborted experiment's rounds still in the window
 are cleared (``a_abort_cleared``, ``a_window_flags``), and its marker's error record and
@@ -266,8 +271,10 @@ What is not proven
 
 * The processors are cut, so their own use of the window flags (the live-edge rule in the
   walk, and their reads and writes of the store) is not proven. ``a_window_flags`` and
-  ``a_window_isolated`` prove what the processors are given. Their use of it is checked by
-  the window processor unit test and the store checker in simulation.
+  ``a_window_isolated`` prove what the processors are given. Their use of it is checked in
+  simulation by ``a_edge_isolated`` on every issued read, by the window processor checker
+  (no write without a read, one write-back per read of a layer) and by the store checker
+  (a write-back only to a pending word).
 * The store is cut, so the proofs show that the right bank is named at the right time, not
   that the bank still holds the committing round's signs.
 * Soft clears and resets after the first cycle are not in the proof model, and a table swap

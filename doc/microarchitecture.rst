@@ -1093,7 +1093,8 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        rounds cleared, folds, residual copies and captures on the committing round's own
        slots, empty rounds only behind the end of an experiment while the window holds a
        valid round or a marker, and a final round with idle input committed within
-       ``WINDOW * 320`` cycles. The same properties are proven in :doc:`formal`.
+       ``WINDOW * 320`` cycles. Every read that a processor issues joins rounds of one
+       experiment. All but the last are proven in :doc:`formal`.
    * - ``cq_axi_master_checker``
      - ``cq_result_dma``
      - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every

@@ -1,30 +1,65 @@
 // Chain property checker binding
 
 bind cq_top cq_chain_props_checker u_chain_props_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n_sync),
-    .enable                   (regs_core_ctrl.enable),
-    .clear_flush              (seq_core_clear.flush),
-    .ingest_seq_head          (ingest_seq_head),
-    .seq_ingest_pop           (seq_ingest_pop),
-    .shift_fire               (u_chain_seq.shift_fire),
-    .seq_proc_ctrl            (seq_proc_ctrl),
-    .commit_obs_valid         (commit_obs_valid),
-    .obs_commit_ready         (obs_commit_ready),
-    .commit_obs_data          (commit_obs_data),
-    .commit_state             (u_commit.state_q),
-    .capture_z                (u_commit.capture_z),
-    .capture_x                (u_commit.capture_x),
+    .clk(clk),
+    .rst_n(rst_n_sync),
+    .enable(regs_core_ctrl.enable),
+    .clear_flush(seq_core_clear.flush),
+    .ingest_seq_head(ingest_seq_head),
+    .seq_ingest_pop(seq_ingest_pop),
+    .shift_fire(u_chain_seq.shift_fire),
+    .seq_proc_ctrl(seq_proc_ctrl),
+    .commit_obs_valid(commit_obs_valid),
+    .obs_commit_ready(obs_commit_ready),
+    .commit_obs_data(commit_obs_data),
+    .commit_state(u_commit.state_q),
+    .capture_z(u_commit.capture_z),
+    .capture_x(u_commit.capture_x),
     .commit_store_capture_bank(commit_store_capture_bank),
-    .commit_store_syn_slot    (commit_store_syn_slot),
-    .commit_store_fold        (commit_store_fold),
-    .walk_mask_valid          (u_commit.u_commit_walk.mask_valid_q),
-    .walk_mask_coupling       (u_commit.u_commit_walk.mask_coupling_q),
-    .record_push              (u_obs_frame.record_push),
-    .record_push_data         (u_obs_frame.record_push_data),
-    .obs_dma_record_valid     (obs_dma_record_valid),
-    .dma_obs_record_ready     (dma_obs_record_ready),
-    .ff_valid                 (ff_valid),
-    .ff_ready                 (ff_ready),
-    .ff_payload               (ff_payload)
+    .commit_store_syn_slot(commit_store_syn_slot),
+    .commit_store_fold(commit_store_fold),
+    .walk_mask_valid(u_commit.u_commit_walk.mask_valid_q),
+    .walk_mask_coupling(u_commit.u_commit_walk.mask_coupling_q),
+    .record_push(u_obs_frame.record_push),
+    .record_push_data(u_obs_frame.record_push_data),
+    .obs_dma_record_valid(obs_dma_record_valid),
+    .dma_obs_record_ready(dma_obs_record_ready),
+`ifdef FORMAL
+    // The proofs cut the processors
+    .issue_accept('0),
+    .issue_var_bank('0),
+    .issue_check_bank('0),
+`elsif CQ_REDUCED
+    .issue_accept({g_proc[1].u_window_proc.u_issue.accept, g_proc[0].u_window_proc.u_issue.accept}),
+    .issue_var_bank({
+      g_proc[1].u_window_proc.u_issue.choice_q.var_bank,
+      g_proc[0].u_window_proc.u_issue.choice_q.var_bank
+    }),
+    .issue_check_bank({
+      g_proc[1].u_window_proc.u_issue.choice_q.check_bank,
+      g_proc[0].u_window_proc.u_issue.choice_q.check_bank
+    }),
+`else
+    .issue_accept({
+      g_proc[3].u_window_proc.u_issue.accept,
+      g_proc[2].u_window_proc.u_issue.accept,
+      g_proc[1].u_window_proc.u_issue.accept,
+      g_proc[0].u_window_proc.u_issue.accept
+    }),
+    .issue_var_bank({
+      g_proc[3].u_window_proc.u_issue.choice_q.var_bank,
+      g_proc[2].u_window_proc.u_issue.choice_q.var_bank,
+      g_proc[1].u_window_proc.u_issue.choice_q.var_bank,
+      g_proc[0].u_window_proc.u_issue.choice_q.var_bank
+    }),
+    .issue_check_bank({
+      g_proc[3].u_window_proc.u_issue.choice_q.check_bank,
+      g_proc[2].u_window_proc.u_issue.choice_q.check_bank,
+      g_proc[1].u_window_proc.u_issue.choice_q.check_bank,
+      g_proc[0].u_window_proc.u_issue.choice_q.check_bank
+    }),
+`endif
+    .ff_valid(ff_valid),
+    .ff_ready(ff_ready),
+    .ff_payload(ff_payload)
 );

@@ -26,6 +26,9 @@ module cq_chain_props_checker
     input cq_record_t                       record_push_data,
     input logic                             obs_dma_record_valid,
     input logic                             dma_obs_record_ready,
+    input logic            [  NUM_PROC-1:0] issue_accept,
+    input cq_bank_t        [  NUM_PROC-1:0] issue_var_bank,
+    input cq_bank_t        [  NUM_PROC-1:0] issue_check_bank,
     input logic                             ff_valid,
     input logic                             ff_ready,
     input cq_ff_payload_t                   ff_payload
@@ -113,6 +116,7 @@ module cq_chain_props_checker
   logic                              fold_isolated;
   logic                              syn_isolated;
   logic                              capture_isolated;
+  logic                              edge_isolated;
   logic                              empty_behind_end;
   logic                              flush_in_time;
   logic                              pending_bounded;
@@ -338,6 +342,23 @@ module cq_chain_props_checker
       (commit_store_capture_bank.slot == commit_entry.slot) &&
       (commit_store_capture_bank.side == (capture_z ? 1'(SIDE_Z) : 1'(SIDE_X)));
 
+  // Every read that a processor issues joins a check round and a variable round of one
+  // experiment, the variable round at most the coupling memory older
+  always_comb begin
+    edge_isolated = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (issue_accept[proc]) begin
+        edge_isolated &= slot_tag_q[issue_var_bank[proc].slot].round &&
+            slot_tag_q[issue_check_bank[proc].slot].round &&
+            (issue_var_bank[proc].side == issue_check_bank[proc].side) &&
+            (slot_tag_q[issue_var_bank[proc].slot].experiment ==
+             slot_tag_q[issue_check_bank[proc].slot].experiment) &&
+            (slot_tag_q[issue_check_bank[proc].slot].seq -
+             slot_tag_q[issue_var_bank[proc].slot].seq <= SEQ_W'(COUPLING));
+      end
+    end
+  end
+
   // Empty rounds enter only behind the end of an experiment, while the window still holds a
   // valid round or a marker
   always_comb begin
@@ -450,6 +471,11 @@ module cq_chain_props_checker
   assert property (@(posedge clk) disable iff (!checking)
       (capture_z || capture_x) |-> capture_isolated)
   else $error("chain props: capture of another round's bank");
+
+  // The processors are cut in the proofs, so this one runs in simulation only
+  a_edge_isolated :
+  assert property (@(posedge clk) disable iff (!checking) edge_isolated)
+  else $error("chain props: processor read joins rounds of two experiments");
 
   a_empty_behind_end :
   assert property (@(posedge clk) disable iff (!checking)
