@@ -11,6 +11,7 @@ checkers/cq_obs_frame_checker.sv
 checkers/cq_result_dma_checker.sv
 checkers/cq_fifo_checker.sv
 checkers/cq_axi_master_checker.sv
+checkers/cq_chain_props_checker.sv
 
 // Binds
 checkers/cq_binds_common.sv
@@ -20,3 +21,4 @@ checkers/cq_binds_proc.sv
 checkers/cq_binds_chain.sv
 checkers/cq_binds_dma.sv
 checkers/cq_binds_axi.sv
+checkers/cq_binds_props.sv
