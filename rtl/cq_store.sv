@@ -6,6 +6,9 @@ module cq_store
     input logic clk,
     input logic rst_n,
 
+    // Banks each processor reads in the current phase
+    input logic [NUM_PROC-1:0][NUM_BANKS-1:0] proc_store_read_banks,
+
     // Variable reads
     input  cq_var_read_req_t  [NUM_PROC-1:0] proc_store_var_req,
     output logic              [NUM_PROC-1:0] store_proc_var_ready,
@@ -44,10 +47,9 @@ module cq_store
 
   // Per-bank selects, indexed bank then processor
   logic            [ NUM_BANKS-1:0][  NUM_PROC-1:0]                              var_bank_match;
-  logic            [ NUM_BANKS-1:0][  NUM_PROC-1:0]                              var_select;
+  logic            [ NUM_BANKS-1:0][  NUM_PROC-1:0]                              read_owner;
   logic            [ NUM_BANKS-1:0][  NUM_PROC-1:0]                              post_select;
   logic            [ NUM_BANKS-1:0][  NUM_PROC-1:0]                              chan_select;
-  logic            [ NUM_BANKS-1:0][  NUM_PROC-1:0]                              cmsg_read_select;
   logic            [ NUM_BANKS-1:0][  NUM_PROC-1:0]                              cmsg_write_select;
 
   // Bank outputs
@@ -86,15 +88,12 @@ module cq_store
       localparam cq_bank_t BANK_TAG = '{side: 1'(side), slot: SLOT_W'(slot)};
 
       for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc
+        assign read_owner[BANK][proc] = proc_store_read_banks[proc][BANK];
         assign var_bank_match[BANK][proc] = (proc_store_var_req[proc].bank == BANK_TAG);
-        assign var_select[BANK][proc] = proc_store_var_req[proc].valid &&
-            var_bank_match[BANK][proc];
         assign post_select[BANK][proc] = proc_store_post_write[proc].valid &&
             (proc_store_post_write[proc].bank == BANK_TAG);
         assign chan_select[BANK][proc] = proc_store_chan_write[proc].valid &&
             (proc_store_chan_write[proc].bank == BANK_TAG);
-        assign cmsg_read_select[BANK][proc] = proc_store_cmsg_req[proc].valid &&
-            (proc_store_cmsg_req[proc].bank == BANK_TAG);
         assign cmsg_write_select[BANK][proc] = proc_store_cmsg_write[proc].valid &&
             (proc_store_cmsg_write[proc].bank == BANK_TAG);
       end
@@ -102,14 +101,13 @@ module cq_store
       // Bank arrays
       cq_store_bank u_bank (
           .clk                  (clk),
+          .read_owner           (read_owner[BANK]),
           .proc_store_var_req   (proc_store_var_req),
-          .var_select           (var_select[BANK]),
           .proc_store_post_write(proc_store_post_write),
           .post_select          (post_select[BANK]),
           .proc_store_chan_write(proc_store_chan_write),
           .chan_select          (chan_select[BANK]),
           .proc_store_cmsg_req  (proc_store_cmsg_req),
-          .cmsg_read_select     (cmsg_read_select[BANK]),
           .proc_store_cmsg_write(proc_store_cmsg_write),
           .cmsg_write_select    (cmsg_write_select[BANK]),
           .bank_post_word       (bank_post_word[BANK]),

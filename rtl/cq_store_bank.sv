@@ -6,14 +6,13 @@ module cq_store_bank
     input logic clk,
 
     // Requests of every processor and the ones that name this bank
+    input logic             [NUM_PROC-1:0] read_owner,
     input cq_var_read_req_t [NUM_PROC-1:0] proc_store_var_req,
-    input logic             [NUM_PROC-1:0] var_select,
     input cq_post_write_t   [NUM_PROC-1:0] proc_store_post_write,
     input logic             [NUM_PROC-1:0] post_select,
     input cq_chan_write_t   [NUM_PROC-1:0] proc_store_chan_write,
     input logic             [NUM_PROC-1:0] chan_select,
     input cq_row_req_t      [NUM_PROC-1:0] proc_store_cmsg_req,
-    input logic             [NUM_PROC-1:0] cmsg_read_select,
     input cq_cmsg_write_t   [NUM_PROC-1:0] proc_store_cmsg_write,
     input logic             [NUM_PROC-1:0] cmsg_write_select,
 
@@ -44,13 +43,14 @@ module cq_store_bank
   logic          [     ROW_W-1:0] cmsg_waddr;
   cq_cmsg_word_t                  cmsg_wdata;
 
-  // Select read addresses by tag
+  // Take read addresses from the owner of the phase. The request's valid and bank tag stay out
+  // of the address, because they settle late in the requesting processor.
   always_comb begin
     post_raddr = '0;
     cmsg_raddr = '0;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
-      post_raddr |= var_select[proc] ? proc_store_var_req[proc].col_block : '0;
-      cmsg_raddr |= cmsg_read_select[proc] ? proc_store_cmsg_req[proc].row : '0;
+      post_raddr |= read_owner[proc] ? proc_store_var_req[proc].col_block : '0;
+      cmsg_raddr |= read_owner[proc] ? proc_store_cmsg_req[proc].row : '0;
     end
   end
 

@@ -88,6 +88,7 @@ module cq_top
   logic obs_seq_records_taken;
   logic obs_seq_idle;
 
+  logic [NUM_PROC-1:0][NUM_BANKS-1:0] proc_store_read_banks;
   cq_var_read_req_t [NUM_PROC-1:0] proc_store_var_req;
   logic [NUM_PROC-1:0] store_proc_var_ready;
   cq_var_read_data_t [NUM_PROC-1:0] store_proc_var_data;
@@ -231,6 +232,7 @@ module cq_top
   cq_store u_store (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
+      .proc_store_read_banks      (proc_store_read_banks),
       .proc_store_var_req         (proc_store_var_req),
       .store_proc_var_ready       (store_proc_var_ready),
       .store_proc_var_data        (store_proc_var_data),
@@ -262,6 +264,7 @@ module cq_top
         .seq_proc_ctrl        (seq_proc_ctrl),
         .proc_seq_status      (proc_seq_status[proc]),
         .commit_proc_fold_busy(commit_proc_fold_busy),
+        .proc_store_read_banks(proc_store_read_banks[proc]),
         .proc_store_var_req   (proc_store_var_req[proc]),
         .store_proc_var_ready (store_proc_var_ready[proc]),
         .store_proc_var_data  (store_proc_var_data[proc]),

@@ -18,12 +18,13 @@ module cq_window_proc
 
     input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_busy,
 
-    output cq_var_read_req_t  proc_store_var_req,
-    input  logic              store_proc_var_ready,
-    input  cq_var_read_data_t store_proc_var_data,
-    input  cq_prior_t         prior_proc_value,
-    output cq_chan_write_t    proc_store_chan_write,
-    output cq_post_write_t    proc_store_post_write,
+    output logic              [NUM_BANKS-1:0] proc_store_read_banks,
+    output cq_var_read_req_t                  proc_store_var_req,
+    input  logic                              store_proc_var_ready,
+    input  cq_var_read_data_t                 store_proc_var_data,
+    input  cq_prior_t                         prior_proc_value,
+    output cq_chan_write_t                    proc_store_chan_write,
+    output cq_post_write_t                    proc_store_post_write,
 
     output cq_row_req_t        proc_store_cmsg_req,
     input  cq_cmsg_read_data_t store_proc_cmsg_data,
@@ -33,6 +34,12 @@ module cq_window_proc
     input  logic        [CIRC-1:0] store_proc_syn_data
 );
 
+  localparam int unsigned FIRST_READ_POS = SPAN * PROC_INDEX;
+  localparam int unsigned LAST_READ_POS = (FIRST_READ_POS + SPAN + COUPLING - 1 < WINDOW) ?
+      FIRST_READ_POS + SPAN + COUPLING - 1 : WINDOW - 1;
+
+  logic            [    NUM_BANKS-1:0] read_banks;
+  logic                                read_side;
   cq_layer_t                           walk_issue_layer;
   logic                                walk_issue_valid;
   logic                                issue_walk_pop;
@@ -82,6 +89,30 @@ module cq_window_proc
   logic            [LAYER_COUNT_W-1:0] drain_tail_q;
   logic                                issued;
   logic                                drained;
+
+  // Claim the banks of the valid rounds this processor can read in the phase, on its own side.
+  // Only valid positions count, because positions not yet filled after reset repeat slot 0.
+  assign read_side = proc_side(PROC_INDEX, seq_proc_ctrl.phase);
+
+  always_comb begin
+    read_banks = '0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        for (int pos = FIRST_READ_POS; pos <= LAST_READ_POS; pos++) begin
+          read_banks[side*WINDOW+slot] |= (read_side == 1'(side)) &&
+              seq_proc_ctrl.window[pos].valid && (seq_proc_ctrl.window[pos].slot == SLOT_W'(slot));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proc_store_read_banks <= '0;
+    end else if (seq_proc_ctrl.start) begin
+      proc_store_read_banks <= read_banks;
+    end
+  end
 
   // Walk the layers of the phase
   cq_proc_walk #(

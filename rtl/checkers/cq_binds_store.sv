@@ -3,6 +3,7 @@
 bind cq_store cq_store_checker u_store_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .proc_store_read_banks   (proc_store_read_banks),
     .proc_store_var_req      (proc_store_var_req),
     .store_proc_var_ready    (store_proc_var_ready),
     .proc_store_chan_write   (proc_store_chan_write),

@@ -5,6 +5,7 @@ module cq_store_checker
 (
     input logic                                             clk,
     input logic                                             rst_n,
+    input logic             [ NUM_PROC-1:0][ NUM_BANKS-1:0] proc_store_read_banks,
     input cq_var_read_req_t [ NUM_PROC-1:0]                 proc_store_var_req,
     input logic             [ NUM_PROC-1:0]                 store_proc_var_ready,
     input cq_chan_write_t   [ NUM_PROC-1:0]                 proc_store_chan_write,
@@ -142,6 +143,23 @@ module cq_store_checker
         (int'(proc_store_cmsg_write[proc].row) < BLOCK_ROWS))
     else $error("store: processor %0d writes a check row outside the window", proc);
 
+    // Reads name a bank that the processor owns in the phase
+    a_read_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_var_req[proc].valid && (int'(proc_store_var_req[proc].bank.slot) < WINDOW) |->
+        proc_store_read_banks[proc][bank_index(
+        proc_store_var_req[proc].bank
+    )])
+    else $error("store: processor %0d reads a bank that it does not own", proc);
+
+    a_cmsg_read_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_cmsg_req[proc].valid && (int'(proc_store_cmsg_req[proc].bank.slot) < WINDOW) |->
+        proc_store_read_banks[proc][bank_index(
+        proc_store_cmsg_req[proc].bank
+    )])
+    else $error("store: processor %0d reads check rows of a bank that it does not own", proc);
+
     // A write-back needs the read that set its pending bit
     a_write_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,6 +212,11 @@ module cq_store_checker
             (proc_store_post_write[proc].bank != proc_store_post_write[other].bank))
         else $error("store: processors %0d and %0d share one write port", proc, other);
       end
+
+      a_owner_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (proc_store_read_banks[proc] & proc_store_read_banks[other]) == '0)
+      else $error("store: processors %0d and %0d own one bank", proc, other);
 
       a_read_bank_once :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -17,10 +17,12 @@ module cq_window_proc_checker
     input cq_proc_status_t                             proc_seq_status,
     input logic            [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_busy,
 
-    input cq_var_read_req_t proc_store_var_req,
-    input logic             store_proc_var_ready,
-    input cq_post_write_t   proc_store_post_write,
-    input cq_cmsg_write_t   proc_store_cmsg_write,
+    input logic             [NUM_BANKS-1:0] proc_store_read_banks,
+    input cq_var_read_req_t                 proc_store_var_req,
+    input logic                             store_proc_var_ready,
+    input cq_row_req_t                      proc_store_cmsg_req,
+    input cq_post_write_t                   proc_store_post_write,
+    input cq_cmsg_write_t                   proc_store_cmsg_write,
 
     input logic                            issue_top_open,
     input cq_edge_tag_t                    issue_read_tag,
@@ -74,6 +76,17 @@ module cq_window_proc_checker
   int unsigned                                        starts_q;
   int unsigned                                        issued_q;
   int unsigned                                        drained_q;
+
+  // Look up whether a bank tag is one of the banks claimed for the phase
+  function automatic logic claimed(input cq_bank_t bank);
+    logic [(NUM_SIDES << SLOT_W)-1:0] padded;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < (1 << SLOT_W); slot++) begin
+        padded[(side<<SLOT_W)+slot] = (slot < WINDOW) && proc_store_read_banks[side*WINDOW+slot];
+      end
+    end
+    return padded[{bank.side, bank.slot}];
+  endfunction
 
   assign read_accept = proc_store_var_req.valid && store_proc_var_ready;
   assign read_word = (int'(proc_store_var_req.bank.side) * WINDOW +
@@ -150,6 +163,17 @@ module cq_window_proc_checker
   a_read_word_range :
   assert property (@(posedge clk) disable iff (!checking) read_accept |-> (read_word < WORDS))
   else $error("window_proc: read of a bank or column block out of range");
+
+  a_read_bank_claimed :
+  assert property (@(posedge clk) disable iff (!checking) proc_store_var_req.valid |-> claimed(
+      proc_store_var_req.bank
+  ))
+  else $error("window_proc: read request to a bank not claimed at the phase start");
+  a_cmsg_bank_claimed :
+  assert property (@(posedge clk) disable iff (!checking) proc_store_cmsg_req.valid |-> claimed(
+      proc_store_cmsg_req.bank
+  ))
+  else $error("window_proc: message read from a bank not claimed at the phase start");
 
   // Own scoreboard protocol, where a read waits for the cycle after its word's write-back
   a_read_not_pending :

@@ -8,6 +8,7 @@ interface cq_store_if
 
   logic                                           rst_n;
 
+  logic               [ NUM_PROC-1:0][NUM_BANKS-1:0] proc_store_read_banks;
   cq_var_read_req_t   [ NUM_PROC-1:0]             proc_store_var_req;
   logic               [ NUM_PROC-1:0]             store_proc_var_ready;
   cq_var_read_data_t  [ NUM_PROC-1:0]             store_proc_var_data;

@@ -410,6 +410,7 @@ package cq_store_tb_pkg;
 
     // Drive idle inputs
     function void drive_idle();
+      vif.proc_store_read_banks = '0;
       vif.proc_store_var_req = '0;
       vif.proc_store_chan_write = '0;
       vif.proc_store_post_write = '0;
@@ -465,6 +466,12 @@ package cq_store_tb_pkg;
     endfunction
 
     function void apply(store_inputs_t in);
+      vif.proc_store_read_banks = '0;
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        foreach (agents[proc].allowed[i]) begin
+          vif.proc_store_read_banks[proc][model.bank_of(agents[proc].allowed[i])] = 1'b1;
+        end
+      end
       vif.proc_store_var_req = in.var_req;
       vif.proc_store_chan_write = in.chan_write;
       vif.proc_store_post_write = in.post_write;

@@ -19,6 +19,7 @@ module tb_window_proc;
 
   cq_proc_status_t [PORTS-1:0] status;
   cq_var_read_req_t [PORTS-1:0] var_req;
+  logic [PORTS-1:0][NUM_BANKS-1:0] read_banks;
   logic [PORTS-1:0] var_ready;
   cq_var_read_data_t [PORTS-1:0] var_data;
   cq_prior_t [PORTS-1:0] prior;
@@ -59,6 +60,7 @@ module tb_window_proc;
         .seq_proc_ctrl        (ctrl),
         .proc_seq_status      (status[i]),
         .commit_proc_fold_busy(fold_busy),
+        .proc_store_read_banks(read_banks[i]),
         .proc_store_var_req   (var_req[i]),
         .store_proc_var_ready (var_ready[i]),
         .store_proc_var_data  (var_data[i]),
