@@ -10,8 +10,9 @@ module cq_proc_check
 
     input cq_cn_update_t read_check_update,
 
-    input  logic          [CIRC-1:0] writeback_check_acc,
-    output cq_cmsg_word_t            check_writeback_word
+    input  logic          [   CIRC-1:0] writeback_check_acc,
+    output cq_cmsg_word_t               check_writeback_word,
+    output cq_cmsg_word_t [NUM_ACC-1:0] check_writeback_acc_words
 );
 
   cq_cmsg_word_t [NUM_ACC-1:0]            acc_q;
@@ -84,5 +85,7 @@ module cq_proc_check
       check_writeback_word[k] = acc_q[writeback_check_acc[k]][k];
     end
   end
+
+  assign check_writeback_acc_words = acc_q;
 
 endmodule

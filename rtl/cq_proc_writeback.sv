@@ -22,10 +22,11 @@ module cq_proc_writeback
     input  cq_post_word_t                   edge_writeback_v2c,
     input  cq_edge_side_t                   edge_writeback_side,
 
-    output logic [CIRC-1:0] writeback_check_acc,
-    input cq_cmsg_word_t check_writeback_word,
-    output cq_cmsg_write_t writeback_store_cmsg_write,
-    output cq_post_write_t writeback_store_post_write,
+    output logic           [   CIRC-1:0] writeback_check_acc,
+    input  cq_cmsg_word_t                check_writeback_word,
+    input  cq_cmsg_word_t  [NUM_ACC-1:0] check_writeback_acc_words,
+    output cq_cmsg_write_t               writeback_store_cmsg_write,
+    output cq_post_write_t               writeback_store_post_write,
 
     output logic [    NUM_ACC-1:0] writeback_issue_acc_free,
     output logic [    NUM_ACC-1:0] writeback_issue_acc_idle,
@@ -179,11 +180,17 @@ module cq_proc_writeback
     end
   end
 
-  // Add the new message and rotate back
+  // Add the new message and rotate back. The message of both accumulators is formed before the
+  // lane's select picks one, because the select fanning out to every accumulator bit started the
+  // longest path into the store's posterior arrays.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       cq_msg_t message;
-      message = edge_message(check_writeback_word[k], side_now_q.entry);
+      cq_msg_t [NUM_ACC-1:0] acc_message;
+      for (int a = 0; a < NUM_ACC; a++) begin
+        acc_message[a] = edge_message(check_writeback_acc_words[a][k], side_now_q.entry);
+      end
+      message = acc_message[select_lane_q[k]];
       post_lane[k] =
           sat_post((POST_W + 3)'(cq_post_t'(edge_writeback_v2c[k])) + (POST_W + 3)'(message));
     end

@@ -67,6 +67,7 @@ module cq_window_proc
   cq_edge_side_t                       edge_writeback_side;
   logic            [         CIRC-1:0] writeback_check_acc;
   cq_cmsg_word_t                       check_writeback_word;
+  cq_cmsg_word_t   [      NUM_ACC-1:0] check_writeback_acc_words;
   logic            [      NUM_ACC-1:0] writeback_issue_acc_free;
   logic            [      NUM_ACC-1:0] writeback_issue_acc_idle;
   logic            [      NUM_ACC-1:0] writeback_issue_acc_single;
@@ -212,11 +213,12 @@ module cq_window_proc
 
   // Check node accumulators
   cq_proc_check u_check (
-      .clk                 (clk),
-      .cfg_check_norm      (cfg_proc_active.norm),
-      .read_check_update   (read_check_update),
-      .writeback_check_acc (writeback_check_acc),
-      .check_writeback_word(check_writeback_word)
+      .clk                      (clk),
+      .cfg_check_norm           (cfg_proc_active.norm),
+      .read_check_update        (read_check_update),
+      .writeback_check_acc      (writeback_check_acc),
+      .check_writeback_word     (check_writeback_word),
+      .check_writeback_acc_words(check_writeback_acc_words)
   );
 
   // Write back in table order
@@ -236,6 +238,7 @@ module cq_window_proc
       .edge_writeback_side       (edge_writeback_side),
       .writeback_check_acc       (writeback_check_acc),
       .check_writeback_word      (check_writeback_word),
+      .check_writeback_acc_words (check_writeback_acc_words),
       .writeback_store_cmsg_write(proc_store_cmsg_write),
       .writeback_store_post_write(proc_store_post_write),
       .writeback_issue_acc_free  (writeback_issue_acc_free),
