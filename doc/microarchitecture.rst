@@ -216,7 +216,9 @@ Message and posterior store
 
 Each of the 24 banks (side and window slot) has a posterior array with two write ports, a
 channel array and a check-message array. Every request carries its bank tag
-(``cq_bank_t``), and each bank selects by tag, never by phase. All reads are combinational.
+(``cq_bank_t``). Writes select their bank by tag. Reads take their address from the
+processor that owns the bank in the current phase, and the processor selects the returned
+data by tag. All reads are combinational.
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +226,10 @@ channel array and a check-message array. Every request carries its bank tag
 
    * - Port group
      - Meaning and timing
+   * - ``proc_store_read_banks``
+     - One bit per bank and processor, registered in the processor at its start pulse. The
+       bank's variable and check-row read addresses come from the processor whose bit is
+       set.
    * - ``proc_store_var_req``, ``store_proc_var_ready``, ``store_proc_var_data``
      - Read of one column block. Ready and data (state before the read, P and L of 16
        lanes) are combinational in the request cycle. An accepted read sets the pending
@@ -251,6 +257,16 @@ channel array and a check-message array. Every request carries its bank tag
      - XOR of a 16-bit mask into one syndrome row, lands at the clock edge
    * - ``commit_store_block_valid``, ``commit_store_block_slot``
      - Reads of the named bank are refused while valid
+
+At its start pulse each processor claims the banks of the valid rounds that its phase can
+read: positions ``3i`` to ``3i + 4`` (``2i`` to ``2i + 3`` in the reduced build), clipped to
+the window, on its side of the phase. By the phase rule of :doc:`decoder` (Window, slots
+and phases) no two processors claim one bank. The bank reads the column block and check row
+of its owner's requests without looking at their valid bits or tags. The valid of a read
+request settles late in its processor, and a path from it through every bank into the
+other processors' read stages does not meet the clock. A read of an unclaimed bank would
+return the wrong word, and the store and processor checkers flag it. Only valid positions are
+claimed, because positions not yet filled after reset all carry slot 0.
 
 A read is ready unless the block's pending bit is set or the bank is blocked. A write-back
 is never forwarded into a read of the same cycle, because that path ran from one
@@ -358,11 +374,12 @@ Pipeline
      - I + 1
      - Requests the check-message row from the r1 tag. A STALE block forms the new channel
        term and ``P - L`` apart, a FRESH block passes its prior the same way, and a CURRENT
-       block passes ``P``. The old message of each lane is selected as sign and magnitude
-       (0 when the row is FRESH) and registered.
+       block passes ``P``. The old message of each lane is selected (0 when the row is
+       FRESH), and ``P - L - c2v_old`` is formed from it in 10 bits together with its
+       negation in 7 bits.
    * - r2
      - I + 2
-     - Adds ``P - L``, the new channel term and ``-c2v_old`` with one saturation, writes L
+     - Adds ``P - L - c2v_old`` and the new channel term with one saturation, writes L
        back for FRESH and STALE blocks, forms magnitude and sign, updates the layer's
        accumulator and writes the edge buffer. With the last entry the syndrome row is
        read, the parity completed and the minima scaled through a 16-entry table built
@@ -370,7 +387,8 @@ Pipeline
    * - write-back
      - I + 3 on
      - The message row is written with the first posterior. One posterior per cycle in
-       rank order, ``P = sat7(v2c + c2v_new)``, rotated back.
+       rank order, ``P = sat7(v2c + c2v_new)``, rotated back. The message of each lane is
+       formed from both accumulators and selected last.
 
 Issue chooses the lowest entry not yet issued, preferring entries with no dependency or
 whose dependency is already written back. The circulant, bank slot and
@@ -413,10 +431,15 @@ Storage
      - 16 x 4
      - 64
      - yes
-   * - R2 data (``P - L``, new channel term, ``c2v_old``)
-     - 128 + 96 + 80
-     - 304
+   * - R2 data (``P - L``, new channel term, ``c2v_old``, ``P - L - c2v_old`` and its
+       negation)
+     - 128 + 96 + 80 + 160 + 112
+     - 576
      - no
+   * - Claimed banks
+     - 24
+     - 24
+     - yes, to 0
    * - Write-back slot map
      - 2 x 10 x 4
      - 80
@@ -1031,7 +1054,8 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        any read after the shift, and no write follows such a read before the capture.
        Only processor 0 writes rows of the newest round. One writer per posterior word,
        one per write port and bank, one reader per bank, one channel and one message
-       writer per bank. No read in a shift cycle, no fold into the slot being refilled.
+       writer per bank. One owner per bank, and reads only of owned banks. No read in a
+       shift cycle, no fold into the slot being refilled.
    * - ``cq_window_proc_checker``
      - ``cq_window_proc``
      - An accepted read enters r1 and nothing else does. The processor's own scoreboard
@@ -1040,6 +1064,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        the start of write-back. ``issued`` once per start and ``drained`` after
        ``issued``. No layer opens on a fold-busy round. Edge slots written only when free
        and read only when full. The r2 update and write-back never share an accumulator.
+       Every variable and check-row read names a bank claimed at the phase start.
    * - ``cq_chain_seq_checker``
      - ``cq_chain_seq``
      - An independent copy of the window matches the flags, and no empty round or marker
