@@ -40,39 +40,35 @@ module cq_proc_read
   localparam int unsigned FAR_MIN = 2 * MAG_MAX;
   localparam int unsigned NEAR_W = MAG_W + 3;
 
-  cq_post_word_t                                    post_first;
-  cq_chan_word_t                                    chan_first;
-  logic signed     [    STRENGTH_W+1:0]             prior_weight;
-  logic signed     [PRIOR_SCALED_W-1:0]             prior_scaled;
+  cq_post_word_t                                   post_first;
+  cq_chan_word_t                                   chan_first;
+  logic signed     [    STRENGTH_W+1:0]            prior_weight;
+  logic signed     [PRIOR_SCALED_W-1:0]            prior_scaled;
 
-  logic                                             valid_r1_q;
-  cq_edge_tag_t                                     tag_r1_q;
-  cq_block_state_e                                  state_r1_q;
-  cq_post_word_t                                    post_r1_q;
-  cq_chan_word_t                                    chan_r1_q;
-  logic signed     [PRIOR_SCALED_W-1:0]             prior_scaled_r1_q;
+  logic                                            valid_r1_q;
+  cq_edge_tag_t                                    tag_r1_q;
+  cq_block_state_e                                 state_r1_q;
+  cq_post_word_t                                   post_r1_q;
+  cq_chan_word_t                                   chan_r1_q;
+  logic signed     [PRIOR_SCALED_W-1:0]            prior_scaled_r1_q;
   // Keep one copy of the strength per lane, because a single register fanning out to every
   // lane's product was the longest part of the refresh path
-  (* keep *)cq_strength_t    [          CIRC-1:0]             strength_r1_q;
-  cq_msg_word_t                                     message_r1;
-  logic signed     [          CIRC-1:0][ SUM_W-1:0] base_message_r1;
-  logic signed     [          CIRC-1:0][NEAR_W-1:0] message_base_r1;
-  cq_chan_word_t                                    chan_back_r2;
-  logic                                             chan_write_r2_q;
-  logic signed     [          CIRC-1:0][  POST_W:0] base_r1;
-  cq_chan_word_t                                    chan_new_r1;
+  (* keep *)cq_strength_t    [          CIRC-1:0]            strength_r1_q;
+  cq_msg_word_t                                    message_r1;
+  cq_chan_word_t                                   chan_back_r2;
+  logic                                            chan_write_r2_q;
+  logic signed     [          CIRC-1:0][ POST_W:0] base_r1;
+  cq_chan_word_t                                   chan_new_r1;
 
-  logic                                             valid_r2_q;
-  cq_edge_tag_t                                     tag_r2_q;
-  logic signed     [          CIRC-1:0][  POST_W:0] base_r2_q;
-  cq_chan_word_t                                    chan_new_r2_q;
-  cq_msg_word_t                                     message_r2_q;
-  logic signed     [          CIRC-1:0][ SUM_W-1:0] base_message_r2_q;
-  logic signed     [          CIRC-1:0][NEAR_W-1:0] message_base_r2_q;
-  cq_post_word_t                                    v2c_r2;
+  logic                                            valid_r2_q;
+  cq_edge_tag_t                                    tag_r2_q;
+  logic signed     [          CIRC-1:0][ POST_W:0] base_r2_q;
+  cq_chan_word_t                                   chan_new_r2_q;
+  cq_msg_word_t                                    message_r2_q;
+  cq_post_word_t                                   v2c_r2;
 
-  logic            [          CIRC-1:0][ MAG_W-1:0] mag_r2;
-  logic            [          CIRC-1:0]             sign_r2;
+  logic            [          CIRC-1:0][MAG_W-1:0] mag_r2;
+  logic            [          CIRC-1:0]            sign_r2;
 
   // Rotate variables onto check lanes as the block arrives, and start a FRESH block from the prior
   always_comb begin
@@ -170,18 +166,6 @@ module cq_proc_read
     end
   end
 
-  // Subtract the old message from the base here, so that the check node's magnitude in the
-  // second stage adds only the new channel term
-  always_comb begin
-    for (int k = 0; k < CIRC; k++) begin
-      logic signed [SUM_W-1:0] message;
-      message = message_r1[k].negative ?
-          -SUM_W'(message_r1[k].magnitude) : SUM_W'(message_r1[k].magnitude);
-      base_message_r1[k] = SUM_W'($signed(base_r1[k])) - message;
-      message_base_r1[k] = NEAR_W'(message) - NEAR_W'(base_r1[k]);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_r2_q <= 1'b0;
@@ -201,8 +185,6 @@ module cq_proc_read
       base_r2_q <= base_r1;
       chan_new_r2_q <= chan_new_r1;
       message_r2_q <= message_r1;
-      base_message_r2_q <= base_message_r1;
-      message_base_r2_q <= message_base_r1;
     end
   end
 
@@ -222,7 +204,8 @@ module cq_proc_read
       end else if (total < -$signed(SUM_W'(POST_MAX))) begin
         difference = -$signed(SUM_W'(POST_MAX)) - message;
       end else begin
-        difference = base_message_r2_q[k] + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
+        difference = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k])) -
+            message;
       end
       v2c_r2[k] = sat_post(difference);
     end
@@ -235,14 +218,17 @@ module cq_proc_read
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       logic signed [ SUM_W-1:0] total;
+      logic signed [NEAR_W-1:0] message;
       logic signed [NEAR_W-1:0] near_difference;
       logic signed [NEAR_W-1:0] near_negated;
       logic        [NEAR_W-1:0] near_size;
       logic                     far;
       total = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
       far = (total >= $signed(SUM_W'(FAR_MIN))) || (total <= -$signed(SUM_W'(FAR_MIN)));
-      near_difference = NEAR_W'(base_message_r2_q[k]) + NEAR_W'(cq_prior_t'(chan_new_r2_q[k]));
-      near_negated = message_base_r2_q[k] - NEAR_W'(cq_prior_t'(chan_new_r2_q[k]));
+      message = message_r2_q[k].negative ?
+          -NEAR_W'(message_r2_q[k].magnitude) : NEAR_W'(message_r2_q[k].magnitude);
+      near_difference = NEAR_W'(base_r2_q[k]) + NEAR_W'(cq_prior_t'(chan_new_r2_q[k])) - message;
+      near_negated = message - NEAR_W'(base_r2_q[k]) - NEAR_W'(cq_prior_t'(chan_new_r2_q[k]));
       near_size = near_difference[NEAR_W-1] ? near_negated : near_difference;
       sign_r2[k] = far ? total[SUM_W-1] : near_difference[NEAR_W-1];
       mag_r2[k] = (far || (near_size > NEAR_W'(MAG_MAX))) ? MAG_W'(MAG_MAX) : MAG_W'(near_size);
