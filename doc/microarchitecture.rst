@@ -374,12 +374,11 @@ Pipeline
      - I + 1
      - Requests the check-message row from the r1 tag. A STALE block forms the new channel
        term and ``P - L`` apart, a FRESH block passes its prior the same way, and a CURRENT
-       block passes ``P``. The old message of each lane is selected (0 when the row is
-       FRESH), and ``P - L - c2v_old`` is formed from it in 10 bits together with its
-       negation in 7 bits.
+       block passes ``P``. The old message of each lane is selected as sign and magnitude
+       (0 when the row is FRESH) and registered.
    * - r2
      - I + 2
-     - Adds ``P - L - c2v_old`` and the new channel term with one saturation, writes L
+     - Adds ``P - L``, the new channel term and ``-c2v_old`` with one saturation, writes L
        back for FRESH and STALE blocks, forms magnitude and sign, updates the layer's
        accumulator and writes the edge buffer. With the last entry the syndrome row is
        read, the parity completed and the minima scaled through a 16-entry table built
@@ -431,10 +430,9 @@ Storage
      - 16 x 4
      - 64
      - yes
-   * - R2 data (``P - L``, new channel term, ``c2v_old``, ``P - L - c2v_old`` and its
-       negation)
-     - 128 + 96 + 80 + 160 + 112
-     - 576
+   * - R2 data (``P - L``, new channel term, ``c2v_old``)
+     - 128 + 96 + 80
+     - 304
      - no
    * - Claimed banks
      - 24
