@@ -15,6 +15,7 @@ CHECKER_LIST := rtl/cq_checkers.f
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_OPTIONS := rtl/lint/slang.f
 VERIBLE_RULES := rtl/lint/verible.rules
+TB_WAIVERS := dv/tb/cq_tb.vlt
 RTL_SOURCES = $(sort $(wildcard rtl/*.sv rtl/checkers/*.sv))
 
 JOBS ?= $(shell nproc)
@@ -58,7 +59,7 @@ define step
 	fi
 endef
 
-.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci elab \
+.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab \
 	sim-verilator synth pnr tool-versions check-lists clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
 
@@ -69,6 +70,7 @@ help:
 	@echo "make test          every test of dv/tests.list in the simulator (TESTS=a,b for a subset)"
 	@echo "make elab          synthesis lint of the shipped and reduced builds"
 	@echo "make sim-verilator TEST=name   one test under Verilator"
+	@echo "make coverage      line, branch and cover-point coverage under Verilator"
 	@echo "make synth         synthesis at the slow corner, reports in build/synth/"
 	@echo "make pnr           layout with the stock OpenROAD flow, in build/pnr/"
 	@echo "                   (SYNTH_BUILD=reduced takes the reduced build through both)"
@@ -137,6 +139,11 @@ accuracy:
 	  $(PYTHON) dv/scripts/cq_accuracy.py)
 	@tail -n 8 $(BUILD)/accuracy/accuracy.log
 
+# Line, branch and cover-point coverage under Verilator
+coverage: check-lists
+	@JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  COVERAGE_BUILD=$(BUILD)/coverage dv/scripts/run_coverage.sh
+
 sim-verilator:
 	@test -n "$(TEST)" || { echo "sim-verilator: give TEST=name"; exit 1; }
 	@line=$$(sed -e 's/#.*$$//' dv/tests.list | awk -v name="$(TEST)" '$$1 == name'); \
@@ -144,8 +151,8 @@ sim-verilator:
 	set -- $$line; list=$$2; top=$$3; seed=$$4; shift 4; \
 	dir=$(BUILD)/verilator/$(TEST); rm -rf $$dir; mkdir -p $$dir; ln -s $(ROOT)/dv $$dir/dv; \
 	echo "sim-verilator: build $(TEST)"; \
-	verilator --binary --timing --assert -Wno-fatal --build-jobs $(BUILD_JOBS) \
-	  --top-module $$top --Mdir $$dir/obj -o sim -F $(ROOT)/$$list > $$dir/build.log 2>&1 \
+	verilator --binary --timing --assert --build-jobs $(BUILD_JOBS) \
+	  --top-module $$top --Mdir $$dir/obj -o sim $(ROOT)/$(TB_WAIVERS) -F $(ROOT)/$$list > $$dir/build.log 2>&1 \
 	  || { tail -n 40 $$dir/build.log; echo "sim-verilator: build FAILED, log in $$dir/build.log"; exit 1; }; \
 	echo "sim-verilator: run $(TEST) with seed $$seed"; \
 	(cd $$dir && ./obj/sim +verilator+seed+$$seed "$$@") > $$dir/sim.log 2>&1; status=$$?; \
