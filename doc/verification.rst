@@ -112,13 +112,101 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
 NumPy models on 2,000 experiments of 16 rounds.
 
+Cover points
+------------
+
+The cover points are cover properties in ``dv/tb/cq_cover.sv``, which is bound into
+``cq_top`` and watches its ports, the nets between its units and a few names inside the
+sequencer and the store. ``make coverage`` fails when any point of this table has no hit in
+the merged data of the passing tests, or when the cover module holds a point that the table
+does not name. The result DMA points watch only the AXI4 master and the APB writes, so that
+they hold for any implementation that follows :doc:`interface`.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - What it watches
+     - Test that hits it
+   * - ``cov_first_round``
+     - a first round enters the chain, so H1 and H2 see nothing for it
+     - ``top_smoke``, ``top_first_round``
+   * - ``cov_one_round_experiment``
+     - a round that is both first and final enters the chain
+     - ``top_first_round``
+   * - ``cov_final_perfect``
+     - a final round with no detection event enters the chain
+     - ``top_zero``, ``top_stim_zero``
+   * - ``cov_zero_stream``
+     - a final round ends an experiment of two or more rounds in which no round had a
+       detection event
+     - ``top_zero``, ``top_stim_zero``
+   * - ``cov_swap_back_to_back``
+     - a swap takes effect for a first round that waited at the head of the round queue
+       while the previous experiment was still in the chain
+     - ``top_swap``
+   * - ``cov_first_during_flush``
+     - a first round enters after at least one flush shift of the previous experiment
+     - ``top_back_to_back``
+   * - ``cov_shared_column_stall``
+     - a processor's read waits on a write-back still pending for the same column block
+     - ``top_shared_columns``
+   * - ``cov_shared_column_forward``
+     - a read of a pending column block is served by the write-back in the same cycle
+     - ``top_shared_columns``
+   * - ``cov_abort_gap``
+     - an abort with the gap cause leaves the commit unit
+     - ``top_errors``
+   * - ``cov_abort_short``
+     - an abort with the short-round cause leaves the commit unit
+     - ``top_errors``
+   * - ``cov_abort_long``
+     - an abort with the long-round cause leaves the commit unit
+     - ``top_errors``
+   * - ``cov_abort_early_first``
+     - an abort with the cause first round before final leaves the commit unit
+     - ``top_errors``
+   * - ``cov_record_credit_out``
+     - the chain needs to shift out a round while fewer record credits than one round's
+       records are left
+     - pending the result DMA (record backpressure)
+   * - ``cov_ff_credit_out``
+     - the chain needs to shift out a round while no feed-forward credit is left
+     - ``top_backlog``, ``top_ff_bursts``
+   * - ``cov_ff_backpressure``
+     - ``ff_valid`` is high and ``ff_ready`` low
+     - ``top_continuous``
+   * - ``cov_stream_backpressure``
+     - ``s_axis_tvalid`` is high and ``s_axis_tready`` low out of reset
+     - ``top_backlog``
+   * - ``cov_dma_ring_wrap``
+     - a burst address returns to ``RING_BASE`` after an earlier burst
+     - pending the result DMA
+   * - ``cov_dma_page_split``
+     - a burst shorter than four records ends on a 4 KiB boundary that is not the ring end
+     - pending the result DMA
+   * - ``cov_dma_error_response``
+     - a write response other than OKAY
+     - pending the result DMA
+   * - ``cov_dma_restart``
+     - a burst address after a response error and the clearing write of
+       ``ERR_STATUS.DMA response error``
+     - pending the result DMA
+   * - ``cov_soft_clear_mid_burst``
+     - a write of ``CTRL.soft_clear`` while a burst's W beats are in progress
+     - pending the result DMA
+
 Mutants
 -------
 
 Thirty one-line faults are drawn once from the RTL by ``dv/scripts/draw_mutants.py`` and
 kept in ``dv/mutants/mutants.tsv`` with the test that must catch each. They are deliberate
-test bugs, applied only to copies of the RTL. ``make mutants`` runs them all, and CI runs
-the rows of the units that have their own testbench (``make mutants-ci``). A row whose line
+test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in CI, and
+``make mutants-ci`` runs only the rows of the units that have their own testbench. Each
+mutant is run against its own test with a wall-clock limit of four times that test's
+baseline run, and at least 120 seconds. A test failure or the testbench's cycle watchdog
+kills a mutant. A copy that does not build or runs past the wall-clock limit is not run,
+and the run then fails. A row whose line
 has gone from the RTL leaves the table, and a later draw adds a row in its place. Survivors
 that cannot change any output are proved equivalent with a proof file beside the table
 (``dv/mutants/<id>.eqy``), which the runner repeats on every run.

@@ -1,0 +1,324 @@
+// Test plan cover points
+
+module cq_cover
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Syndrome stream and register port
+    input logic                  s_axis_tvalid,
+    input logic                  s_axis_tready,
+    input logic                  apb_psel,
+    input logic                  apb_penable,
+    input logic                  apb_pwrite,
+    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic                  apb_pready,
+    input logic                  apb_pslverr,
+
+    // Record write master
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [           7:0] m_axi_awlen,
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [           1:0] m_axi_bresp,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+
+    // Feed-forward port
+    input logic ff_valid,
+    input logic ff_ready,
+
+    // Chain entry and swap
+    input logic            seq_ingest_pop,
+    input cq_round_entry_t ingest_seq_head,
+    input logic            seq_cfg_swap,
+    input logic            chain_head_held,
+    input logic            chain_window_idle,
+    input logic            chain_flushing,
+    input logic            chain_shift_fire,
+    input logic            chain_entry_fire,
+    input logic            chain_credit_needed,
+    input logic [     2:0] chain_ff_credit,
+    input logic [     4:0] chain_record_credit,
+
+    // Store reads
+    input cq_var_read_req_t [NUM_PROC-1:0] proc_store_var_req,
+    input logic             [NUM_PROC-1:0] store_proc_var_ready,
+    input logic             [NUM_PROC-1:0] store_read_pending,
+    input logic             [NUM_PROC-1:0] store_read_forward,
+    input logic             [NUM_PROC-1:0] store_read_blocked,
+
+    // Commit results
+    input logic       commit_obs_valid,
+    input logic       obs_commit_ready,
+    input cq_commit_t commit_obs_data
+);
+
+  logic entry_round;
+  logic entry_first;
+  logic entry_final;
+  logic entry_quiet;
+  logic zero_stream_q;
+  logic flush_shift_q;
+  logic held_busy_q;
+  logic commit_abort;
+  logic [NUM_PROC-1:0] request_valid;
+  logic hazard_stall;
+  logic hazard_forward;
+  logic apb_write;
+  logic soft_clear_write;
+  logic error_clear_write;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic aw_seen_q;
+  logic burst_open_q;
+  logic error_seen_q;
+  logic error_cleared_q;
+  logic [AXI_ADDR_W-1:0] ring_base_q;
+  logic [RING_SIZE_W-1:0] ring_size_q;
+  logic [AXI_ADDR_W-1:0] ring_end;
+  logic [AXI_ADDR_W-1:0] burst_end;
+
+  // Classify the round entering the chain
+  assign entry_round = seq_ingest_pop && !ingest_seq_head.abort_marker;
+  assign entry_first = entry_round && ingest_seq_head.first_round;
+  assign entry_final = entry_round && ingest_seq_head.final_round;
+  assign entry_quiet = entry_round && (ingest_seq_head.events == '0);
+
+  // Track an experiment with no detection event so far
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_stream_q <= 1'b0;
+    end else if (entry_first) begin
+      zero_stream_q <= entry_quiet;
+    end else if (entry_round && !entry_quiet) begin
+      zero_stream_q <= 1'b0;
+    end
+  end
+
+  // Track a flush shift since the last entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_shift_q <= 1'b0;
+    end else if (chain_entry_fire) begin
+      flush_shift_q <= 1'b0;
+    end else if (chain_shift_fire && chain_flushing) begin
+      flush_shift_q <= 1'b1;
+    end
+  end
+
+  // Track a first round held by a swap while the old experiment is in the chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_busy_q <= 1'b0;
+    end else if (seq_cfg_swap) begin
+      held_busy_q <= 1'b0;
+    end else if (chain_head_held && !chain_window_idle) begin
+      held_busy_q <= 1'b1;
+    end
+  end
+
+  // Chain corner cases
+  cov_first_round :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_first);
+
+  cov_one_round_experiment :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_first && entry_final);
+
+  cov_final_perfect :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_final && entry_quiet);
+
+  cov_zero_stream :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      entry_final && !entry_first && entry_quiet && zero_stream_q);
+
+  cov_swap_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_cfg_swap && held_busy_q);
+
+  cov_first_during_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_first && flush_shift_q);
+
+  // Read-after-write hazard between layers on shared columns
+  always_comb begin
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      request_valid[proc] = proc_store_var_req[proc].valid;
+    end
+  end
+
+  assign hazard_stall = |(request_valid & store_read_pending & ~store_read_forward &
+                          ~store_read_blocked);
+  assign hazard_forward = |(request_valid & store_read_pending & store_read_forward &
+                            store_proc_var_ready);
+
+  cov_shared_column_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) hazard_stall);
+
+  cov_shared_column_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) hazard_forward);
+
+  // Abort causes
+  assign commit_abort = commit_obs_valid && obs_commit_ready && commit_obs_data.abort_marker;
+
+  cov_abort_gap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_abort && (commit_obs_data.cause == CAUSE_GAP));
+
+  cov_abort_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_abort && (commit_obs_data.cause == CAUSE_SHORT));
+
+  cov_abort_long :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_abort && (commit_obs_data.cause == CAUSE_LONG));
+
+  cov_abort_early_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_abort && (commit_obs_data.cause == CAUSE_EARLY_FIRST));
+
+  // Output credits and backpressure
+  cov_record_credit_out :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chain_credit_needed && (chain_record_credit < 5'(RECORDS_PER_ROUND)));
+
+  cov_ff_credit_out :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chain_credit_needed && (chain_ff_credit == '0));
+
+  cov_ff_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) ff_valid && !ff_ready);
+
+  cov_stream_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+
+  // Register writes seen at the port
+  assign apb_write = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
+  assign soft_clear_write = apb_write && (apb_paddr == REG_CTRL) && apb_pwdata[3];
+  assign error_clear_write = apb_write && (apb_paddr == REG_ERR_STATUS) &&
+      apb_pwdata[ERR_DMA_RESPONSE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+    end else if (apb_write) begin
+      if (apb_paddr == REG_RING_BASE_LO) begin
+        ring_base_q[31:5] <= apb_pwdata[31:5];
+      end
+      if (apb_paddr == REG_RING_BASE_HI) begin
+        ring_base_q[AXI_ADDR_W-1:32] <= apb_pwdata[AXI_ADDR_W-33:0];
+      end
+      if (apb_paddr == REG_RING_SIZE) begin
+        ring_size_q <= apb_pwdata[RING_SIZE_W-1:0];
+      end
+    end
+  end
+
+  // Result DMA bursts
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign ring_end = ring_base_q + (AXI_ADDR_W'(RECORD_BYTES) << ring_size_q);
+  assign burst_end = m_axi_awaddr + ((AXI_ADDR_W'(m_axi_awlen) + 1'b1) << 3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_seen_q <= 1'b0;
+      burst_open_q <= 1'b0;
+      error_seen_q <= 1'b0;
+      error_cleared_q <= 1'b0;
+    end else begin
+      if (apb_write && (apb_paddr == REG_RING_BASE_LO)) begin
+        aw_seen_q <= 1'b0;
+      end else if (aw_fire) begin
+        aw_seen_q <= 1'b1;
+      end
+      if (w_fire) begin
+        burst_open_q <= !m_axi_wlast;
+      end
+      if (b_fire && (m_axi_bresp != AXI_RESP_OKAY)) begin
+        error_seen_q <= 1'b1;
+      end else if (aw_fire && error_cleared_q) begin
+        error_seen_q <= 1'b0;
+      end
+      if (error_clear_write && error_seen_q) begin
+        error_cleared_q <= 1'b1;
+      end else if (aw_fire) begin
+        error_cleared_q <= 1'b0;
+      end
+    end
+  end
+
+  cov_dma_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && aw_seen_q && (m_axi_awaddr == ring_base_q));
+
+  cov_dma_page_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && (m_axi_awlen != 8'(RECORD_BEATS * BURST_RECORDS - 1)) &&
+      (burst_end[11:0] == '0) && (burst_end != ring_end));
+
+  cov_dma_error_response :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b_fire && (m_axi_bresp != AXI_RESP_OKAY));
+
+  cov_dma_restart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && error_seen_q && error_cleared_q);
+
+  cov_soft_clear_mid_burst :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      soft_clear_write && (burst_open_q || (m_axi_wvalid && !m_axi_wlast)));
+
+endmodule
+
+// Watch the top from inside, with the chain and store internals taken by name
+bind cq_top cq_cover u_cover (
+    .clk                 (clk),
+    .rst_n               (rst_n_sync),
+    .s_axis_tvalid       (s_axis_tvalid),
+    .s_axis_tready       (s_axis_tready),
+    .apb_psel            (apb_psel),
+    .apb_penable         (apb_penable),
+    .apb_pwrite          (apb_pwrite),
+    .apb_paddr           (apb_paddr),
+    .apb_pwdata          (apb_pwdata),
+    .apb_pready          (apb_pready),
+    .apb_pslverr         (apb_pslverr),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_bresp         (m_axi_bresp),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .ff_valid            (ff_valid),
+    .ff_ready            (ff_ready),
+    .seq_ingest_pop      (seq_ingest_pop),
+    .ingest_seq_head     (ingest_seq_head),
+    .seq_cfg_swap        (seq_cfg_swap),
+    .chain_head_held     (u_chain_seq.head_held),
+    .chain_window_idle   (u_chain_seq.window_idle),
+    .chain_flushing      (u_chain_seq.flushing_q),
+    .chain_shift_fire    (u_chain_seq.shift_fire),
+    .chain_entry_fire    (u_chain_seq.entry_fire),
+    .chain_credit_needed (u_chain_seq.credit_needed),
+    .chain_ff_credit     (u_chain_seq.ff_credit_q),
+    .chain_record_credit (u_chain_seq.record_credit_q),
+    .proc_store_var_req  (proc_store_var_req),
+    .store_proc_var_ready(store_proc_var_ready),
+    .store_read_pending  (u_store.read_pending),
+    .store_read_forward  (u_store.read_forward),
+    .store_read_blocked  (u_store.read_blocked),
+    .commit_obs_valid    (commit_obs_valid),
+    .obs_commit_ready    (obs_commit_ready),
+    .commit_obs_data     (commit_obs_data)
+);
