@@ -144,13 +144,13 @@ they hold for any implementation that follows :doc:`interface`.
    * - ``cov_swap_back_to_back``
      - a swap takes effect for a first round that waited at the head of the round queue
        while the previous experiment was still in the chain
-     - ``top_swap``
+     - ``top_swap``, ``top_reset``
    * - ``cov_first_during_flush``
      - a first round enters after at least one flush shift of the previous experiment
      - ``top_back_to_back``
    * - ``cov_shared_column_stall``
      - a processor's read waits on a write-back still pending for the same column block
-     - ``top_shared_columns``
+     - ``top_shared_columns`` and every other top-level test
    * - ``cov_shared_column_forward``
      - a read of a pending column block is served by the write-back in the same cycle
      - ``top_shared_columns``
@@ -172,7 +172,7 @@ they hold for any implementation that follows :doc:`interface`.
      - pending the result DMA (record backpressure)
    * - ``cov_ff_credit_out``
      - the chain needs to shift out a round while no feed-forward credit is left
-     - ``top_backlog``, ``top_ff_bursts``
+     - ``top_errors``, ``top_ff_bursts``
    * - ``cov_ff_backpressure``
      - ``ff_valid`` is high and ``ff_ready`` low
      - ``top_continuous``

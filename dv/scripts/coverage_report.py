@@ -21,19 +21,20 @@ def read_info(path, root):
         if tag == "SF":
             source = pathlib.Path(value)
             if not source.is_absolute():
-                source = (root / source).resolve()
-            current = str(source.resolve().relative_to(root)) if source.resolve().is_relative_to(root) else None
-        elif tag == "DA" and current:
+                source = root / source
+            source = source.resolve()
+            current = str(source.relative_to(root)) if source.is_relative_to(root) else None
+        elif tag == "DA":
             line, count = value.split(",")[:2]
-            lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
-        elif tag == "BRDA" and current:
+            if current:
+                lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
+        elif tag == "BRDA":
             line, block, branch, count = value.split(",")
-            key = (int(line), block, branch)
-            hits = 0 if count == "-" else int(count)
-            branches[current][key] = branches[current].get(key, 0) + hits
-        elif tag in ("TN", "FN", "FNDA", "FNF", "FNH", "LF", "LH", "BRF", "BRH", "end_of_record", ""):
-            continue
-        else:
+            if current:
+                key = (int(line), block, branch)
+                hits = 0 if count == "-" else int(count)
+                branches[current][key] = branches[current].get(key, 0) + hits
+        elif tag not in ("TN", "FN", "FNDA", "FNF", "FNH", "LF", "LH", "BRF", "BRH", "end_of_record", ""):
             raise SystemExit(f"coverage: cannot parse line {number} of {path}: {text!r}")
     return lines, branches
 
@@ -102,7 +103,8 @@ def main():
 
     # Pick the RTL files, the bound checkers apart
     sources = sorted(str(p.relative_to(root)) for p in (root / "rtl").glob("*.sv"))
-    modules = [s for s in sources if re.search(r"^module\s", (root / s).read_text(), re.MULTILINE)]
+    # A file with no procedural block has no line or branch point
+    modules = [s for s in sources if re.search(r"^\s*always", (root / s).read_text(), re.MULTILINE)]
     problems = []
     for source in modules:
         if source not in lines:
