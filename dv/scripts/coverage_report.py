@@ -95,6 +95,9 @@ def main():
         parser.add_argument(f"--{option}", required=True, type=pathlib.Path)
     args = parser.parse_args()
     root = args.root.resolve()
+    for path in (args.info, args.data, args.exclusions, args.plan):
+        if not path.is_file():
+            raise SystemExit(f"coverage: {path} is missing")
 
     lines, branches = read_info(args.info, root)
     rows, excluded = read_exclusions(args.exclusions, root)

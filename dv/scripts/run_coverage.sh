@@ -65,24 +65,8 @@ build_group() {
     "$waivers" -F "$root/${group_list[$group]}" > "$dir/build.log" 2>&1
 }
 
-declare -A build_pids=()
-for group in "${groups[@]}"; do
-  echo "coverage: build ${group_top[$group]} from ${group_list[$group]}"
-  build_group "$group" &
-  build_pids[$group]=$!
-done
 declare -A built=()
 build_failed=0
-for group in "${groups[@]}"; do
-  if wait "${build_pids[$group]}"; then
-    built[$group]=1
-    echo "coverage: built $group ($((SECONDS - started)) s)"
-  else
-    build_failed=1
-    tail -n 20 "$build/build/$group/build.log"
-    echo "coverage: build of $group FAILED, log in ${build#"$root"/}/build/$group/build.log"
-  fi
-done
 
 # Run one test from its group's binary
 run_one() {
@@ -135,20 +119,41 @@ report_one() {
   printf 'coverage: [%d/%d] %-28s %s%s\n' "$done_count" "${#names[@]}" "$name" "$verdict" "$tag"
 }
 
-declare -A job_names=()
-for name in "${names[@]}"; do
-  while [[ ${#job_names[@]} -ge $jobs ]]; do
-    wait -n -p finished
-    report_one "${job_names[$finished]}"
-    unset "job_names[$finished]"
-  done
-  run_one "$name" &
-  job_names[$!]=$name
+# Start every build, and queue each group's tests as soon as its binary is ready
+declare -A build_pids=() test_pids=()
+declare -a queue=()
+for group in "${groups[@]}"; do
+  echo "coverage: build ${group_top[$group]} from ${group_list[$group]}"
+  build_group "$group" &
+  build_pids[$!]=$group
 done
-while [[ ${#job_names[@]} -gt 0 ]]; do
+while true; do
+  while [[ ${#test_pids[@]} -lt $jobs && ${#queue[@]} -gt 0 ]]; do
+    run_one "${queue[0]}" &
+    test_pids[$!]=${queue[0]}
+    queue=("${queue[@]:1}")
+  done
+  [[ $((${#build_pids[@]} + ${#test_pids[@]})) -eq 0 ]] && break
   wait -n -p finished
-  report_one "${job_names[$finished]}"
-  unset "job_names[$finished]"
+  status=$?
+  if [[ -n ${build_pids[$finished]+set} ]]; then
+    group=${build_pids[$finished]}
+    unset "build_pids[$finished]"
+    if [[ $status -eq 0 ]]; then
+      built[$group]=1
+      echo "coverage: built $group ($((SECONDS - started)) s)"
+    else
+      build_failed=1
+      tail -n 20 "$build/build/$group/build.log"
+      echo "coverage: build of $group FAILED, log in ${build#"$root"/}/build/$group/build.log"
+    fi
+    for name in "${names[@]}"; do
+      [[ ${group_of[$name]} == "$group" ]] && queue+=("$name")
+    done
+  elif [[ -n ${test_pids[$finished]+set} ]]; then
+    report_one "${test_pids[$finished]}"
+    unset "test_pids[$finished]"
+  fi
 done
 [[ ${#failing[@]} -gt 0 ]] && echo "coverage: failing under Verilator: ${failing[*]}"
 if [[ ${#data_files[@]} -eq 0 ]]; then
