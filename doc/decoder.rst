@@ -107,7 +107,7 @@ Each side has one table of circulants, organized by block row. Row ``b`` holds u
 ``k`` (0, 1 or 2, selecting H0, H1 or H2), a column block ``c`` and a shift ``s``. Check
 ``t`` of the row is connected to variable ``(t + s) mod CIRC`` of column block ``c`` in
 the round that is ``k`` rounds older than the check's round. Each row also has a
-write-back order, which is a permutation of its entries.
+write-back order, which is a permutation of its entries and does not change the result.
 
 The observable matrix holds, per side, ``NUM_OBS`` rows of 160 bits over the data
 variables. Priors are given per class. Each column block has a 2-bit class, shared by both
@@ -116,16 +116,16 @@ entries indexed by window position, and the normalization factor ``norm`` is a 4
 unsigned number of eighths (8 means 1.0, 6 means 0.75). The register map in
 :doc:`interface` shows how software loads these tables.
 
-The ordering rule
-~~~~~~~~~~~~~~~~~
+Row order
+~~~~~~~~~
 
-Correctness never depends on the order of a row. Throughput does, because the next layer
-stalls when it reads a column that the previous layer has not yet written back. The
-reference codes order every row by ascending ``(k, c)``, for issue and for write-back
-alike. With that order the columns that a layer shares with the next layer of the same
-processor (usually its entries with a lower coupling index) are written back first, and
-the columns that it shares with the previous layer (its entries with a higher coupling
-index) are read last.
+The result never depends on the order of a row, because the hardware forms each check
+message as the pass in entry order below would, whatever order the entries arrive in, and
+every entry of a row writes a different word. The throughput depends on it only a little.
+The processors choose their own write-back order from the coupling index and column block
+of each entry, and they issue the entries whose words are ready first, in entry order. The
+reference codes order every row by ascending ``(k, c)``, and :doc:`microarchitecture`
+(Schedule as built) gives the slot times measured with that order and with shuffled rows.
 
 Window, slots and phases
 ------------------------
@@ -275,9 +275,10 @@ normalized and the parity takes the check's syndrome bit ``syn`` as it stands at
 The message ``{min1, min2, index, signs, parity}`` is stored for the check, and the row is
 no longer FRESH. A check with one live edge keeps ``min2 = 15`` before scaling.
 
-Write-back then visits the live entries in the row's write-back order. For each entry it
-rebuilds ``c2v_new`` from the new message exactly as ``c2v_old`` above and writes
-``P = sat7(v2c + c2v_new)`` back to the variable. ``L`` does not change at write-back.
+Write-back then visits every live entry once. For each entry it rebuilds ``c2v_new`` from
+the new message exactly as ``c2v_old`` above and writes ``P = sat7(v2c + c2v_new)`` back to
+the variable. ``L`` does not change at write-back. The entries of a row write different
+words, so the order of the write-backs does not change the result.
 
 Because ``c2v_old`` comes from the stored parity, it is reproduced exactly even after a
 later fold changes the syndrome.
@@ -346,15 +347,75 @@ Shifts, flush and abort
 A round or marker enters as soon as it reaches the head of the round queue and the chain
 can shift. Without a flush the chain waits for input and never invents an empty round. A
 flush starts when a final round or a marker enters, and ends when any round enters. While
-flushing, and while no entry may enter, the chain shifts in an empty round once 320 cycles
-have passed since the last shift. Empty rounds therefore only appear behind the end of an
-experiment, never between two rounds of one experiment, and the decoded result does not
-depend on arrival timing.
+flushing, the chain shifts in an empty round when all of these hold:
+
+* no entry may enter,
+* 320 cycles have passed since the last shift,
+* some position from 0 to 11 holds a valid round or a marker.
+
+The flush therefore stops at the shift that takes the last valid round or marker out of
+position 11, which is the twelfth shift after a final round entered if no other round
+follows it. That round has already committed in its slot at position 11, because both of
+its phases and its commit run without a further shift. Empty rounds only appear behind the
+end of an experiment, never between two rounds of one experiment, and the decoded result
+does not depend on arrival timing.
 
 When a marker enters, every round at positions 1 to 11 after the shift that belongs to the
 marker's experiment loses its valid flag. The round that leaves at that shift has already
-committed. When the marker itself leaves position 11, the frame unit emits the abort
-transfer and the error record, so outputs stay in commit order.
+committed. When the marker itself reaches position 11, the commit unit passes it on in
+retire order, and the frame unit emits the abort transfer and the error record, so outputs
+stay in commit order.
+
+Boundary costs
+~~~~~~~~~~~~~~
+
+Experiments follow each other without a gap, and the chain never holds a round back to
+separate them. The input can still wait at a boundary in the cases below. A figure in
+cycles is an upper bound, and the slot time is the time from a shift to the next shift
+decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Idle resource
+     - Bound
+     - Cause
+     - Removing it needs
+   * - first round arrives during a flush slot
+     - input
+     - the rest of that slot, at most one slot time
+     - the processors are in the middle of the slot's iteration
+     - abandoning the iteration
+   * - first round at the nominal rate after a final round
+     - input
+     - up to one slot time, because the 320-cycle flush timer fires before the next
+       480-cycle round arrives
+     - flush timer
+     - a timer longer than the round period
+   * - first round after the flush has stopped (the window is empty)
+     - none
+     - 0
+     -
+     -
+   * - table swap at a boundary
+     - input
+     - until the old experiment's last round or marker has left position 11 and the
+       commit and frame units are idle, at most 11 flush slots after the final round's own
+       slot plus the commit of that round
+     - one active bank
+     - a bank selection per round
+   * - abort
+     - chain
+     - the marker's wait in the round queue, then one cycle for the experiment comparison
+       and one shift
+     - the clear happens at a shift
+     - none needed
+   * - back-to-back experiments with no idle input
+     - none
+     - 0
+     -
+     -
 
 Table swaps
 -----------

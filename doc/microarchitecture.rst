@@ -30,7 +30,8 @@ Units
      - Shadow and active banks, table check, swap, observable rows
    * - Prior unit
      - ``cq_prior.sv``
-     - Combinational prior lookup for each processor's read
+     - Combinational prior lookup for each processor's read, from the class table padded to
+       16 column blocks
    * - Message and posterior store
      - ``cq_store.sv``, ``cq_store_bank.sv``, ``cq_store_scoreboard.sv``,
        ``cq_store_state.sv``, ``cq_store_syndrome.sv``, ``cq_ram_1r1w.sv``,
@@ -44,13 +45,16 @@ Units
    * - Chain and termination sequencer
      - ``cq_chain_seq.sv``, ``cq_seq_phase.sv``
      - Window flags, shift decision, flush, abort clear, swap hold, phases, barriers,
-       credits
+       credits, soft clear
    * - Commit and residual unit
      - ``cq_commit.sv``, ``cq_commit_walk.sv``
      - Captures, residual syndromes, folds, fold-busy flags, results in retire order
    * - Observable and frame unit
      - ``cq_obs_frame.sv``, ``cq_obs_flips.sv``
      - Flips, frames, feed-forward queue, record formation and queue
+   * - Result DMA
+     - ``cq_result_dma.sv``, ``cq_ram_1r1w.sv``
+     - Record buffer, burst formation, AXI4 write master, ring tail, write errors
    * - Top
      - ``cq_top.sv``, ``cq_reset_sync.sv``, ``cq_pkg.sv``
      - Wiring, reset synchronizer, shared definitions
@@ -58,9 +62,10 @@ Units
 The connections follow the data. The ingest feeds the sequencer, which drives the store
 (shift), the processors (phase starts and window flags) and the commit unit (retiring
 round and drain pulses). The processors read and write the store, the commit unit reads
-and folds the store, and the frame unit takes the commit unit's results. The tables feed
-every unit that walks circulants, and the registers collect events from the ingest, the
-frame unit and the sequencer. Every port is named ``source_destination_meaning``, and the
+and folds the store, and the frame unit takes the commit unit's results. The result DMA
+takes the frame unit's records and writes them to the ring. The tables feed every unit that
+walks circulants, and the registers collect events from the ingest, the frame unit and the
+sequencer, and drive the ring settings of the DMA. Every port is named ``source_destination_meaning``, and the
 groups below use the names of ``cq_top.sv``.
 
 Clock and reset
@@ -90,6 +95,8 @@ Syndrome ingest
      - Pulse, only with a valid head, only in a shift cycle
    * - ``ingest_regs_event``
      - Registered event pulses (round accepted, gap, short, long, early first, dropped)
+   * - ``seq_ingest_clear``
+     - Soft clear from the sequencer (``cq_clear_t``)
 
 A beat is registered at the port (``beat_valid_q``), decoded in the next cycle, and the
 entries that it produces (at most a marker and a round) wait in two staging registers
@@ -97,6 +104,13 @@ entries that it produces (at most a marker and a round) wait in two staging regi
 after the beat's handshake. ``s_axis_tready`` is high only out of reset, outside a clear,
 and while the queue has room for the staged entries, two per registered beat, and two
 more.
+
+While ``seq_ingest_clear.active`` is high the ingest holds ``tready`` low, ignores a beat
+registered just before, pushes nothing into the round queue and shows no head, so its
+state stays as it was. In the flush cycle it empties the round queue and the staging
+registers, drops the partly received round and closes the open experiment, with no marker
+and no event. The experiment counter keeps its value, so the next first round takes the
+next number, and a round without the first flag is dropped and counted.
 
 .. list-table::
    :header-rows: 1
@@ -150,11 +164,21 @@ Registers, tables and priors
    * - ``seq_regs_window_empty``, ``seq_regs_slot_done``, ``seq_regs_slot_cycles``
      - Registered window-empty level, and a slot pulse with the cycles from the shift to the
        first cycle that the phase barriers allowed the next shift
+   * - ``seq_regs_clear``
+     - Soft clear from the sequencer, of which only the active level is read (clear busy)
+   * - ``regs_dma_ring``, ``dma_regs_status``
+     - Ring settings and pulses to the result DMA, and its tail, idle level and counts,
+       described under the result DMA
    * - ``proc_store_var_req`` to ``cq_prior``, ``prior_proc_value``
      - Combinational class and prior for each processor's current read request
 
 A table write is registered once more (``table_write_q``) and lands at the end of the
-response cycle, because its decode fans out to every table flop. The table check walks the shadow bank one entry a cycle, 100
+response cycle, because its decode fans out to every table flop. A write of CTRL with
+``soft_clear`` set gives a one-cycle pulse in the next cycle (``ctrl_soft_clear_q``) unless
+a clear is busy, and STATUS shows the clear busy from that pulse on. A ring setting write is
+tested against ``STATUS.ring idle`` in its completing cycle, because a record can reach the
+DMA between the decode and the completion. The counters add increments of up to 17 (the
+DMA's dropped count) to their low half. The table check walks the shadow bank one entry a cycle, 100
 cycles for both sides, and also builds each row's count and write-back permutation
 (``check_order_q``), which become active at the swap.
 
@@ -203,7 +227,7 @@ channel array and a check-message array. Every request carries its bank tag
    * - ``proc_store_var_req``, ``store_proc_var_ready``, ``store_proc_var_data``
      - Read of one column block. Ready and data (state before the read, P and L of 16
        lanes) are combinational in the request cycle. An accepted read sets the pending
-       bit and makes the block CURRENT.
+       bit and makes the block CURRENT. A read of a pending block is refused.
    * - ``proc_store_chan_write``
      - Write of L for a block, any cycle, in the processor's R1 stage
    * - ``proc_store_post_write``
@@ -228,11 +252,16 @@ channel array and a check-message array. Every request carries its bank tag
    * - ``commit_store_block_valid``, ``commit_store_block_slot``
      - Reads of the named bank are refused while valid
 
-A read is ready unless the block's pending bit is set or the bank is blocked. A posterior
-write-back from any processor to the same word in the same cycle is forwarded into the read
-data and makes the read ready. The bit then stays set for the new read's own write-back.
-A read in a shift cycle counts as before the shift, although the sequencer never lets the
-two meet.
+A read is ready unless the block's pending bit is set or the bank is blocked. A write-back
+is never forwarded into a read of the same cycle, because that path ran from one
+processor's write-back through the crossbar into another processor's read stage. A read of
+a pending word is therefore refused in the cycle of its write-back too, and is accepted
+from the next cycle, when the array holds the new value. A read in a shift cycle counts as
+before the shift, although the sequencer never lets the two meet.
+
+The bank outputs, block states and row flags are indexed by the raw tag bits and padded to
+whole address ranges, and ``cq_ram_1r1w`` and ``cq_ram_1r2w`` read zero past their last
+word, so no read passes the end of an array.
 
 The capture mask of FRESH blocks has one exception. At every shift the store keeps the
 FRESH mask of the slot being refilled (``retired_fresh_q``), and a capture of that slot
@@ -316,7 +345,7 @@ Pipeline
    * - walk
      - ahead
      - Evaluates one candidate layer a cycle in the phase's row and offset order, keeps the
-       live ones, ranks each entry by write-back order, marks the entries whose word the
+       live ones, ranks each entry for write-back, marks the entries whose word the
        previous layer also uses, and queues up to two layers (``queue_q``) behind a
        found-layer register
    * - issue
@@ -341,11 +370,17 @@ Pipeline
    * - write-back
      - I + 3 on
      - The message row is written with the first posterior. One posterior per cycle in
-       write-back order, ``P = sat7(v2c + c2v_new)``, rotated back.
+       rank order, ``P = sat7(v2c + c2v_new)``, rotated back.
 
 Issue chooses the lowest entry not yet issued, preferring entries with no dependency or
-whose dependency is already written back. The next choice is prepared both for an accepted
-and for a refused read, so the store's ready only selects between two registered values.
+whose dependency is already written back. The circulant, bank slot and
+strength of every entry of the current and the next layer are looked up ahead, and the
+choice selects among them one-hot. The next choice is prepared both for an accepted and for
+a refused read, so the store's ready only selects between two registered values.
+
+Every index into a table row, an entry list or the window is padded to a whole range, so
+that no read passes the end of an array. Padded rows and entries read as empty, and
+positions past the window read as empty rounds.
 
 Storage
 ~~~~~~~
@@ -405,8 +440,8 @@ Hazards
    * - Hazard
      - Handling
    * - Read after write, same or other processor
-     - The store refuses a read of a pending word. A write-back of that word in the same
-       cycle is forwarded and the read is accepted.
+     - The store refuses a read of a pending word until the cycle after its write-back.
+       Nothing is forwarded.
    * - Accumulator reuse
      - A layer uses the accumulator of the layer two before it. Its first read waits
        until that layer has at most two write-backs left, so the r2 update lands after
@@ -429,13 +464,38 @@ Schedule as built
 ~~~~~~~~~~~~~~~~~
 
 The processor issues one circulant per cycle. The first write-back of a layer lands three
-cycles after the layer's last read, in write-back rank 0, so a read of that word in the same
-cycle is forwarded. Write-back of a layer takes one cycle per live entry and starts as soon
-as the previous layer's write-back ends, so the reads of one layer overlap the write-back of
-the one before. A layer runs without a stall when at least two of its entries are
-unshared with the previous layer, so that they fill the two cycles before the first
-forwarded write, and the previous layer writes the shared words back first. The ordering
-rule in :doc:`decoder` (The code tables) is meant to give this.
+cycles after the layer's last read, in rank 0, and a read of that word can follow in the
+next cycle. Write-back of a layer takes one cycle per live entry and starts as soon as the
+previous layer's write-back ends, so the reads of one layer overlap the write-back of the
+one before. A layer runs without a stall when at least three of its entries are unshared
+with the previous layer, so that they fill the cycles before the first shared word is
+written, and the previous layer writes the shared words back first.
+
+The processor chooses the write-back order itself, so the table's write-back positions
+change neither the result nor the slot time. Write-back rank is by coupling index and then
+column block. The coupling order is ascending, and descending when the next layer of the
+walk sits at a higher position (offset 0 of either phase in the shipped build), because
+that layer shares the words of the previous layer's highest coupling. Issue takes the lowest
+entry whose word is written back, so the entry order of a row still moves the slot time by a
+few cycles.
+
+``make test`` measures the largest slot time, which must stay within 320 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tables
+     - Tests
+     - Largest slot time
+   * - largest code, reference order and reversed order
+     - ``top_continuous``, ``top_shared_columns``
+     - 306 cycles
+   * - ten random codes at the largest limits, reference order
+     - ``top_random_02`` to ``top_random_20``, even numbers
+     - 306 to 309 cycles
+   * - ten random codes at the largest limits, shuffled rows and write-back positions
+     - ``top_random_01`` to ``top_random_19``, odd numbers
+     - 306 to 316 cycles
 
 The issue stalls in these cases:
 
@@ -470,6 +530,15 @@ Chain and termination sequencer
    * - ``obs_seq_ff_taken``, ``obs_seq_records_taken``, ``obs_seq_idle``
      - Credit returns per transfer and per result's last record, and the frame unit's idle
        level
+   * - ``obs_seq_ff_valid``
+     - The feed-forward port's ``ff_valid``, read only in the flush cycle of a soft clear
+   * - ``regs_seq_ctrl``
+     - ``CTRL.enable`` level and the ``CTRL.soft_clear`` pulse
+   * - ``seq_core_clear``
+     - Soft clear to the ingest, commit unit, frame unit and result DMA (``cq_clear_t``):
+       ``active`` from the request cycle to the end of the clear, ``flush`` for one cycle
+   * - ``dma_seq_busy``
+     - Level from the result DMA, high while issued bursts still owe beats or responses
 
 Each position holds occupied, valid, first, final and abort flags with the cause,
 experiment, sequence number and slot (``window_q``). ``cq_seq_phase`` holds the slot stage
@@ -481,7 +550,7 @@ open phase first.
 A phase B start needs every processor's ``issued`` of phase A, every drain of the previous
 phase B, and no Z capture owed. A shift needs all of these:
 
-* ``CTRL.enable`` set and no soft clear,
+* ``CTRL.enable`` set, and no soft clear requested or running,
 * stage B, every processor's ``issued`` of phase B, and every drain of phase A,
 * no Z capture owed,
 * ``commit_seq_shift_ready``,
@@ -497,7 +566,10 @@ commit unit shows ``commit_seq_shift_ready``.
 
 A flush starts when a final round or a marker enters and ends when any other round
 enters. While flushing, and while no head may enter, the sequencer shifts an empty round
-once ``timer_q`` has reached 320. The timer restarts at 1 with every shift and saturates.
+once ``timer_q`` has reached 320, provided that the registered window flag
+(``window_empty_q``) shows a valid round or a marker somewhere in the window. The flag lags
+a shift by two cycles, which the 320-cycle interval hides. The timer restarts at 1 with
+every shift and saturates.
 
 When a marker is at the head, it enters only when the experiment comparison of every
 position (``head_match_q``), made one cycle earlier, is current, so a marker waits at least
@@ -530,6 +602,81 @@ In the shipped build only processor 3 writes variables at position 11, so the Z 
 comes a phase early and the X capture can follow the next shift. In the reduced build the
 span does not exceed the coupling memory, so processor 0 also writes position 3.
 
+Soft clear
+~~~~~~~~~~
+
+The sequencer runs the soft clear with a four-state machine (``clear_state_q``). A
+``CTRL.soft_clear`` pulse in ``CLEAR_IDLE`` starts it, and a pulse in any other state is
+ignored. ``seq_core_clear.active`` is the pulse itself or any state but ``CLEAR_IDLE``, so
+every unit sees the request in the cycle that it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Action
+   * - ``CLEAR_STOP``
+     - No shift, no pop of the round queue, no phase B start and no swap. The phases already
+       started run on. The state ends once ``cq_seq_phase`` shows no issue-wait and no
+       drain-wait bit (``phase_seq_idle``), so every started phase has issued and drained.
+   * - ``CLEAR_FLUSH``
+     - One cycle, ``seq_core_clear.flush``. Every unit empties in this cycle, as listed
+       below.
+   * - ``CLEAR_BUS``
+     - Waits until ``dma_seq_busy`` is low, then returns to ``CLEAR_IDLE``.
+
+In the flush cycle the sequencer clears the flags, experiment and sequence numbers of every
+position but keeps their slot numbers, so the slots go on in arrival order. The flush
+state, the timer, the swap hold and the phase state (stage B, no wait bits, no Z capture
+owed, no drain pulse) return to their reset values, and the record credits return to 16.
+The frame unit keeps the feed-forward transfer that it presents, so the feed-forward credit
+becomes 4 minus one when ``obs_seq_ff_valid`` is high and ``obs_seq_ff_taken`` low in
+that cycle. The transfer returns that credit when it is taken.
+
+The store is not cleared. Once every started phase has drained, each read of the
+processors has had its write-back, so no scoreboard bit is set. A round that enters a slot
+later sets the slot's column blocks and check rows FRESH and writes its syndromes at its
+shift, as after reset. A fold that leaves the commit walk in the flush cycle still lands,
+in a slot that no round holds after the flush, and the walk sends none after it.
+
+The time from the request to the flush is set by the longest phase of one processor,
+because no phase starts after the request and the wait ends two cycles after the last
+drained pulse. The bound below adds the stalls that the processor can meet in the shipped
+build at 48 circulants per side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Cycles
+   * - Start pulse to the first read, for a start decided in the cycle before the request
+     - 4
+   * - Reads of one phase, three check rounds of one side, one a cycle
+     - 144
+   * - Wait of each of the 14 later layers for the previous layer's last write-back (three
+       cycles plus ten write-backs)
+     - 182
+   * - Wait of the first layer for the other side's write-back of the previous phase
+     - 13
+   * - Walk stalls, one cycle per layer at most
+     - 15
+   * - Commit unit, which the fold-busy flags and the capture interlock wait for: the rest of
+       the older round's Z walk (53), its X drain (15), its X capture (1) and its X walk (53)
+     - 122
+   * - Last write-back and the drained pulse
+     - 14
+   * - Drained pulse to the flush cycle
+     - 2
+   * - Total, request to flush
+     - 496
+
+The chain checker asserts this bound on every clear. The commit unit never waits for the
+frame unit here, because a shift needs the Z capture of the newest round, so the round
+before it has already left the engine. The third step lasts as long as ``dma_seq_busy`` stays high, and with no burst in flight
+``active`` falls two cycles after the flush.
+
 Commit and residual unit
 ------------------------
 
@@ -544,6 +691,8 @@ Commit and residual unit
        fold is live, cleared the cycle after the side's walk ends
    * - ``commit_obs_valid``, ``obs_commit_ready``, ``commit_obs_data``
      - One result per valid round and per marker in retire order, held until taken
+   * - ``seq_commit_clear``
+     - Soft clear from the sequencer, only ``flush`` is used
 
 ``commit_seq_shift_ready`` is high when the descriptor queue has fewer than four entries,
 the newest descriptor's Z side has been captured (when it is valid), and no fold is still
@@ -586,6 +735,11 @@ stage, and H1 and H2 masks leave the fold stage into the rows of slot r + 1 and 
 count (at least 1), a side takes N + 5 cycles from its capture to the next step, 53 cycles
 at 48 circulants. A valid round with both drains already seen takes 2N + 14 cycles in the
 engine, 110 cycles at the largest configuration, if the frame unit is idle.
+
+During a soft clear the unit runs on, since the processors still drain and the captures and
+walks have to keep pace with them, but the frame unit takes no result. In the flush cycle
+the descriptor queue, its drain flags and pointers, the engine, the walk pipeline and the
+fold-busy counters return to their reset values. With an empty queue no bank is blocked.
 
 .. list-table::
    :header-rows: 1
@@ -655,6 +809,172 @@ The queues never refuse a push, because the sequencer reserved their room at the
 that moved the round into position 11. The record tag marks the last record of a result,
 and its pop returns five record credits.
 
+While ``seq_obs_clear.active`` is high the unit takes no result, pushes no transfer or
+record, and offers no record to the DMA, so ``obs_dma_record_valid`` falls without a
+handshake. Queued transfers are still presented and taken. In the flush cycle the unit
+returns to its idle state, closes its frame, stops the flip product and empties the
+record queue with its tags. The feed-forward queue keeps only the transfer that
+``ff_valid`` presents, unless ``ff_ready`` takes it in that cycle, because a presented
+transfer may not be withdrawn (``cq_fifo`` with ``CLEAR_KEEPS_HEAD``).
+
+Result DMA
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port group
+     - Meaning and timing
+   * - ``obs_dma_record_valid``, ``dma_obs_record_ready``, ``obs_dma_record``,
+       ``obs_dma_record_last``
+     - Head of the frame unit's record queue. Ready is combinational from DMA flops and the
+       clear, high while the buffer has room or the DMA is in the error state, and low in
+       reset and while a soft clear is active.
+   * - ``regs_dma_ring``
+     - Base, size and head levels from the register flops. ``restart`` and ``error_clear``
+       are combinational from the completing APB write, in the cycle that the registers
+       change.
+   * - ``dma_regs_status``
+     - Tail and the counts of records written and dropped from flops. The idle level and
+       the response-error pulse are combinational from flops, so the registers use them
+       without another stage.
+   * - ``seq_dma_clear``, ``dma_seq_busy``
+     - Clear active level and flush pulse in, and the busy level (a burst is issued and its
+       response not yet seen) out, from flops
+   * - ``m_axi_*``
+     - Address and data channels from flops, ``bready`` equal to the synchronized reset
+
+A record taken from the queue is written into the record buffer (``cq_ram_1r1w``, 16
+records of 256 bits) at ``write_slot_q``. Records not yet in a burst are counted in
+``unbound_q``. A burst binds the oldest unbound records by advancing ``bind_slot_q``, and
+the W register reads them back one 64-bit beat a cycle at ``read_beat_q``. A record's slot
+is free once its fourth beat has been loaded into the W register. The burst queue holds the
+record count of every burst from its issue to its response, with one pointer for the beats
+and one for the responses.
+
+Pipeline and timing
+~~~~~~~~~~~~~~~~~~~
+
+The burst decision uses only flops, and no bus ready reaches it. The limits are prepared in
+two stages. The first adds the ring base and the issue pointer into the next record address
+(``next_record_addr_q``, 35 bits). The second forms the page room from its low seven bits,
+the ring-end room from the issue pointer and the size mask, and the free room from one
+20-bit addition of the head and the inverted issue pointer, and it registers the smallest,
+saturated at four, as ``limit_q``. The decision compares ``limit_q`` with ``unbound_q``,
+checks the newest record's last flag (``newest_last_q``), and loads the address register,
+the issue pointer, the bind pointer and the burst queue. Because the limits lag the issue
+pointer by two cycles, ``settle_q`` blocks the decision for two cycles after each burst, a
+ring restart and the end of an error, so bursts are issued at least three cycles apart.
+
+``awready`` only clears ``aw_valid_q``, and a new burst waits until it is low. ``wready``
+enables the W register, which loads the next beat of the oldest burst whose beats are owed.
+The beat is read through a 16-to-1 record multiplexer and a 4-to-1 word multiplexer from the
+registered read pointer. Responses are registered (``b_seen_q``, ``b_error_q``) before they
+pop the burst queue and add to the 20-bit tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle ``c``
+     - Effect
+   * - Record handshake
+     - counted as unbound in ``c + 1``, address valid from ``c + 2`` at the earliest
+   * - Burst issued (``awvalid`` rises)
+     - first beat valid from ``c + 1`` at the earliest, before or after the address
+       handshake, and the next burst from ``c + 3``
+   * - Response handshake
+     - tail, error state and error pulse in ``c + 1``, counts to the registers in ``c + 2``
+
+A round gives at most five records, 20 beats, per 480-cycle slot, so the bus needs a small
+part of its bandwidth, and bursts three cycles apart do not limit it.
+
+Errors and the soft clear
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``state_q`` is ``RING_RUN``, ``RING_ERROR`` or ``RING_DRAIN``. A failing response moves it to
+``RING_ERROR`` and, when the state was ``RING_RUN``, counts ``records_pending_q`` (the
+records of every burst in the burst queue) as dropped. ``discard_q`` then empties the
+unbound records in the next cycle and counts them, so no cycle counts more than 16 records
+plus one dropped on arrival. In ``RING_ERROR`` records are taken and dropped at once, and
+responses only pop the burst queue. The error clear moves the state to ``RING_DRAIN``, in
+which records are buffered and no burst is issued. When the burst queue is empty, the issue
+pointer is set to the tail and the state returns to ``RING_RUN``. Every burst in the queue
+at the clear was issued before it, because no burst is issued outside ``RING_RUN``.
+
+While ``seq_dma_clear.active`` is high the DMA takes no record and issues no burst. The flush
+pulse moves the write pointer back to the bind pointer without counting, and the bursts
+already issued finish as usual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Storage
+     - Size
+     - Bits
+     - Reset
+   * - Record buffer (``cq_ram_1r1w``)
+     - 16 x 256
+     - 4,096
+     - no
+   * - Burst queue (records per burst)
+     - 4 x 3
+     - 12
+     - yes
+   * - Buffer pointers, occupancy, unbound count, last flag
+     - 4 + 4 + 6 + 5 + 5 + 1
+     - 25
+     - yes
+   * - Issue pointer, tail, next record address, limit, settle count
+     - 20 + 20 + 35 + 3 + 2
+     - 80
+     - yes
+   * - Burst pointers and counts, records in flight, beat in burst
+     - 3 x 2 + 3 + 3 + 5 + 4
+     - 21
+     - yes
+   * - Address register (valid, address, length)
+     - 1 + 40 + 8
+     - 49
+     - yes
+   * - W register (valid and last, data)
+     - 2 + 64
+     - 66
+     - valid and last only
+   * - Response register, state, discard flag, counts
+     - 2 + 2 + 1 + 10
+     - 15
+     - yes
+
+Records are not messages, posteriors, channel terms or priors, so the record buffer does not
+count against the storage limit.
+
+Credits and deadlock
+~~~~~~~~~~~~~~~~~~~~
+
+The sequencer moves a round into position 11 only while five record places are free in the
+record queue, so the frame unit never waits for the queue and nothing ahead of the queue
+waits for the DMA. The DMA in turn needs only the bus and the host to make progress, never
+the chain:
+
+* The beats of an issued burst are already in the buffer, so they need only ``wready``, and
+  its response needs only the slave.
+* Unbound records become a burst once ``L`` of them are buffered or the newest ends a
+  result. When fewer than ``L`` are buffered and the newest does not end a result, the rest
+  of that result is already in the record queue, because the frame unit pushes a result's
+  records in consecutive cycles. If the buffer is full, at least 13 of its records are
+  bound and leave through the W channel, so room appears and the rest is taken.
+* With the ring full (``L`` is 0), the buffer fills, then the queue, the sequencer runs out
+  of record credits and stops shifting, and the round queue fills until ``tready`` falls.
+  Nothing is lost, and a host write of ``RING_HEAD`` that frees room restarts the chain
+  through the same steps in reverse.
+* In the error state records are dropped as they arrive, so an error never stops the chain.
+  In ``RING_DRAIN`` the buffer can fill, and it drains once the owed responses have arrived.
+
+A full ring therefore holds back up to 32 records, 16 in the buffer and 16 in the queue,
+before the chain stops.
+
 Storage count
 -------------
 
@@ -665,8 +985,8 @@ arrays of the RAM wrappers among them (125,312 bits). Note that the r1 stage als
 copy of the strength for each lane (4 x 16 x 4 = 256 bits) and the issue register one
 strength (4 x 4 = 16 bits). They hold no message or prior and are not counted. Counted,
 they would bring the total to 130,908 bits, still within the limit. Bus staging registers
-that carry a table word only in passing, the syndromes, the faults and the residuals are not
-counted.
+that carry a table word only in passing, the syndromes, the faults, the residuals and the
+records (the record queue and the DMA's 4,096-bit record buffer) are not counted.
 
 Checkers
 --------
@@ -686,12 +1006,16 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
      - ``tready`` low in reset and during a clear, high only with two free entries. The
        master holds a refused beat. No push into a full queue, no pop without a head, the
        head stable until popped, no events on a marker, staging never over two entries.
+       No push and no head during a clear, and queue and staging empty after its flush.
    * - ``cq_regs_checker``
      - ``cq_regs``
      - ``pready`` low in reset, only in an access phase, ``pslverr`` only with ``pready``.
        The requester keeps setup, access and wait-state order. Table requests only in an
        access phase, responses only to a request. Soft clear and swap request are one-cycle
-       pulses, and ``irq`` follows status and enable.
+       pulses, and no soft clear while one is busy. A ring setting write while the ring is
+       not idle gets ``pslverr``, a restart only on an accepted ring write while idle, an
+       error clear only on a write of ERR_STATUS bit 6 that no new error meets. ``irq``
+       follows status and enable.
    * - ``cq_cfg_tables_checker``
      - ``cq_cfg_tables``
      - A swap only while pending, the active bank stable outside a swap, pending and busy
@@ -700,7 +1024,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
    * - ``cq_store_checker``
      - ``cq_store``
      - Every request, write, fold and shift inside the window. A write-back only to a
-       pending word, a pending read only with forwarding. The capture block rises before
+       pending word, no accepted read of a pending word. The capture block rises before
        any read after the shift, and no write follows such a read before the capture.
        Only processor 0 writes rows of the newest round. One writer per posterior word,
        one per write port and bank, one reader per bank, one channel and one message
@@ -708,7 +1032,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
    * - ``cq_window_proc_checker``
      - ``cq_window_proc``
      - An accepted read enters r1 and nothing else does. The processor's own scoreboard
-       (no read of its pending word unless forwarded, no write without a read, no word
+       (no read of its pending word, no write without a read, no word
        twice in one layer). One write-back per read of a layer, the message written at
        the start of write-back. ``issued`` once per start and ``drained`` after
        ``issued``. No layer opens on a fold-busy round. Edge slots written only when free
@@ -719,32 +1043,57 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        lies between two rounds of one experiment. Pops only at a shift. Retiring rounds
        and their fold flags in entry order. Every shift gives a store pulse and a retire
        push, with slots in arrival order. Shifts only after the phase B barrier, phase
-       starts in order. Empty rounds only under the flush rule, swaps only with an idle
-       window and units. Credits in range and equal to the reservations.
+       starts in order. Empty rounds only under the flush rule, which needs a valid round
+       or a marker in the copy, swaps only with an idle window and units. Credits in range
+       and equal to the reservations, the copy and the reservations emptied by a soft
+       clear flush apart from a kept transfer. During a clear no shift, no pop and no
+       phase start after its first cycle. One flush per clear, only once every started
+       phase has issued and drained, at most 496 cycles after the request, and the clear
+       ends only after its flush with ``dma_seq_busy`` low.
    * - ``cq_commit_checker``
      - ``cq_commit``
      - Drain pulses only for queued descriptors. Each capture after its drain and of the
        right bank, X after Z. The retired X bank blocked until its capture, the Z bank
        never. No shift while the newest round owes its Z capture. Fold targets busy the
        cycle after the drain and while folded, and every fold lands before its target slot
-       is reused. Results in retire order, after both captures, held until taken.
+       is reused. Results in retire order, after both captures, held until taken or
+       flushed. The history restarts at a soft clear flush.
    * - ``cq_obs_frame_checker``
      - ``cq_obs_frame``
      - Feed-forward transfers and records held until taken. Room in both queues whenever a
        push is wanted, the record queue within its depth. One transfer per result, at most
        five records per result, credits returned only for queued results. Abort transfers
        carry no flips and no final flag, and each taken transfer returns one credit.
+       During a soft clear no result taken, nothing formed and no record offered, and after
+       its flush the unit idle with an empty record queue.
+   * - ``cq_fifo_checker``
+     - ``cq_fifo``
+     - No push when full, no pop when empty, the level within the depth and counting every
+       push, and after a clear an empty queue or only the kept head.
+   * - ``cq_result_dma_checker``
+     - ``cq_result_dma``
+     - Ports closed in reset, address and beat held until ready, whole-record bursts inside
+       one page, beats only after their burst is issued, at most four bursts between
+       address handshake and response. Buffer occupancy within 16, unbound within the
+       occupancy, write and bind pointers equal to the read pointer plus those counts,
+       bound records covered by records in flight. Burst queue pointers, count, records in
+       flight equal to the queue's sum, busy level. Bursts only in the running state outside
+       a clear, within the limit and settled, and in the running state the issue pointer
+       ahead of the tail by the records in flight. The tail frozen in the error states, the
+       error state entered on a failing response, unbound records gone after a discard,
+       issuing resumed only with no burst owed, restart only while idle, counts in range.
+   * - ``cq_axi_master_checker``
+     - ``cq_result_dma``
+     - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
+       burst of 1 to 4 records (``awlen`` 3, 7, 11 or 15) with ``awsize`` 3, INCR, ID 0 and
+       the fixed cache and protection bits, inside one 4 KiB page and inside the ring of
+       ``regs_dma_ring``. At most four bursts from address handshake to response, no
+       response without a burst in flight, no W beat beyond what accepted addresses owe,
+       ``wlast`` exactly on the last beat, all strobes set, and address and W payloads held
+       until ready.
 
-The binds are grouped by area in ``cq_binds_frontend.sv``, ``cq_binds_store.sv``,
-``cq_binds_proc.sv`` and ``cq_binds_chain.sv``. The FIFO, RAM wrappers, reset synchronizer
-and prior lookup have no checker of their own.
+The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
+``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv`` and
+``cq_binds_axi.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
+their own.
 
-Not built yet
--------------
-
-The result DMA is not built. The top holds the AXI4 master idle and takes every record from
-the record queue at once, so records are formed and then dropped. The soft clear exists
-only in part. It empties the ingest and holds the sequencer for its cycle, but the window,
-the commit unit and the record queue are not cleared. Note that the dropped records still
-count as written in the counters and in ``IRQ_STATUS``. No formal proof is built yet, and the
-reduced build is only elaborated and simulated.

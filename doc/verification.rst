@@ -12,28 +12,102 @@ Environment
 The top-level testbench (``dv/tb``) is class-based and self-checking. It contains a round
 generator, an AXI4-Stream driver with random idle beats and arrival jitter around the
 nominal 480-cycle round period, an APB driver that loads code tables from
-``dv/tests/cases/*.apb``, a feed-forward monitor with random ready backpressure, and two
+``dv/tests/cases/*.apb``, a feed-forward monitor with random ready backpressure, and three
 internal monitors. One watches the commit result between the commit unit and the frame
-unit, and the other watches the record port in front of the result DMA. The scoreboard
+unit, one watches the record port in front of the result DMA, and one counts the window
+shifts at the store's shift port (``seq_store_shift``). The scoreboard
 compares every feed-forward transfer, commit result and record bit for bit with the
 model's queues, and checks the residual invariant and that every accepted round commits
 once, in order. A cycle watchdog fails a test that stops making progress.
 
+Host memory and ring
+~~~~~~~~~~~~~~~~~~~~
+
+The AXI slave on the record bus (``cq_axi_memory.svh``) is the host memory. It drives
+``awready`` and ``wready`` at random, answers each burst after a random delay, and can
+hold addresses, data or responses, answer a chosen burst with SLVERR or DECERR, or answer
+only in the cycle that a ``RING_HEAD`` write completes. Beside the memory it keeps the ring
+state that the block must show, from the rules of :doc:`interface` (Record ring, Write
+errors): the tail, the issue pointer, the error state, the bursts of a failed group, the
+records that the block holds but has not issued, and the records dropped and written.
+
+Every record that leaves the frame unit is taken with the model's value of that record.
+Each burst address takes the oldest records held, and the testbench checks against it:
+
+* the fixed fields, 1 to 4 whole records, ``wlast`` and the strobes,
+* the address against the issue pointer, and the four limits (four records, the 4 KiB
+  boundary, the end of the ring and the free room behind the host's ``RING_HEAD``),
+* that a burst shorter than every limit ends at the last record of a round or abort,
+* at most four bursts in flight, and no address while the error is set, while a failed
+  group still owes answers, or during a soft clear,
+* every W beat against the record that the burst took, with no gap inside a burst once its
+  first beat has gone,
+* ``bready`` high whenever the block is out of reset.
+
+An OKAY answer exposes the burst's records and moves the expected tail. The block's tail
+(the ``RING_TAIL`` source) is compared with the expected tail in every cycle, with a lag of
+up to two cycles, so that a record is never exposed before its answer. The host
+(``cq_ring_host.svh``) reads ``RING_TAIL`` through APB, accepts only a value that the tail
+held during the read, reads every record from its head to that tail out of the memory,
+checks that each one was written by an answered burst and is the model's next record, and
+writes ``RING_HEAD``. The records written and records dropped counters must equal the
+testbench's counts at the end of each test. Every test runs the host. The full ring check
+applies in the ring tests and, in the other tests, as soon as the block has issued a burst.
+
+A soft clear is followed from the ``CTRL`` write to the fall of the clear, seen on the
+sequencer's clear signal. While it runs, ``tready`` must be low and no address may be
+issued, and every burst must have been answered when it ends. The model then forgets the
+cleared experiment and every output that the block has not given (``soft_clear()``),
+apart from the feed-forward transfer that ``ff_valid`` still presents.
+
 The reference model (``dv/model``) takes every APB write and every accepted stream beat,
 and runs the sequential schedule of :doc:`decoder`. Its own test (``model_selftest``)
 compares it with the NumPy model (``dv/scripts/cq_decoder.py``) on the committed stimulus
-files.
+files of the shipped build.
 
-The store and the window processor have unit testbenches of their own, each with a model of
-its unit written from the interface contract. The other units are covered by the top-level
-tests. Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every
-handshake, queue, the scoreboard and the barriers, and they are on in every test.
+The model lets every accepted entry enter at once while ``CTRL.enable`` is set, so it cannot
+see when a round reaches the head of the round queue. A swap request in the tests
+therefore waits until no first round can be queued, except in ``top_swap_at_head``. That
+test holds the first round at the head with ``CTRL.enable`` cleared, so that the order of
+the table check and the round's entry follows from the ports. When one write sets
+``CTRL.enable`` and requests a swap, the model lets the head in before it takes the
+request, because the check is still busy at the next STATUS read. Entries behind the head
+race with the check, so the test keeps one entry queued.
+
+The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
+code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
+model takes its window and span from ``cq_pkg`` and its phase offsets and sides from
+:doc:`decoder` (Layers), and it commits both sides after phase B in both builds. On the reduced
+build the latency limit of the scoreboard is still the shipped figure, so the bit-exact
+checks are what bind there.
+
+The store, the window processor and the result DMA have unit testbenches of their own, each
+with a model of its unit written from the interface contract. The other units are covered by
+the top-level tests.
+
+The result DMA testbench (``dv/unit/result_dma``) drives the record port with results of one
+to five records, the ring settings and head as the register block and the host would, and
+the soft clear as the sequencer does. Its AXI4 slave holds ``awready`` and ``wready`` low at
+random (up to half the cycles), delays each write response by up to a few hundred cycles,
+and answers chosen bursts with SLVERR or DECERR. The model (``cq_result_dma_model_pkg``) is
+written from :doc:`interface` (Record ring). It binds buffered records to each new address,
+checks the address, the size and the reason for a short burst, every W beat, the tail, the
+written, dropped and error counts, ``idle`` and ``dma_seq_busy``. The tail must follow an
+OKAY response within three cycles and the counts within four, and a burst that the rules
+allow must not wait more than 16 cycles with the bus free. A host process reads the ring up
+to the tail and compares every record with the one the model expects there.
+
+Bound checker modules (``rtl/checkers``) hold the concurrent assertions on every handshake,
+queue, the scoreboard and the barriers, and they are on in every test.
 
 Tests
 -----
 
 Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``.
-``make test`` runs the list in ``dv/tests.list``.
+``make test`` runs the list in ``dv/tests.list``. The ring tests redraw the bus
+backpressure every few thousand cycles, with ``awready`` and ``wready`` low in up to half
+of the cycles and answers delayed by up to 300 cycles, and hold ``ff_ready`` low in half
+of the cycles.
 
 .. list-table::
    :header-rows: 1
@@ -52,6 +126,23 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
      - single layers, layers that share columns, every block state, every dead-edge rule,
        saturation, fold-busy hold, a random table at the largest size
      - bank contents and messages after each phase against a layer model
+   * - ``result_dma``
+     - bursts cut by every 4 KiB offset, the ring end and 0 to 3 free records, results
+       ending inside a burst, rings of 4 to 2^20 records, the head written as the tail moves,
+       a full ring, SLVERR and DECERR on the first, second and last of four bursts in flight,
+       the error cleared with responses owed, in and after the cycle of another failure, a
+       late failure during the restart wait, ``awready`` held until W beats arrive, soft
+       clears with bursts in flight, with an address waiting for ``awready`` and with the
+       error set, reset in mid-burst, during a
+       soft clear and in the error state, ring restarts while idle, in the error state and
+       in the cycle a record is taken, then random failures, error clears and soft clears
+       under traffic
+     - every burst, beat and record read by the host against the DMA model, the tail, counts,
+       ``idle`` and ``dma_seq_busy``, exact drop counts and tail after each error
+   * - ``result_dma_error_race``
+     - a failing response one to six cycles after an OKAY response frees a place in flight,
+       with four bursts of records waiting in the buffer
+     - no burst issued from records that the failure discards, drop counts and tail
    * - ``top_smoke``
      - small code, two experiments
      - bit-exact outputs
@@ -107,8 +198,63 @@ Every test runs on a fixed seed and ends with ``TEST PASSED`` or ``TEST FAILED``
    * - ``top_enable_toggle``
      - ``CTRL.enable`` switched off and on, registers polled under traffic
      - bit-exact outputs, counters
+   * - ``top_ring_wrap``
+     - rings of 4, 32 and 256 records, each placed so that it crosses a 4 KiB boundary,
+       two wraps each, a host that writes ``RING_HEAD`` in the cycles that the tail moves,
+       ring settings out of range and while bursts are in flight
+     - every ring record, bursts split at the boundary, both writes take effect,
+       ``pslverr`` and ``STATUS.ring idle``
+   * - ``top_ring_full``
+     - a ring of 4 records and a host that takes one record every 4,000 cycles, then a fast
+       host
+     - no unread record overwritten, the chain stops and resumes, no round lost
+   * - ``top_ring_errors``
+     - SLVERR and DECERR on the first, second and last of four bursts in flight, the error
+       cleared while later answers are owed
+     - ``ERR_STATUS``, ``IRQ_STATUS`` and ``irq``, the frozen tail, the records dropped
+       counter, no record exposed unwritten, no address before the failed group has
+       answered, the restart at ``RING_TAIL``
+   * - ``top_ring_clear``
+     - soft clear with W beats and answers owed, with a stalled feed-forward transfer,
+       while the window flushes, with a response error set and with a round partly
+       received
+     - ``STATUS.clear busy``, ``tready`` low and no address during the clear, the stalled
+       transfer kept, no output of the cleared experiment, a beat and an APB access in the
+       first cycle after the clear, bit-exact next experiment
+   * - ``top_ring_reset``
+     - ``rst_n`` with W beats owed and answers outstanding
+     - port behaviour in reset, no W beat after it without an address, bit-exact outputs
+       after the new bring-up
+   * - ``top_ring_flush_latency``
+     - final rounds with idle input, ``awready`` and ``wready`` high half the time
+     - use case 2: the end record's write answer at most 12 x 320 cycles after the final
+       round entered the window
+   * - ``top_swap_at_head``, ``top_reduced_swap_at_head``
+     - a first round held at the head of the round queue with ``CTRL.enable`` cleared and
+       a swap request whose check ends before the round may enter, then a held first round
+       let in by a write just before the swap request, and one let in by the write that
+       requests the swap
+     - no shift while held, the first swap bound to the held round and the others to the
+       next first round, the round seen entering while the check is busy, bit-exact outputs
+       with the right table
+   * - ``top_flush_stop``, ``top_reduced_flush_stop``
+     - idle input for 50 flush intervals after a final round and after an abort
+     - one shift after the last commit, which takes the committed entry out of the window,
+       then none, and the next experiment bit-exact
+   * - ``top_reduced_smoke``, ``top_reduced_back_to_back``, ``top_reduced_errors``,
+       ``top_reduced_continuous``
+     - the reduced build with its own code, 20 % event rate: two experiments, back-to-back
+       experiments and idle input, every input error, 400 random rounds with errors
+     - bit-exact outputs, invariants, abort transfers and error records
+   * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
+       ``top_reduced_swap``, ``top_reduced_reset``
+     - the shipped tests of the same names on the reduced build. Its rows are full, so
+       ``top_reduced_swap`` has no table over the side limit.
+     - as for the shipped build
 
-``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``).
+``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
+with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
+by up to 300 cycles.
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
 NumPy models on 2,000 experiments of 16 rounds.
 
@@ -214,12 +360,12 @@ that cannot change any output are proved equivalent with a proof file beside the
 Not covered yet
 ---------------
 
-The result DMA, the record ring and the soft clear are not built, so the review cases R4,
-R5 and S4 have no test, and the end record's write after a final round is not timed. The
-testbench's ring memory model and burst checks exist but have never run. A swap request that
-meets a first round already at the head of the round queue is not tested, because the model
-cannot see when a round reaches the head. The testbench therefore waits for the window to
-empty after a swap before it requests the next one. When a bound assertion fails, the
-testbench still prints its own verdict, and only the simulator's exit status marks the
-failure, which the test runner reads. Line, branch and cover-point coverage are not
+The dropped count takes a record that leaves the frame unit in the cycle that an
+``ERR_STATUS`` write clears the response error as dropped. A swap request that
+meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
+with one held by feed-forward backpressure or by a slot still running, because the model
+cannot tell when such a round enters. The reduced build has no comparison with the NumPy
+model, which knows only the shipped sizes. When a bound assertion fails, the testbench
+still prints its own verdict, and only the simulator's exit status marks the failure,
+which the test runner reads. Line, branch and cover-point coverage are not
 measured yet, and no formal proof has been written.

@@ -241,6 +241,28 @@ class cq_ref_model;
     frame_open = 0;
   endfunction
 
+  // Soft clear: forget the open experiment, its window and every output the block has not
+  // given yet, apart from the feed-forward transfers still presented. Tables, registers and
+  // the experiment counter stay. Counters go back by the commits that never happened.
+  function void soft_clear(int unsigned ff_kept);
+    foreach (commit_expected[i]) begin
+      if (commit_expected[i].abort_marker) begin
+        experiments_aborted--;
+      end else begin
+        rounds_committed--;
+        if (commit_expected[i].final_round) begin
+          experiments_ended--;
+        end
+      end
+    end
+    commit_expected.delete();
+    while (ff_expected.size() > ff_kept) begin
+      void'(ff_expected.pop_back());
+    end
+    record_expected.delete();
+    clear_chain();
+  endfunction
+
   // Registers
 
   function void apb_write(bit [15:0] addr, bit [31:0] data);
@@ -251,13 +273,20 @@ class cq_ref_model;
     addr[1:0] = 2'b00;
     case (addr)
       REG_CTRL: begin
+        bit starting = data[0] && !ctrl_enable;
         ctrl_enable = data[0];
         ctrl_fault_record_enable = data[1];
+
+        // A head let in by the same write enters before the table check can end. Entries
+        // behind it race with the check, so tests keep one entry queued for this case.
+        if (data[2] && starting && !swap_pending) begin
+          drain_fifo(1);
+        end
         if (data[2]) begin
           request_swap();
         end
 
-        // Soft clear has no effect until the result DMA exists
+        // The testbench applies the soft clear through soft_clear() when the block ends it
         drain_fifo();
         return;
       end
@@ -626,12 +655,14 @@ class cq_ref_model;
     return 0;
   endfunction
 
-  // Shift in every entry that may enter
-  function void drain_fifo();
+  // Shift in every entry that may enter, or at most limit entries
+  function void drain_fifo(int limit = -1);
     cq_round_entry_t empty = '0;
     cq_round_entry_t head;
-    while (ctrl_enable && round_fifo.size() > 0) begin
+    int entered = 0;
+    while (ctrl_enable && round_fifo.size() > 0 && entered != limit) begin
       head = round_fifo.pop_front();
+      entered++;
 
       // Hold a first round for a pending swap until the window is empty
       if (swap_pending && !head.abort_marker && head.first_round) begin
@@ -743,13 +774,23 @@ class cq_ref_model;
     end
   endfunction
 
+  // Even processors take side X in phase A and side Z in phase B, odd ones the reverse
   function void run_phase(int proc, cq_phase_e phase);
-    int side = int'(proc_side(proc, phase));
+    int side = (proc % 2) ^ int'(phase == PHASE_B);
     for (int row = 0; row < BLOCK_ROWS; row++) begin
       for (int step = 0; step < SPAN; step++) begin
-        run_layer(side, SPAN * proc + int'(phase_offset(phase, step)), row);
+        run_layer(side, SPAN * proc + span_offset(phase, step), row);
       end
     end
+  endfunction
+
+  // Check-round offsets in the order that a phase takes them
+  function int span_offset(cq_phase_e phase, int step);
+    int shipped_a[3] = '{1, 0, 2};
+    int shipped_b[3] = '{2, 1, 0};
+    int reduced[2] = '{1, 0};
+    if (SPAN == 2) return reduced[step];
+    return (phase == PHASE_A) ? shipped_a[step] : shipped_b[step];
   endfunction
 
   // Layer

@@ -17,7 +17,11 @@ class cq_tests;
   task run();
     $display("[tb] test %s", cfg.test);
     env.axis.idle_max = cfg.beat_gap;
+    gen.event_permille = cfg.event_permille;
     env.start();
+    fork
+      count_shifts();
+    join_none
     case (cfg.test)
       "smoke": smoke();
       "continuous": continuous();
@@ -27,6 +31,8 @@ class cq_tests;
       "back_to_back": back_to_back();
       "errors": errors();
       "swap": swap();
+      "swap_at_head": swap_at_head();
+      "flush_stop": flush_stop();
       "reset": reset();
       "stim": stim();
       default: env.fail($sformatf("unknown test %s", cfg.test));
@@ -357,8 +363,8 @@ class cq_tests;
         env.fail("final round with idle input never reached the feed-forward port");
       end else begin
         env.final_latency.add(final_round.ff_cycle - final_round.accept_cycle);
-        $display("[tb] final round with idle input: %0d cycles from its last beat to its feed-forward transfer (12 x 320 = 3840 plus the ingest delay)",
-                 final_round.ff_cycle - final_round.accept_cycle);
+        $display("[tb] final round with idle input: %0d cycles from its last beat to its feed-forward transfer (%0d x 320 = %0d plus the ingest delay)",
+                 final_round.ff_cycle - final_round.accept_cycle, WINDOW, WINDOW * FLUSH_INTERVAL);
       end
     end
     env.drain();
@@ -481,11 +487,11 @@ class cq_tests;
       end
       1: begin
         broken = good.copy("coupling 3");
-        broken.circ_word[SIDE_X][2][0][9:8] = 2'd3;
+        broken.circ_word[SIDE_X][2%BLOCK_ROWS][0][9:8] = 2'd3;
       end
       2: begin
         broken = good.copy("write-back position used twice");
-        broken.circ_word[SIDE_X][3][1][19:16] = broken.circ_word[SIDE_X][3][0][19:16];
+        broken.circ_word[SIDE_X][3%BLOCK_ROWS][1][19:16] = broken.circ_word[SIDE_X][3%BLOCK_ROWS][0][19:16];
       end
       3: begin
         int unsigned rank;
@@ -590,6 +596,13 @@ class cq_tests;
     // A refused table leaves the active one in place
     $display("[tb] %0d: invalid tables are refused", env.cycle);
     for (int variant = 0; variant < 6; variant++) begin
+
+      // Skip the side limit where full rows cannot exceed it, as in the reduced build
+      if (variant == 5 && BLOCK_ROWS * LAYER_MAX <= SIDE_CIRC_MAX) begin
+        $display("[tb] %0d: rows of %0d entries cannot pass the side limit of %0d, no table over it", env.cycle,
+                 LAYER_MAX, SIDE_CIRC_MAX);
+        continue;
+      end
       broken = invalid_table(table_b, variant);
       env.load_table(broken);
       env.request_swap(0, accepted);
@@ -609,6 +622,231 @@ class cq_tests;
     gen.experiment_rounds(5);
     stream_rounds();
     env.drain();
+    env.finish_checks();
+  endtask
+
+  // Shifts of the window, counted at the store's shift port
+  longint shift_count = 0;
+
+  task count_shifts();
+    forever begin
+      @(posedge env.probe.clk);
+      if (env.probe.rst_n === 1'b1 && env.probe.shift_valid === 1'b1) shift_count++;
+    end
+  endtask
+
+  // Wait for the commit of a round, or of an experiment's abort marker, and return the shift count then
+  task wait_commit(int experiment, bit [SEQ_W-1:0] seq, bit marker, output longint shifts_then);
+    forever begin
+      @(posedge env.probe.clk);
+      if (env.probe.commit_valid === 1'b1 && env.probe.commit_ready === 1'b1 &&
+          env.probe.commit_data.experiment == EXP_W'(experiment) &&
+          env.probe.commit_data.abort_marker == marker && (marker || env.probe.commit_data.seq == seq)) begin
+        break;
+      end
+    end
+
+    // Count a shift in the commit cycle as before the commit
+    @(negedge env.probe.clk);
+    shifts_then = shift_count;
+  endtask
+
+  // Move the swap that the testbench holds as pending onto a first round already accepted
+  function void bind_swap(cq_round head);
+    env.shadow = env.active;
+    env.active = env.pending_table;
+    env.pending_table = null;
+    head.code = env.active;
+  endfunction
+
+  // Request a swap and return the cycle of the first STATUS read, which must still show the check busy
+  task request_swap_timed(output longint busy_cycle);
+    bit [31:0] status;
+    int unsigned polls = 0;
+    env.write(REG_CTRL, {28'd0, 1'b0, 1'b1, env.fault_records, env.enable});
+    env.read(REG_STATUS, status);
+    busy_cycle = env.cycle;
+    if (!status[3]) env.fail("STATUS.table check busy is 0 right after the swap request");
+    while (status[3] && polls < 2000) begin
+      env.read(REG_STATUS, status);
+      polls++;
+    end
+    if (!status[0]) begin
+      env.fail($sformatf("swap request not pending after the check, STATUS %h", status));
+      return;
+    end
+    env.pending_table = env.shadow.copy(env.shadow.name);
+    env.swap_outstanding = 1;
+    $display("[tb] %0d: swap request accepted, check busy at the read ending in cycle %0d", env.cycle, busy_cycle);
+  endtask
+
+  // Load the shadow bank and wait until a swap request goes out at once
+  task prepare_swap(cq_code_table table_image);
+    env.load_table(table_image);
+    env.wait_swap_applied();
+    while (env.cycle < env.last_swap_applied + longint'(ROUND_FIFO_DEPTH * FLUSH_INTERVAL + 200)) begin
+      @(posedge env.probe.clk);
+    end
+  endtask
+
+  longint held_shifts;
+  longint entered_cycle;
+
+  // Stop the chain with CTRL.enable and queue a first round, which then waits at the head
+  task hold_first_round(output cq_round head);
+    env.set_ctrl(0, env.fault_records);
+    wait_cycles(2 * FLUSH_INTERVAL);
+    held_shifts = shift_count;
+    head = gen.next(1, 0);
+    env.send_and_wait();
+    wait_cycles(20);
+    check_held();
+  endtask
+
+  function void check_held();
+    if (shift_count != held_shifts) begin
+      env.fail($sformatf("%0d shifts while CTRL.enable was clear", shift_count - held_shifts));
+    end
+  endfunction
+
+  // Note the cycle of the first shift after the hold
+  task watch_entry();
+    entered_cycle = -1;
+    fork
+      begin
+        wait (shift_count != held_shifts);
+        entered_cycle = env.cycle;
+      end
+    join_none
+  endtask
+
+  function void check_entered_first(cq_round head, longint busy_cycle);
+    if (entered_cycle < 0 || entered_cycle > busy_cycle) begin
+      env.fail($sformatf("held first round entered at cycle %0d, not before the check was seen busy at %0d",
+                         entered_cycle, busy_cycle));
+    end
+    $display("[tb] %0d: %s entered at cycle %0d, before the end of the check, so the swap binds to the next first round",
+             env.cycle, head.describe(), entered_cycle);
+  endfunction
+
+  // Swap requests that meet a first round already at the head of the round queue
+  task swap_at_head();
+    cq_code_table table_a, table_b;
+    cq_round head;
+    bit accepted;
+    longint busy_cycle;
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    table_a = code(cfg.code_file);
+    table_b = table_a.copy({table_a.name, " with shifts moved by 5"});
+    table_b.offset_shifts(5);
+
+    // Rounds held at the head wait longer than the latency limit allows
+    env.enforce_latency = 0;
+    apply_reset(8);
+    env.bring_up(table_a, 1);
+    gen.experiment_rounds(6);
+    stream_rounds();
+
+    // Request the swap while the chain holds a first round, so the check ends first
+    $display("[tb] %0d: swap request with a held first round at the head, check first", env.cycle);
+    prepare_swap(table_b);
+    hold_first_round(head);
+    env.request_swap(1, accepted);
+    check_held();
+    bind_swap(head);
+    $display("[tb] %0d: check done with %s held at the head, so the swap binds to it", env.cycle, head.describe());
+    env.set_ctrl(1, env.fault_records);
+    for (int i = 1; i < 6; i++) void'(gen.next(0, i == 5));
+    stream_rounds();
+
+    // Let the held round in with one write and request the swap with the next
+    $display("[tb] %0d: swap request just after a held first round is let in, round first", env.cycle);
+    prepare_swap(table_a);
+    hold_first_round(head);
+    watch_entry();
+    env.set_ctrl(1, env.fault_records);
+    request_swap_timed(busy_cycle);
+    check_entered_first(head, busy_cycle);
+    for (int i = 1; i < 5; i++) void'(gen.next(0, i == 4));
+    stream_rounds();
+    $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
+    gen.experiment_rounds(5);
+    stream_rounds();
+
+    // Let the held round in with the write that requests the swap
+    $display("[tb] %0d: swap request in the write that lets a held first round in, round first", env.cycle);
+    prepare_swap(table_b);
+    hold_first_round(head);
+    watch_entry();
+    env.enable = 1;
+    request_swap_timed(busy_cycle);
+    check_entered_first(head, busy_cycle);
+    for (int i = 1; i < 4; i++) void'(gen.next(0, i == 3));
+    stream_rounds();
+    $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
+    gen.experiment_rounds(6);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Idle input after the end of an experiment, and the shifts that the flush makes
+  task flush_stop();
+    int unsigned idle_intervals = 50;
+    cq_round last;
+    longint shifts_at_end;
+    longint shifts_after;
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    env.enforce_latency = 0;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+
+    for (int ending = 0; ending < 2; ending++) begin
+      if (ending == 0) begin
+        $display("[tb] %0d: final round, then idle input for %0d flush intervals", env.cycle, idle_intervals);
+        gen.experiment_rounds(7);
+        last = gen.out[gen.out.size()-1];
+      end else begin
+        $display("[tb] %0d: aborted experiment, then idle input for %0d flush intervals", env.cycle,
+                 idle_intervals);
+        gen.open_rounds(7);
+        last = gen.error_round(ROUND_GAP);
+      end
+      fork
+        wait_commit(last.experiment, last.seq, ending == 1, shifts_at_end);
+        stream_rounds();
+      join
+      $display("[tb] %0d: %s of experiment %0d committed, %0d shifts so far", env.cycle,
+               (ending == 0) ? "final round" : "abort marker", last.experiment, shifts_at_end);
+
+      // Expect the one shift that takes the committed entry out of position WINDOW - 1
+      wait_cycles(2 * FLUSH_INTERVAL);
+      shifts_after = shift_count - shifts_at_end;
+      $display("[tb] %0d: %0d shifts in the two flush intervals after the commit", env.cycle, shifts_after);
+      if (shifts_after != 1) begin
+        env.fail($sformatf("the flush made %0d shifts after the commit, 1 expected", shifts_after));
+      end
+
+      // Expect no shift on the empty window
+      shifts_at_end = shift_count;
+      wait_cycles((idle_intervals - 2) * FLUSH_INTERVAL);
+      shifts_after = shift_count - shifts_at_end;
+      $display("[tb] %0d: %0d shifts in the next %0d idle flush intervals", env.cycle, shifts_after,
+               idle_intervals - 2);
+      if (shifts_after != 0) begin
+        env.fail($sformatf("the flush made %0d shifts on an empty window", shifts_after));
+      end
+
+      // The next experiment decodes bit-exact
+      $display("[tb] %0d: next experiment after the idle input", env.cycle);
+      gen.experiment_rounds(8);
+      stream_rounds();
+      env.drain();
+    end
     env.finish_checks();
   endtask
 

@@ -9,7 +9,3 @@ lint_off -rule SYNCASYNCNET -file "*/cq_reset_sync.sv"
 // Packages hold the register map and shared widths, and each build uses only part of them
 lint_off -rule UNUSEDPARAM -file "*/cq_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/cq_proc_pkg.sv"
-
-// Soft clear and ring settings are tied off in the top until the sequencer and registers drive them
-lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'dma_regs_status'"
-lint_off -rule UNUSEDSIGNAL -file "*/cq_top.sv" -match "*'dma_seq_busy'"
