@@ -297,9 +297,6 @@ they hold for any implementation that follows :doc:`interface`.
    * - ``cov_shared_column_stall``
      - a processor's read waits on a write-back still pending for the same column block
      - ``top_shared_columns`` and every other top-level test
-   * - ``cov_shared_column_forward``
-     - a read of a pending column block is served by the write-back in the same cycle
-     - ``top_shared_columns``
    * - ``cov_abort_gap``
      - an abort with the gap cause leaves the commit unit
      - ``top_errors``

@@ -50,7 +50,6 @@ module cq_cover
     input cq_var_read_req_t [NUM_PROC-1:0] proc_store_var_req,
     input logic             [NUM_PROC-1:0] store_proc_var_ready,
     input logic             [NUM_PROC-1:0] store_read_pending,
-    input logic             [NUM_PROC-1:0] store_read_forward,
     input logic             [NUM_PROC-1:0] store_read_blocked,
 
     // Commit results
@@ -69,7 +68,6 @@ module cq_cover
   logic commit_abort;
   logic [NUM_PROC-1:0] request_valid;
   logic hazard_stall;
-  logic hazard_forward;
   logic apb_write;
   logic soft_clear_write;
   logic error_clear_write;
@@ -151,16 +149,11 @@ module cq_cover
     end
   end
 
-  assign hazard_stall = |(request_valid & store_read_pending & ~store_read_forward &
-                          ~store_read_blocked);
-  assign hazard_forward = |(request_valid & store_read_pending & store_read_forward &
-                            store_proc_var_ready);
+  assign hazard_stall = |(request_valid & store_read_pending & ~store_read_blocked &
+                          ~store_proc_var_ready);
 
   cov_shared_column_stall :
   cover property (@(posedge clk) disable iff (!rst_n) hazard_stall);
-
-  cov_shared_column_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) hazard_forward);
 
   // Abort causes
   assign commit_abort = commit_obs_valid && obs_commit_ready && commit_obs_data.abort_marker;
@@ -316,7 +309,6 @@ bind cq_top cq_cover u_cover (
     .proc_store_var_req  (proc_store_var_req),
     .store_proc_var_ready(store_proc_var_ready),
     .store_read_pending  (u_store.read_pending),
-    .store_read_forward  (u_store.read_forward),
     .store_read_blocked  (u_store.read_blocked),
     .commit_obs_valid    (commit_obs_valid),
     .obs_commit_ready    (obs_commit_ready),

@@ -9,5 +9,6 @@ cq_ff_if.sv
 cq_axi_if.sv
 cq_probe_if.sv
 cq_tb_port_checker.sv
+cq_cover.sv
 cq_tb_pkg.sv
 cq_tb.sv
