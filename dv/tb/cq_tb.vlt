@@ -17,3 +17,8 @@ lint_off -rule WIDTHEXPAND -file "*rtl/checkers/cq_result_dma_checker.sv" -match
 // The result DMA unit model computes ring positions in 64 bits from 32-bit settings
 lint_off -rule WIDTHEXPAND -file "*dv/unit/result_dma/*_pkg.sv"
 lint_off -rule WIDTHTRUNC -file "*dv/unit/result_dma/*_pkg.sv"
+
+// The write-back stage computes the side-table read address and uses the read data in one
+// combinational block, which the simulator schedules as a loop although no bit depends on
+// itself. The warning concerns simulation speed only.
+lint_off -rule UNOPTFLAT -file "*rtl/cq_proc_writeback.sv" -match "*u_writeback.slot_next*"
