@@ -268,6 +268,15 @@ the merged data of the passing tests, or when the cover module holds a point tha
 does not name. The result DMA points watch only the AXI4 master and the APB writes, so that
 they hold for any implementation that follows :doc:`interface`.
 
+``make coverage`` also measures line and branch coverage of ``rtl/*.sv``, the bound
+checkers apart, over every test of ``dv/tests.list`` that passes under Verilator. Each
+distinct file list and top is built once, and its tests run from that binary. The target
+fails below 90 % of lines or of branches in total, when a test fails, or when a report is
+missing or cannot be read. Lines that no legal input can reach may be excluded in
+``dv/coverage/exclusions.tsv``, each with its reason, and the summary
+(``build/coverage/summary.txt``) lists the exclusions, the figures of every file and the
+lines that were not reached.
+
 .. list-table::
    :header-rows: 1
 
@@ -312,7 +321,7 @@ they hold for any implementation that follows :doc:`interface`.
    * - ``cov_record_credit_out``
      - the chain needs to shift out a round while fewer record credits than one round's
        records are left
-     - pending the result DMA (record backpressure)
+     - ``top_ring_full``, ``top_ring_wrap``
    * - ``cov_ff_credit_out``
      - the chain needs to shift out a round while no feed-forward credit is left
      - ``top_errors``, ``top_ff_bursts``
@@ -324,20 +333,20 @@ they hold for any implementation that follows :doc:`interface`.
      - ``top_backlog``
    * - ``cov_dma_ring_wrap``
      - a burst address returns to ``RING_BASE`` after an earlier burst
-     - pending the result DMA
+     - ``top_ring_wrap``, ``top_ring_full``
    * - ``cov_dma_page_split``
      - a burst shorter than four records ends on a 4 KiB boundary that is not the ring end
-     - pending the result DMA
+     - ``top_ring_wrap`` and most continuous tests
    * - ``cov_dma_error_response``
      - a write response other than OKAY
-     - pending the result DMA
+     - ``top_ring_errors``
    * - ``cov_dma_restart``
      - a burst address after a response error and the clearing write of
        ``ERR_STATUS.DMA response error``
-     - pending the result DMA
+     - ``top_ring_errors``
    * - ``cov_soft_clear_mid_burst``
      - a write of ``CTRL.soft_clear`` while a burst's W beats are in progress
-     - pending the result DMA
+     - ``top_ring_clear``
 
 Mutants
 -------
@@ -364,5 +373,6 @@ with one held by feed-forward backpressure or by a slot still running, because t
 cannot tell when such a round enters. The reduced build has no comparison with the NumPy
 model, which knows only the shipped sizes. When a bound assertion fails, the testbench
 still prints its own verdict, and only the simulator's exit status marks the failure,
-which the test runner reads. Line, branch and cover-point coverage are not
-measured yet, and no formal proof has been written.
+which the test runner reads. ``top_ring_clear`` fails under Verilator, so its data is
+missing from ``make coverage`` and ``cov_soft_clear_mid_burst`` is missed there. No formal
+proof has been written.

@@ -64,7 +64,7 @@ rounds of its arrival.
 The test command, which CI runs, is:
 
 ```
-make lint test elab mutants-ci
+make lint test elab coverage mutants
 ```
 
 | Target | What it runs |
@@ -79,6 +79,7 @@ make lint test elab mutants-ci
 | `make synth SYNTH_BUILD=reduced` | the same for the reduced build, and likewise for `make pnr` |
 | `make test-long` | the 20,000-round continuous test of `dv/tests_long.list` |
 | `make accuracy` | use case 3: fixed-point against floating-point NumPy models on 2,000 experiments |
+| `make coverage` | every test of `dv/tests.list` under Verilator with line, branch and cover-point coverage, checked against 90 % of lines and branches and the test plan's cover points, with the figures in `build/coverage/summary.txt` |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutants-ci` | the mutants of the units that have their own testbench (store, window processor and result DMA) |
 | `make tool-versions` | the versions of the tools in use |
@@ -120,9 +121,45 @@ make target in the last column. Targets are those of the requirements.
 | Macro area | reported | 0 (every array is flops) | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps | no negative slack | −35.8 ps before repair; the synthesis estimate of the layout meets the clock with 43 ps to spare | `make synth` |
 | Reduced build layout: routed, router DRC, setup and hold slack at the slow and fast corners | all routed, no DRC, no negative slack | 0 DRC, 0 antenna violations, setup +497.1 ps, hold +7.9 ps (35,778 cells); the flow gives no count of unrouted nets, so "all routed" is not checked | `make pnr SYNTH_BUILD=reduced` |
+| Line coverage of `rtl/*.sv`, bound checkers apart, no exclusions | at least 90 % | 96.7 % (1,998 of 2,066 lines) | `make coverage` |
+| Branch coverage, same files | at least 90 % | 96.1 % (930 of 968 branches) | `make coverage` |
+| Test plan cover points | every one hit | 19 of 20 hit; `cov_soft_clear_mid_burst` missed because `top_ring_clear` fails under Verilator | `make coverage` |
+| Mutants of `dv/mutants/mutants.tsv` (30 rows) | every one killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M21, M30), 2 waived (M26, M27) | `make mutants` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
 50 % and arrival jitter around the nominal round period.
+
+Line and branch coverage per unit, from `build/coverage/summary.txt` of `make coverage`
+(merged over the tests that pass under Verilator, without `top_ring_clear`):
+
+| Unit (file) | Lines | Branches |
+| --- | --- | --- |
+| `cq_cfg_tables.sv` | 99.6 % (247 of 248) | 100.0 % (85 of 85) |
+| `cq_chain_seq.sv` | 88.0 % (117 of 133) | 83.1 % (49 of 59) |
+| `cq_commit.sv` | 92.2 % (153 of 166) | 95.3 % (82 of 86) |
+| `cq_commit_walk.sv` | 97.8 % (87 of 89) | 97.7 % (43 of 44) |
+| `cq_fifo.sv` | 88.2 % (15 of 17) | 82.8 % (24 of 29) |
+| `cq_ingest.sv` | 94.7 % (108 of 114) | 94.0 % (47 of 50) |
+| `cq_obs_flips.sv` | 88.9 % (40 of 45) | 85.7 % (12 of 14) |
+| `cq_obs_frame.sv` | 93.9 % (124 of 132) | 95.5 % (42 of 44) |
+| `cq_proc_check.sv` | 100.0 % (42 of 42) | 100.0 % (24 of 24) |
+| `cq_proc_issue.sv` | 100.0 % (121 of 121) | 100.0 % (30 of 30) |
+| `cq_proc_read.sv` | 100.0 % (146 of 146) | 100.0 % (44 of 44) |
+| `cq_proc_walk.sv` | 100.0 % (101 of 101) | 100.0 % (115 of 115) |
+| `cq_proc_writeback.sv` | 100.0 % (86 of 86) | 100.0 % (32 of 32) |
+| `cq_ram_1r1w.sv` | 100.0 % (4 of 4) | 83.3 % (5 of 6) |
+| `cq_ram_1r2w.sv` | 100.0 % (5 of 5) | 88.9 % (8 of 9) |
+| `cq_regs.sv` | 98.9 % (186 of 188) | 94.4 % (68 of 72) |
+| `cq_reset_sync.sv` | 100.0 % (5 of 5) | 100.0 % (2 of 2) |
+| `cq_result_dma.sv` | 100.0 % (168 of 168) | 100.0 % (82 of 82) |
+| `cq_seq_phase.sv` | 84.6 % (66 of 78) | 89.7 % (26 of 29) |
+| `cq_store.sv` | 100.0 % (31 of 31) | 100.0 % (9 of 9) |
+| `cq_store_bank.sv` | 100.0 % (36 of 36) | 100.0 % (5 of 5) |
+| `cq_store_scoreboard.sv` | 100.0 % (7 of 7) | 100.0 % (6 of 6) |
+| `cq_store_state.sv` | 100.0 % (41 of 41) | 100.0 % (22 of 22) |
+| `cq_store_syndrome.sv` | 100.0 % (23 of 23) | 100.0 % (18 of 18) |
+| `cq_window_proc.sv` | 97.5 % (39 of 40) | 96.2 % (50 of 52) |
+| **total** | 96.7 % (1998 of 2066) | 96.1 % (930 of 968) |
 
 ## Known issues
 
@@ -139,7 +176,16 @@ the reason. The list is empty. Other known issues:
   past 40,000 cells.
 - Equivalence of the routed netlist with the RTL, and a gate-level run from unknown
   values, have not been run.
-- Line, branch and cover-point coverage and the formal proofs are not built.
+- `top_ring_clear` passes in the simulator but fails under Verilator in its second case (a
+  soft clear with a stalled feed-forward transfer), where the first round after the clear
+  is taken as a long round. The cause has not been found. The first suspect is the stream
+  driver, which samples `s_axis_tready` right after the clock edge and so may see the value
+  that the edge produced. The test is the only one that runs a soft clear, so without its
+  data most of the unreached lines of `make coverage` are soft clear code,
+  `cov_soft_clear_mid_burst` is missed, and `make coverage` fails.
+- `make coverage` took 17.7 minutes with three tests at a time on a shared, heavily loaded
+  machine. Its time on an idle 8-core machine has not been measured.
+- The formal proofs are not built.
 - With a table whose order ignores the ordering rule of `doc/decoder.rst`, the slot time
   can exceed 320 cycles (326 with the reversed order). Results stay bit-exact, but the
   flush interval and the nominal rate assume the reference order.
@@ -151,14 +197,8 @@ the reason. The list is empty. Other known issues:
 - A swap request that meets a first round at the head of the round queue is tested only
   with the round held there by `CTRL.enable` (`top_swap_at_head`), not with one held by
   feed-forward backpressure or a running slot.
-- Mutant M34 of `dv/mutants/mutants.tsv` survives `make mutants`. It changes the default
-  class of the prior lookup, which only a column block index of 15 reaches, and the table
-  check never lets such an entry reach the processors. No test can observe it, both waivers
-  are taken (M26 and M27), and no equivalence proof under that input constraint has been
-  written yet. Of the other rows, 24 are killed, M21, M30 and M33 are proved equivalent,
-  and M26 and M27 are waived with their reasons in the table. The result DMA rows (M38 to
-  M41) are killed by `result_dma`. `make mutants-ci` (store, window processor and result
-  DMA rows) runs in CI.
+- Mutants M26 and M27 (store padding entries past the window) are waived with their reasons
+  in `dv/mutants/mutants.tsv`, so no further waiver is left.
 - On the reduced build the store unit test and most top-level tests run (`top_reduced_*`,
   with the code `dv/tests/cases/reduced.apb`). The stimulus-file tests, the saturation,
   backlog and enable tests and the comparison with the NumPy model run on the shipped
