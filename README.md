@@ -178,9 +178,10 @@ the reason. The list is empty. Other known issues:
   values, have not been run.
 - `top_ring_clear` passes in the simulator but fails under Verilator in its second case (a
   soft clear with a stalled feed-forward transfer), where the first round after the clear
-  is taken as a long round. The cause has not been found. A stream driver that samples
-  `s_axis_tready` before the clock edge, in place of right after it, fails the same way, so
-  a read of `tready` in the wrong region is not the cause. The test is the only one that runs a soft clear, so without its
+  is taken as a long round. Under Verilator it fails at the same commit with seeds 1, 2, 3
+  and 25 to 28, and in the simulator it passes with seeds 25 to 28. The cause has not been
+  found. A stream driver that samples `s_axis_tready` before the clock edge, in place of
+  right after it, fails the same way. The test is the only one that runs a soft clear, so without its
   data most of the unreached lines of `make coverage` are soft clear code,
   `cov_soft_clear_mid_burst` is missed, and `make coverage` fails.
 - `make coverage` took 17.7 minutes with three tests at a time on a shared, heavily loaded
