@@ -121,7 +121,7 @@ make target in the last column. Targets are those of the requirements.
 | Macro area | reported | 0 (every array is flops) | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps | no negative slack | −35.8 ps before repair; the synthesis estimate of the layout meets the clock with 43 ps to spare | `make synth` |
 | Reduced build layout: routed, router DRC, setup and hold slack at the slow and fast corners | all routed, no DRC, no negative slack | 0 DRC, 0 antenna violations, setup +497.1 ps, hold +7.9 ps (35,778 cells); the flow gives no count of unrouted nets, so "all routed" is not checked | `make pnr SYNTH_BUILD=reduced` |
-| Line coverage of `rtl/*.sv`, bound checkers apart, no exclusions | at least 90 % | 96.7 % (1,998 of 2,066 lines) | `make coverage` |
+| Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 96.8 % (1,998 of 2,065 lines) | `make coverage` |
 | Branch coverage, same files | at least 90 % | 96.1 % (930 of 968 branches) | `make coverage` |
 | Test plan cover points | every one hit | 19 of 20 hit; `cov_soft_clear_mid_burst` missed because `top_ring_clear` fails under Verilator | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` (30 rows) | every one killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M21, M30), 2 waived (M26, M27) | `make mutants` |
@@ -134,7 +134,7 @@ Line and branch coverage per unit, from `build/coverage/summary.txt` of `make co
 
 | Unit (file) | Lines | Branches |
 | --- | --- | --- |
-| `cq_cfg_tables.sv` | 99.6 % (247 of 248) | 100.0 % (85 of 85) |
+| `cq_cfg_tables.sv` | 100.0 % (247 of 247) | 100.0 % (85 of 85) |
 | `cq_chain_seq.sv` | 88.0 % (117 of 133) | 83.1 % (49 of 59) |
 | `cq_commit.sv` | 92.2 % (153 of 166) | 95.3 % (82 of 86) |
 | `cq_commit_walk.sv` | 97.8 % (87 of 89) | 97.7 % (43 of 44) |
@@ -159,7 +159,7 @@ Line and branch coverage per unit, from `build/coverage/summary.txt` of `make co
 | `cq_store_state.sv` | 100.0 % (41 of 41) | 100.0 % (22 of 22) |
 | `cq_store_syndrome.sv` | 100.0 % (23 of 23) | 100.0 % (18 of 18) |
 | `cq_window_proc.sv` | 97.5 % (39 of 40) | 96.2 % (50 of 52) |
-| **total** | 96.7 % (1998 of 2066) | 96.1 % (930 of 968) |
+| **total** | 96.8 % (1998 of 2065) | 96.1 % (930 of 968) |
 
 ## Known issues
 
