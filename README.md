@@ -184,8 +184,9 @@ the reason. The list is empty. Other known issues:
   right after it, fails the same way. The test is the only one that runs a soft clear, so without its
   data most of the unreached lines of `make coverage` are soft clear code,
   `cov_soft_clear_mid_burst` is missed, and `make coverage` fails.
-- `make coverage` took 17.7 minutes with three tests at a time on a shared, heavily loaded
-  machine. Its time on an idle 8-core machine has not been measured.
+- `make coverage` took 10.2 minutes with `JOBS=3` on a shared machine (2.3 minutes of
+  builds, then 34 minutes of test CPU time), and `make mutants` 4.4 minutes with `JOBS=3`.
+  Neither has been timed with eight tests at a time on an idle 8-core machine.
 - The formal proofs are not built.
 - With a table whose order ignores the ordering rule of `doc/decoder.rst`, the slot time
   can exceed 320 cycles (326 with the reversed order). Results stay bit-exact, but the
