@@ -1,0 +1,24 @@
+// Simulator waivers for the testbench and the reference model
+
+`verilator_config
+
+// Class code mixes table fields, counters and cycle times of different widths on purpose, and
+// every such operation widens or narrows by the language rules
+lint_off -rule WIDTHEXPAND -file "*dv/tb/*.svh"
+lint_off -rule WIDTHTRUNC -file "*dv/tb/*.svh"
+
+// The environment names a variable after a C++ word, which the simulator renames by itself
+lint_off -rule SYMRSVDWORD -file "*dv/tb/*.svh"
+
+// The result DMA checker adds a replicated 11-bit page offset to a 13-bit sum, which the
+// language widens with zeros as intended
+lint_off -rule WIDTHEXPAND -file "*rtl/checkers/cq_result_dma_checker.sv" -match "*REPLICATE generates 11 bits*"
+
+// The result DMA unit model computes ring positions in 64 bits from 32-bit settings
+lint_off -rule WIDTHEXPAND -file "*dv/unit/result_dma/*_pkg.sv"
+lint_off -rule WIDTHTRUNC -file "*dv/unit/result_dma/*_pkg.sv"
+
+// The write-back stage computes the side-table read address and uses the read data in one
+// combinational block, which the simulator schedules as a loop although no bit depends on
+// itself. The warning concerns simulation speed only.
+lint_off -rule UNOPTFLAT -file "*rtl/cq_proc_writeback.sv" -match "*u_writeback.slot_next*"
