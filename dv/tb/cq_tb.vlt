@@ -10,10 +10,6 @@ lint_off -rule WIDTHTRUNC -file "*dv/tb/*.svh"
 // The environment names a variable after a C++ word, which the simulator renames by itself
 lint_off -rule SYMRSVDWORD -file "*dv/tb/*.svh"
 
-// The result DMA checker adds a replicated 11-bit page offset to a 13-bit sum, which the
-// language widens with zeros as intended
-lint_off -rule WIDTHEXPAND -file "*rtl/checkers/cq_result_dma_checker.sv" -match "*REPLICATE generates 11 bits*"
-
 // The result DMA unit model computes ring positions in 64 bits from 32-bit settings
 lint_off -rule WIDTHEXPAND -file "*dv/unit/result_dma/*_pkg.sv"
 lint_off -rule WIDTHTRUNC -file "*dv/unit/result_dma/*_pkg.sv"

@@ -145,7 +145,7 @@ module cq_result_dma_checker
   assert_aw_shape :
   assert property (@(posedge clk) disable iff (!checking) m_axi_awvalid |->
       (m_axi_awaddr[4:0] == '0) && (m_axi_awlen[1:0] == 2'b11) && (m_axi_awlen < 8'd16) &&
-      ({1'b0, m_axi_awaddr[11:0]} + {m_axi_awlen, 3'b000} + 13'd8 <= 13'd4096))
+      ({1'b0, m_axi_awaddr[11:0]} + {2'b00, m_axi_awlen, 3'b000} + 13'd8 <= 13'd4096))
   else
     $error(
         "burst of %0d beats at %h is not whole records inside one page",
