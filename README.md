@@ -64,7 +64,7 @@ rounds of its arrival.
 The test command, which CI runs, is:
 
 ```
-make lint test elab coverage mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
