@@ -37,8 +37,10 @@ rounds of its arrival.
                   |                                     +-------v-----+
                   +<------------------------------------+cq_obs_frame +--> feed-forward
                   |                                     +-------+-----+
-                 irq                                            |
-                                                         result DMA (AXI4)
+                  |                                     +-------v-------+
+                  +<------------------------------------+ cq_result_dma +--> AXI4 records
+                  |                                     +---------------+
+                 irq
 ```
 
 ## Features
@@ -50,12 +52,18 @@ rounds of its arrival.
 - Compressed check messages (two minima, an index and the signs) and a
   per-variable memory term on the posterior.
 - Active and shadow configuration banks that swap only at an experiment boundary.
-- Detection of sequence gaps and short rounds, with an error record and a clean
-  chain after each.
+- Detection of sequence gaps, short and long rounds and early first rounds, with an
+  error record and a clean chain after each.
 - Back-to-back experiments, and a flush every 320 cycles when the input is idle
-  after a final round.
+  after a final round, which stops once the window is empty.
 - Observable flips on a valid/ready feed-forward port, tagged with the
   experiment number.
+- Round, fault, end and error records written by an AXI4 master into a host ring, in
+  bursts of up to four records that never cross a 4 KiB boundary or the ring end, with at
+  most four bursts in flight, a full test on an issue pointer, and write errors that drop
+  records without stopping the decoder.
+- A soft clear that empties the chain, finishes the bursts already issued and keeps the
+  tables and registers.
 - APB4 registers, interrupts, error status and counters. The register header for
   software is `sw/cq_regs.h`.
 
