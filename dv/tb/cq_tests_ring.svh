@@ -485,10 +485,10 @@ class cq_ring_tests extends cq_tests;
 
   // Soft clear 0 to 300 cycles after the frame unit takes a commit, while the window flushes
   task ring_clear_after_commit();
+    int unsigned delays[8] = '{0, 8, 16, 24, 100, 200, 280, 300};
     common_start(12, 40'h00_0300_0000);
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
-    int unsigned delays[8] = '{0, 8, 16, 24, 100, 200, 280, 300};
     for (int n = 0; n < 8; n++) begin
       longint seen;
       gen.experiment_rounds(16);
