@@ -79,9 +79,12 @@ class cq_axis_driver;
     direct = 1;
     stop = 0;
     anchor = env.cycle;
-    vif.tvalid = 1;
-    vif.tdata = r.beats[0];
-    vif.tlast = r.lasts[0];
+
+    // Drive the first beat with nonblocking assignments, because the caller may resume at a
+    // clock edge and the ingest must take the beat at the next edge, not at this one
+    vif.tvalid <= 1;
+    vif.tdata <= r.beats[0];
+    vif.tlast <= r.lasts[0];
     r.present_cycle = env.cycle;
     env.on_round_start(r);
     for (int i = 0; i < r.beats.size(); i++) begin
