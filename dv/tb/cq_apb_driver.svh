@@ -27,14 +27,15 @@ class cq_apb_driver;
     int unsigned waits = 0;
     while (locked) @(posedge vif.clk);
     locked = 1;
+    // Drive an access that starts at a clock edge after that edge, as the stream driver does
     if (!at_once) @(negedge vif.clk);
-    vif.psel = 1;
-    vif.penable = 0;
-    vif.pwrite = write;
-    vif.paddr = addr;
-    vif.pwdata = write ? wdata : '0;
-    vif.pstrb = write ? 4'hF : 4'h0;
-    vif.pprot = '0;
+    vif.psel <= 1;
+    vif.penable <= 0;
+    vif.pwrite <= write;
+    vif.paddr <= addr;
+    vif.pwdata <= write ? wdata : '0;
+    vif.pstrb <= write ? 4'hF : 4'h0;
+    vif.pprot <= '0;
     @(negedge vif.clk);
     vif.penable = 1;
     forever begin
