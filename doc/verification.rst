@@ -425,9 +425,7 @@ have not produced a burst issued in the cycle after a failing answer. A swap req
 meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
 with one held by feed-forward backpressure or by a slot still running, because the model
 cannot tell when such a round enters. The reduced build has no comparison with the NumPy
-model, which knows only the shipped sizes. When a bound assertion fails, the testbench
-still prints its own verdict, and only the simulator's exit status marks the failure,
-which the test runner reads. ``top_ring_clear`` fails under Verilator, so its data is
-missing from ``make coverage`` and ``cov_soft_clear_mid_burst`` is missed there. The chain
-proofs of :doc:`formal` cut the processors and the store, so what they leave out is listed
-there.
+model, which knows only the shipped sizes. When a bound assertion fails, the testbench still
+prints its own verdict, and only the simulator's exit status marks the failure, which the
+test runner reads. The chain proofs of :doc:`formal` cut the processors and the store, so
+what they leave out is listed there.
