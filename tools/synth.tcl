@@ -99,7 +99,7 @@ report_results > $out_dir/results.rpt
 report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
-report_checks -path_count 5 > $out_dir/timing.rpt
+report_checks -path_count 10 > $out_dir/timing.rpt
 report_estimate > $out_dir/estimate.rpt
 
 require_line $out_dir/results.rpt {^area\s+[0-9.]+} "the cell area"
