@@ -312,8 +312,7 @@ class cq_tests;
     table_image.name = {table_image.name, " in reversed order"};
     env.bring_up(table_image, 1);
 
-    // The slot budget assumes the reference order, so its figures are reported only
-    env.enforce_slot = 0;
+    // The processors pick their own order, so the slot budget holds for this table too
     env.enforce_latency = 0;
 
     // Nominal rate first, then a backlog so that rounds wait at every barrier
