@@ -202,8 +202,8 @@ Tests that fail for a known reason are listed in `dv/known_issues.list`, one a l
 the reason. Other known issues:
 
 - The shipped build misses the setup target at the slow corner with an ideal clock
-  (−21.7 ps before repair, on the check-node accumulators of the window processors). The
-  design before this round of work showed −57.6 ps, the first two attempts gave −106.7 and
+  (−21.7 ps before repair, on the check-node accumulators of the window processors). An
+  earlier version of the design showed −57.6 ps, the first two attempts gave −106.7 and
   −113.5 ps, and with the result DMA and the soft clear added the worst path, from one
   processor's issue through a shared bank into another processor's read stage, reached
   −210.2 ps. A third attempt addressed each bank's read port from the processor that claims
