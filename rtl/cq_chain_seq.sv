@@ -50,19 +50,6 @@ module cq_chain_seq
     CLEAR_BUS   = 2'd3
   } cq_clear_state_e;
 
-  // Window position, kept from entry to retirement
-  typedef struct packed {
-    logic              occupied;
-    logic              valid;
-    logic              first_round;
-    logic              final_round;
-    logic              abort_marker;
-    cq_cause_e         cause;
-    logic [EXP_W-1:0]  experiment;
-    logic [SEQ_W-1:0]  seq;
-    logic [SLOT_W-1:0] slot;
-  } cq_seq_pos_t;
-
   cq_seq_pos_t     [         WINDOW-1:0]             window_q;
   cq_seq_pos_t     [         WINDOW-1:0]             window_d;
   cq_seq_pos_t                                       entry_pos;

@@ -251,6 +251,19 @@ package cq_pkg;
 
   typedef cq_pos_flags_t [WINDOW-1:0] cq_window_t;
 
+  // Window position in the sequencer, kept from entry to retirement
+  typedef struct packed {
+    logic              occupied;
+    logic              valid;
+    logic              first_round;
+    logic              final_round;
+    logic              abort_marker;
+    cq_cause_e         cause;
+    logic [EXP_W-1:0]  experiment;
+    logic [SEQ_W-1:0]  seq;
+    logic [SLOT_W-1:0] slot;
+  } cq_seq_pos_t;
+
   // Phase control from the sequencer to every processor
   typedef struct packed {
     logic start;

@@ -266,17 +266,7 @@ module cq_formal_chain
   localparam logic [1:0] FRAME_IDLE = 2'd0;
   localparam logic [1:0] FRAME_OUT = 2'd3;
 
-  typedef struct packed {
-    logic              occupied;
-    logic              valid;
-    logic              first_round;
-    logic              final_round;
-    logic              abort_marker;
-    cq_cause_e         cause;
-    logic [EXP_W-1:0]  experiment;
-    logic [SEQ_W-1:0]  seq;
-    logic [SLOT_W-1:0] slot;
-  } cq_track_pos_t;
+  typedef cq_seq_pos_t cq_track_pos_t;
 
   typedef struct packed {
     logic             round;

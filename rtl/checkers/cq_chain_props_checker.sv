@@ -41,17 +41,7 @@ module cq_chain_props_checker
   localparam logic [2:0] ENGINE_SYN = 3'd1;
 
   // Entry as the window holds it
-  typedef struct packed {
-    logic              occupied;
-    logic              valid;
-    logic              first_round;
-    logic              final_round;
-    logic              abort_marker;
-    cq_cause_e         cause;
-    logic [EXP_W-1:0]  experiment;
-    logic [SEQ_W-1:0]  seq;
-    logic [SLOT_W-1:0] slot;
-  } cq_track_pos_t;
+  typedef cq_seq_pos_t cq_track_pos_t;
 
   // Round of a physical slot, kept until the slot is refilled
   typedef struct packed {
