@@ -21,6 +21,10 @@ package cq_proc_pkg;
   localparam int unsigned LAYER_COUNT_W = 3;
   localparam int unsigned NUM_ACC = 2;
 
+  // Write-backs a layer may still have left when the layer two after it opens on the same
+  // accumulator. The opening read reaches the check node in the third stage after it.
+  localparam int unsigned ACC_REUSE_LEFT = 3;
+
   // Old message of one check lane, as sign and magnitude
   typedef struct packed {
     logic negative;

@@ -70,6 +70,15 @@ module cq_proc_read
   logic            [          CIRC-1:0][MAG_W-1:0] mag_r2;
   logic            [          CIRC-1:0]            sign_r2;
 
+  logic                                            valid_r3_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The third stage reads only the tag fields of the check node and the layer notice
+  cq_edge_tag_t                                    tag_r3_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [          CIRC-1:0][MAG_W-1:0] mag_r3_q;
+  logic            [          CIRC-1:0]            sign_r3_q;
+  logic            [          CIRC-1:0]            syndrome_r3_q;
+
   // Rotate variables onto check lanes as the block arrives, and start a FRESH block from the prior
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
@@ -256,7 +265,7 @@ module cq_proc_read
     read_store_syn_req.row = tag_r2_q.row;
   end
 
-  // Store the edge and feed the check node
+  // Store the edge and note its slot for write-back
   assign read_edge_write = valid_r2_q;
   assign read_edge_addr  = tag_r2_q.edge_slot;
   assign read_edge_v2c   = v2c_r2;
@@ -268,31 +277,59 @@ module cq_proc_read
     read_edge_side.col_block = tag_r2_q.col_block;
     read_edge_side.shift = tag_r2_q.shift;
 
-    read_check_update = '0;
-    read_check_update.valid = valid_r2_q;
-    read_check_update.acc = tag_r2_q.acc;
-    read_check_update.first = tag_r2_q.first;
-    read_check_update.last = tag_r2_q.last;
-    read_check_update.entry = tag_r2_q.entry;
-    read_check_update.mag = mag_r2;
-    read_check_update.sign = sign_r2;
-    read_check_update.syndrome = store_read_syn_data;
-
     read_writeback_slot = '0;
     read_writeback_slot.valid = valid_r2_q;
     read_writeback_slot.acc = tag_r2_q.acc;
     read_writeback_slot.rank = tag_r2_q.rank;
     read_writeback_slot.edge_slot = tag_r2_q.edge_slot;
-
-    read_writeback_ready = '0;
-    read_writeback_ready.valid = valid_r2_q && tag_r2_q.last;
-    read_writeback_ready.acc = tag_r2_q.acc;
-    read_writeback_ready.retiring = tag_r2_q.retiring;
-    read_writeback_ready.live_count = tag_r2_q.live_count;
-    read_writeback_ready.check_bank = tag_r2_q.check_bank;
-    read_writeback_ready.row = tag_r2_q.row;
   end
 
+  // Register the check-node update, because the magnitude forming and the minimum compare did not
+  // fit in one cycle. The layer notice to write-back moves with it, so that write-back never reads
+  // an accumulator before the layer's last update has landed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_r3_q <= 1'b0;
+      tag_r3_q   <= '0;
+    end else begin
+      valid_r3_q <= valid_r2_q;
+      if (valid_r2_q) begin
+        tag_r3_q <= tag_r2_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_r2_q) begin
+      mag_r3_q <= mag_r2;
+      sign_r3_q <= sign_r2;
+      syndrome_r3_q <= store_read_syn_data;
+    end
+  end
+
+  // Feed the check node and write-back from the third stage
+  always_comb begin
+    read_check_update = '0;
+    read_check_update.valid = valid_r3_q;
+    read_check_update.acc = tag_r3_q.acc;
+    read_check_update.first = tag_r3_q.first;
+    read_check_update.last = tag_r3_q.last;
+    read_check_update.entry = tag_r3_q.entry;
+    read_check_update.mag = mag_r3_q;
+    read_check_update.sign = sign_r3_q;
+    read_check_update.syndrome = syndrome_r3_q;
+
+    read_writeback_ready = '0;
+    read_writeback_ready.valid = valid_r3_q && tag_r3_q.last;
+    read_writeback_ready.acc = tag_r3_q.acc;
+    read_writeback_ready.retiring = tag_r3_q.retiring;
+    read_writeback_ready.live_count = tag_r3_q.live_count;
+    read_writeback_ready.check_bank = tag_r3_q.check_bank;
+    read_writeback_ready.row = tag_r3_q.row;
+  end
+
+  // Leave the third stage out of the issue barrier, because it makes no store access. A layer on
+  // the oldest check round is held by its message write instead.
   assign read_top_busy = valid_r1_q || valid_r2_q;
 
 endmodule

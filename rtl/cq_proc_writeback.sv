@@ -172,11 +172,13 @@ module cq_proc_writeback
     end
   end
 
-  // Release an accumulator two cycles before its last write-back
+  // Release an accumulator while its layer has at most three write-backs left. The next layer on
+  // it updates it first in the third cycle after its first read, after the last of them.
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
       writeback_issue_acc_free[a] = (busy_q[a] == 2'd0) ||
-          ((busy_q[a] == 2'd1) && active && (select_q == 1'(a)) && (remaining <= COUNT_W'(2)));
+          ((busy_q[a] == 2'd1) && active && (select_q == 1'(a)) &&
+           (remaining <= COUNT_W'(ACC_REUSE_LEFT)));
     end
   end
 

@@ -238,7 +238,7 @@ module cq_window_proc_checker
   else $error("window_proc: accumulator updated while its layer is written back");
 
   // Bookkeeping bounds of the processor. A layer may open while the layer two back finishes its
-  // last two write-backs on the same accumulator, so one more layer than accumulators can be
+  // last three write-backs on the same accumulator, so one more layer than accumulators can be
   // in flight, which the 3-bit counters still tell apart.
   a_drain_queue_room :
   assert property (@(posedge clk) disable iff (!checking)
