@@ -15,18 +15,19 @@ module cq_proc_issue
     input  logic      walk_issue_valid,
     input  cq_layer_t walk_issue_next_layer,
     input  logic      walk_issue_next_valid,
+    input  cq_layer_t walk_issue_push_layer,
+    input  logic      walk_issue_push,
     output logic      issue_walk_pop,
 
     input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_issue_fold_busy,
 
-    input logic [    NUM_ACC-1:0] writeback_issue_acc_free,
-    input logic [    NUM_ACC-1:0] writeback_issue_acc_idle,
-    input logic [    NUM_ACC-1:0] writeback_issue_acc_single,
-    input logic                   writeback_issue_active,
-    input logic                   writeback_issue_select,
-    input logic [    COUNT_W-1:0] writeback_issue_index,
-    input logic                   writeback_issue_free,
-    input logic [EDGE_ADDR_W-1:0] writeback_issue_free_slot,
+    input logic [    NUM_ACC-1:0]      writeback_issue_acc_free,
+    input logic [    NUM_ACC-1:0][1:0] writeback_issue_busy_next,
+    input logic                        writeback_issue_active_next,
+    input logic                        writeback_issue_select_next,
+    input logic [    COUNT_W-1:0]      writeback_issue_index_next,
+    input logic                        writeback_issue_free,
+    input logic [EDGE_ADDR_W-1:0]      writeback_issue_free_slot,
 
     output cq_var_read_req_t issue_store_var_req,
     input  logic             store_issue_var_ready,
@@ -81,8 +82,19 @@ module cq_proc_issue
 
   cq_layer_info_t                                  info_now;
   cq_layer_info_t                                  info_next;
-  logic                                            previous_idle;
-  logic                                            previous_writing;
+  logic           [  LAYER_MAX-1:0]                written_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the dependencies of the layers are needed here
+  cq_layer_t                                       stay_layer;
+  cq_layer_t                                       switch_layer;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                            stay_known;
+  logic                                            switch_known;
+  logic           [            1:0]                stay_busy;
+  logic                                            stay_idle;
+  logic                                            stay_writing;
+  logic           [  LAYER_MAX-1:0]                written_stay;
+  logic           [  LAYER_MAX-1:0]                written_switch;
   logic           [  NUM_SIDES-1:0][SLOT_SPAN-1:0] fold_busy;
   logic           [  LAYER_MAX-1:0]                written;
   logic           [  LAYER_MAX-1:0]                issued_after;
@@ -173,17 +185,40 @@ module cq_proc_issue
   assign info_now = layer_info(walk_issue_layer);
   assign info_next = layer_info(walk_issue_next_layer);
 
-  // Mark entries whose word the previous layer has written back, counting a write in this cycle
-  assign previous_idle = writeback_issue_acc_idle[previous_acc_q];
-  assign previous_writing = writeback_issue_acc_single[previous_acc_q] && writeback_issue_active &&
-      (writeback_issue_select == previous_acc_q);
+  // Mark the entries whose word the previous layer has written back by the end of the next cycle,
+  // counting a write in that cycle, and register the mask, because forming it in the cycle of the
+  // choice from the accumulator and write-back state started the longest path of the block. The
+  // layer of the next cycle is the current one, or after its last read the next one in the queue.
+  // A layer pushed in this cycle is taken from the walk. A layer that follows a last read finds
+  // the previous layer not yet written back, so only its own dependencies count.
+  assign stay_known = walk_issue_valid || walk_issue_push;
+  assign switch_known = walk_issue_next_valid || walk_issue_push;
+  assign stay_layer = walk_issue_valid ? walk_issue_layer : walk_issue_push_layer;
+  assign switch_layer = walk_issue_next_valid ? walk_issue_next_layer : walk_issue_push_layer;
+  assign stay_busy = writeback_issue_busy_next[previous_acc_q];
+  assign stay_idle = (stay_busy == 2'd0);
+  assign stay_writing = (stay_busy == 2'd1) && writeback_issue_active_next &&
+      (writeback_issue_select_next == previous_acc_q);
 
   always_comb begin
     for (int j = 0; j < LAYER_MAX; j++) begin
-      written[j] = !walk_issue_layer.depend[j] || previous_idle || (previous_writing &&
-          (int'(walk_issue_layer.depend_rank[j]) <= int'(writeback_issue_index)));
+      written_stay[j] = !stay_known || !stay_layer.depend[j] || stay_idle || (stay_writing &&
+          (int'(stay_layer.depend_rank[j]) <= int'(writeback_issue_index_next)));
+      written_switch[j] = !switch_known || !switch_layer.depend[j];
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '1;
+    end else if (accept && choice_q.last) begin
+      written_q <= written_switch;
+    end else begin
+      written_q <= written_stay;
+    end
+  end
+
+  assign written  = written_q;
 
   // Prepare the next choice both for an accepted and for a refused read, and keep both, so that
   // the store's late ready loads a single flag that selects between them in the next cycle. The

@@ -25,10 +25,12 @@ package cq_proc_pkg;
   // accumulator. The opening read reaches the check node in the third stage after it.
   localparam int unsigned ACC_REUSE_LEFT = 3;
 
-  // Old message of one check lane, as sign and magnitude
+  // Old message of one check lane, as its sign and both minima with the choice between them
   typedef struct packed {
     logic negative;
-    logic [MAG_W-1:0] magnitude;
+    logic use_second;
+    logic [MAG_W-1:0] first;
+    logic [MAG_W-1:0] second;
   } cq_msg_half_t;
 
   typedef cq_msg_half_t [CIRC-1:0] cq_msg_word_t;

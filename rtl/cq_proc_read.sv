@@ -65,6 +65,7 @@ module cq_proc_read
   logic signed     [          CIRC-1:0][ POST_W:0] base_r2_q;
   cq_chan_word_t                                   chan_new_r2_q;
   cq_msg_word_t                                    message_r2_q;
+  logic            [          CIRC-1:0][MAG_W-1:0] magnitude_r2;
   cq_post_word_t                                   v2c_r2;
 
   logic            [          CIRC-1:0][MAG_W-1:0] mag_r2;
@@ -158,8 +159,8 @@ module cq_proc_read
     end
   end
 
-  // Read the stored check message and select each lane's old message, left in sign and
-  // magnitude because the row arrives late in the cycle
+  // Read the stored check message and find each lane's sign and minimum, which the second stage
+  // selects, because the row arrives late in the cycle
   always_comb begin
     read_store_cmsg_req = '0;
     read_store_cmsg_req.valid = valid_r1_q;
@@ -168,8 +169,9 @@ module cq_proc_read
     for (int k = 0; k < CIRC; k++) begin
       cq_cmsg_t message;
       message = store_read_cmsg_data.word[k];
-      message_r1[k].magnitude = store_read_cmsg_data.fresh ? '0 :
-          (tag_r1_q.entry == message.index) ? message.min2 : message.min1;
+      message_r1[k].first = store_read_cmsg_data.fresh ? '0 : message.min1;
+      message_r1[k].second = store_read_cmsg_data.fresh ? '0 : message.min2;
+      message_r1[k].use_second = (tag_r1_q.entry == message.index);
       message_r1[k].negative = !store_read_cmsg_data.fresh &&
           (message.parity ^ entry_sign(message.signs, tag_r1_q.entry));
     end
@@ -202,12 +204,17 @@ module cq_proc_read
   // the posterior.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
+      magnitude_r2[k] = message_r2_q[k].use_second ? message_r2_q[k].second : message_r2_q[k].first;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
       logic signed [SUM_W-1:0] message;
       logic signed [SUM_W-1:0] total;
       logic signed [SUM_W-1:0] difference;
-      message = message_r2_q[k].negative ?
-          -SUM_W'(message_r2_q[k].magnitude) : SUM_W'(message_r2_q[k].magnitude);
-      total = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
+      message = message_r2_q[k].negative ? -SUM_W'(magnitude_r2[k]) : SUM_W'(magnitude_r2[k]);
+      total   = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
       if (total > $signed(SUM_W'(POST_MAX))) begin
         difference = $signed(SUM_W'(POST_MAX)) - message;
       end else if (total < -$signed(SUM_W'(POST_MAX))) begin
@@ -234,8 +241,7 @@ module cq_proc_read
       logic                     far;
       total = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k]));
       far = (total >= $signed(SUM_W'(FAR_MIN))) || (total <= -$signed(SUM_W'(FAR_MIN)));
-      message = message_r2_q[k].negative ?
-          -NEAR_W'(message_r2_q[k].magnitude) : NEAR_W'(message_r2_q[k].magnitude);
+      message = message_r2_q[k].negative ? -NEAR_W'(magnitude_r2[k]) : NEAR_W'(magnitude_r2[k]);
       near_difference = NEAR_W'(base_r2_q[k]) + NEAR_W'(cq_prior_t'(chan_new_r2_q[k])) - message;
       near_negated = message - NEAR_W'(base_r2_q[k]) - NEAR_W'(cq_prior_t'(chan_new_r2_q[k]));
       near_size = near_difference[NEAR_W-1] ? near_negated : near_difference;

@@ -20,6 +20,8 @@ module cq_proc_walk
     output logic      walk_issue_valid,
     output cq_layer_t walk_issue_next_layer,
     output logic      walk_issue_next_valid,
+    output cq_layer_t walk_issue_push_layer,
+    output logic      walk_issue_push,
     output logic      walk_top_busy
 );
 
@@ -29,47 +31,56 @@ module cq_proc_walk
   localparam int unsigned REACH_W = $clog2((1 << OFFSET_W) + COUPLING);
   localparam int unsigned REACH = 1 << REACH_W;
 
-  logic                                       walk_active_q;
-  cq_phase_e                                  phase_q;
-  logic          [    ROW_W-1:0]              row_q;
-  logic          [   STEP_W-1:0]              step_q;
+  logic                                         walk_active_q;
+  cq_phase_e                                    phase_q;
+  logic          [    ROW_W-1:0]                row_q;
+  logic          [   STEP_W-1:0]                step_q;
 
-  logic          [ OFFSET_W-1:0]              candidate_offset;
-  logic                                       candidate_side;
+  logic          [ OFFSET_W-1:0]                candidate_offset;
+  logic                                         candidate_side;
   // verilator lint_off UNUSEDSIGNAL
   // Liveness needs only the count, couplings and column blocks
-  cq_row_table_t                              candidate_table;
+  cq_row_table_t                                candidate_table;
   // verilator lint_on UNUSEDSIGNAL
-  cq_pos_flags_t [    REACH-1:0]              reach_flags;
-  logic          [ COUPLING+1:0]              coupling_live;
-  logic          [ COUPLING+1:0]              coupling_final;
-  logic          [LAYER_MAX-1:0]              entry_live;
-  logic                                       candidate_any;
-  logic                                       candidate_last;
-  logic                                       candidate_advance;
-
-  logic                                       candidate_descending;
-  logic                                       found_valid_q;
-  logic                                       found_descending_q;
-  cq_layer_t                                  found_q;
-  cq_layer_t                                  found_next;
+  cq_pos_flags_t [    REACH-1:0]                reach_flags;
+  logic          [ COUPLING+1:0]                coupling_live;
+  logic          [ COUPLING+1:0]                coupling_final;
+  logic          [LAYER_MAX-1:0]                entry_live;
+  logic                                         candidate_any;
+  logic                                         candidate_last;
+  logic                                         candidate_advance;
+  logic          [ OFFSET_W-1:0]                successor_offset;
+  logic          [    ROW_W-1:0]                successor_row;
   // verilator lint_off UNUSEDSIGNAL
-  // Ranking needs only the couplings and column blocks
-  cq_row_table_t                              found_table;
+  // Sharing needs only the count, couplings and column blocks
+  cq_row_table_t                                successor_table;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [LAYER_MAX-1:0][ORDER_W-1:0] order_key;
-  cq_word_t      [LAYER_MAX-1:0]              found_word;
-  cq_layer_t                                  ranked_layer;
-  logic                                       found_push;
-  logic                                       found_load;
+  logic          [LAYER_MAX-1:0]                candidate_shared;
+  logic          [LAYER_MAX-1:0][  ORDER_W-1:0] order_key;
+  logic          [LAYER_MAX-1:0][LAYER_MAX-1:0] candidate_before;
 
-  cq_word_t      [LAYER_MAX-1:0]              previous_word_q;
-  logic          [LAYER_MAX-1:0]              previous_live_q;
-  logic          [LAYER_MAX-1:0][ENTRY_W-1:0] previous_rank_q;
-  cq_layer_t     [          1:0]              queue_q;
-  logic                                       read_ptr_q;
-  logic                                       write_ptr_q;
-  logic          [          1:0]              fifo_count_q;
+  logic                                         candidate_descending;
+  logic                                         found_valid_q;
+  logic          [LAYER_MAX-1:0]                found_shared_q;
+  logic          [LAYER_MAX-1:0][LAYER_MAX-1:0] found_before_q;
+  cq_layer_t                                    found_q;
+  cq_layer_t                                    found_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // Dependencies need only the couplings and column blocks
+  cq_row_table_t                                found_table;
+  // verilator lint_on UNUSEDSIGNAL
+  cq_word_t      [LAYER_MAX-1:0]                found_word;
+  cq_layer_t                                    ranked_layer;
+  logic                                         found_push;
+  logic                                         found_load;
+
+  cq_word_t      [LAYER_MAX-1:0]                previous_word_q;
+  logic          [LAYER_MAX-1:0]                previous_live_q;
+  logic          [LAYER_MAX-1:0][  ENTRY_W-1:0] previous_rank_q;
+  cq_layer_t     [          1:0]                queue_q;
+  logic                                         read_ptr_q;
+  logic                                         write_ptr_q;
+  logic          [          1:0]                fifo_count_q;
 
   // Take the flags of the rounds that the layers can reach, a position past the window reading
   // as an empty round
@@ -108,6 +119,45 @@ module cq_proc_walk
           coupling_live[candidate_table.entry[j].coupling] &&
           !(coupling_final[candidate_table.entry[j].coupling] &&
             (int'(candidate_table.entry[j].col_block) >= DATA_BLOCKS));
+    end
+  end
+
+  // Mark the candidate's words that the next layer in walk order also reads, whether or not that
+  // layer turns out live, so that write-back can put them first
+  always_comb begin
+    successor_row = row_q + 1'b1;
+    successor_offset = phase_offset(phase_q, (step_q == LAST_STEP) ? 0 : int'(step_q) + 1);
+    successor_table = (step_q == LAST_STEP) ?
+        table_row(cfg_walk_row[candidate_side], successor_row) : candidate_table;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      candidate_shared[j] = 1'b0;
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        if (!candidate_last && (COUNT_W'(i) < successor_table.count) &&
+            (int'(successor_offset) + int'(successor_table.entry[i].coupling) ==
+             int'(candidate_offset) + int'(candidate_table.entry[j].coupling)) &&
+            (successor_table.entry[i].col_block == candidate_table.entry[j].col_block)) begin
+          candidate_shared[j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Order the candidate's entries pairwise by coupling and column block. The coupling order falls
+  // when the next layer of the walk sits at a higher position, because that layer shares the
+  // words of the higher couplings, and it rises otherwise. The order is registered with the found
+  // layer beside the sharing, so that ranking only combines and counts them.
+  always_comb begin
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      order_key[j] = {
+        candidate_table.entry[j].coupling ^ {COUPLING_W{candidate_descending}},
+        candidate_table.entry[j].col_block
+      };
+    end
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        candidate_before[j][i] = (order_key[i] < order_key[j]) ||
+            ((order_key[i] == order_key[j]) && (i < j));
+      end
     end
   end
 
@@ -154,7 +204,8 @@ module cq_proc_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found_valid_q <= 1'b0;
-      found_descending_q <= 1'b0;
+      found_shared_q <= '0;
+      found_before_q <= '0;
       found_q <= '0;
     end else begin
       if (found_load) begin
@@ -164,31 +215,23 @@ module cq_proc_walk
       end
       if (found_load) begin
         found_q <= found_next;
-        found_descending_q <= candidate_descending;
+        found_shared_q <= candidate_shared;
+        found_before_q <= candidate_before;
       end
     end
   end
 
-  // Rank the live entries in write-back order, by coupling and then column block. The coupling
-  // order falls when the next layer of the walk sits at a higher position, because that layer
-  // shares the words of the higher couplings, and it rises otherwise. Results do not depend on
-  // the order, so the table's own write-back order is not used.
+  // Rank the live entries in write-back order, the words that the next layer reads first. Results
+  // do not depend on the order, so the table's own write-back order is not used.
   always_comb begin
     found_table = table_row(cfg_walk_row[found_q.side], found_q.row);
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      order_key[j] = {
-        found_table.entry[j].coupling ^ {COUPLING_W{found_descending_q}},
-        found_table.entry[j].col_block
-      };
-    end
-
     ranked_layer = found_q;
     ranked_layer.live_count = COUNT_W'($countones(found_q.live));
     for (int j = 0; j < LAYER_MAX; j++) begin
       logic [LAYER_MAX-1:0] earlier;
       for (int i = 0; i < LAYER_MAX; i++) begin
-        earlier[i] = found_q.live[i] &&
-            ((order_key[i] < order_key[j]) || ((order_key[i] == order_key[j]) && (i < j)));
+        earlier[i] = found_q.live[i] && ((found_shared_q[i] && !found_shared_q[j]) ||
+            ((found_shared_q[i] == found_shared_q[j]) && found_before_q[j][i]));
       end
       ranked_layer.rank[j] = ENTRY_W'($countones(earlier));
     end
@@ -249,6 +292,8 @@ module cq_proc_walk
   assign walk_issue_valid = (fifo_count_q != 2'd0);
   assign walk_issue_next_layer = queue_q[!read_ptr_q];
   assign walk_issue_next_valid = (fifo_count_q == 2'd2);
+  assign walk_issue_push_layer = ranked_layer;
+  assign walk_issue_push = found_push;
   assign walk_top_busy = walk_active_q || found_valid_q || (fifo_count_q != 2'd0);
 
 endmodule

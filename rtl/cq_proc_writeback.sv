@@ -13,12 +13,7 @@ module cq_proc_writeback
     input cq_slot_map_t    read_writeback_slot,
     input cq_layer_ready_t read_writeback_ready,
 
-    input logic                            read_edge_write,
-    input logic          [EDGE_ADDR_W-1:0] read_edge_addr,
-    input cq_edge_side_t                   read_edge_side,
-
-    output logic          [EDGE_ADDR_W-1:0] writeback_edge_addr,
-    output logic          [EDGE_ADDR_W-1:0] writeback_side_addr,
+    output logic          [EDGE_ADDR_W-1:0] writeback_lookup_addr,
     input  cq_post_word_t                   edge_writeback_v2c,
     input  cq_edge_side_t                   edge_writeback_side,
 
@@ -28,16 +23,15 @@ module cq_proc_writeback
     output cq_cmsg_write_t               writeback_store_cmsg_write,
     output cq_post_write_t               writeback_store_post_write,
 
-    output logic [    NUM_ACC-1:0] writeback_issue_acc_free,
-    output logic [    NUM_ACC-1:0] writeback_issue_acc_idle,
-    output logic [    NUM_ACC-1:0] writeback_issue_acc_single,
-    output logic                   writeback_issue_active,
-    output logic                   writeback_issue_select,
-    output logic [    COUNT_W-1:0] writeback_issue_index,
-    output logic                   writeback_issue_free,
-    output logic [EDGE_ADDR_W-1:0] writeback_issue_free_slot,
-    output logic                   writeback_top_retire_final,
-    output logic                   writeback_top_done
+    output logic [    NUM_ACC-1:0]      writeback_issue_acc_free,
+    output logic [    NUM_ACC-1:0][1:0] writeback_issue_busy_next,
+    output logic                        writeback_issue_active_next,
+    output logic                        writeback_issue_select_next,
+    output logic [    COUNT_W-1:0]      writeback_issue_index_next,
+    output logic                        writeback_issue_free,
+    output logic [EDGE_ADDR_W-1:0]      writeback_issue_free_slot,
+    output logic                        writeback_top_retire_final,
+    output logic                        writeback_top_done
 );
 
   logic            [    NUM_ACC-1:0][           1:0]                  busy_q;
@@ -53,11 +47,12 @@ module cq_proc_writeback
   logic            [    NUM_ACC-1:0][ LAYER_MAX-1:0][EDGE_ADDR_W-1:0] slot_q;
   logic            [    NUM_ACC-1:0][ENTRY_SPAN-1:0][EDGE_ADDR_W-1:0] slot_rank;
   logic                                                               select_next;
+  logic            [    NUM_ACC-1:0]                                  ready_next;
   logic            [    COUNT_W-1:0]                                  index_next;
   logic            [EDGE_ADDR_W-1:0]                                  slot_next;
-  cq_edge_side_t                                                      side_next;
   logic            [EDGE_ADDR_W-1:0]                                  slot_now_q;
   cq_edge_side_t                                                      side_now_q;
+  cq_post_word_t                                                      v2c_now_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // The stored copy keeps its valid and accumulator fields, which the selection already implies
@@ -138,8 +133,9 @@ module cq_proc_writeback
     assign slot_rank[a] = (ENTRY_SPAN * EDGE_ADDR_W)'(slot_q[a]);
   end
 
-  // Look up the slot and sideband of the next write-back a cycle ahead, taking a rank or slot
-  // written in this cycle from the read stage, so that the write address leaves from flops
+  // Look up the slot, sideband and v2c of the next write-back a cycle ahead, so that the write
+  // address and the sums leave from flops. The read stages write a layer's last slot and rank
+  // no later than two cycles before its first write-back, so nothing needs forwarding.
   always_comb begin
     if (active && layer_last) begin
       select_next = !select_q;
@@ -152,14 +148,6 @@ module cq_proc_writeback
       index_next  = index_q;
     end
     slot_next = slot_rank[select_next][index_next[ENTRY_W-1:0]];
-    if (read_writeback_slot.valid && (read_writeback_slot.acc == select_next) &&
-        (COUNT_W'(read_writeback_slot.rank) == index_next)) begin
-      slot_next = read_writeback_slot.edge_slot;
-    end
-    side_next = edge_writeback_side;
-    if (read_edge_write && (read_edge_addr == slot_next)) begin
-      side_next = read_edge_side;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,8 +156,12 @@ module cq_proc_writeback
       side_now_q <= '0;
     end else begin
       slot_now_q <= slot_next;
-      side_now_q <= side_next;
+      side_now_q <= edge_writeback_side;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    v2c_now_q <= edge_writeback_v2c;
   end
 
   // Release an accumulator while its layer has at most three write-backs left. The next layer on
@@ -182,19 +174,41 @@ module cq_proc_writeback
     end
   end
 
-  // Add the new message and rotate back. The message of both accumulators is formed before the
-  // lane's select picks one, because the select fanning out to every accumulator bit started the
-  // longest path into the store's posterior arrays.
+  // Add the new message and rotate back. Each lane adds and subtracts both minima of both
+  // accumulators ahead, and the entry and the lane's accumulator select only pick among the sums on
+  // the way into the store's posterior arrays, because either one fanning out ahead of the adders
+  // started the longest path of the block.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
-      cq_msg_t message;
-      cq_msg_t [NUM_ACC-1:0] acc_message;
+      logic signed [POST_W+2:0] v2c;
+      cq_post_t [NUM_ACC-1:0] acc_post;
+      v2c = (POST_W + 3)'(cq_post_t'(v2c_now_q[k]));
       for (int a = 0; a < NUM_ACC; a++) begin
-        acc_message[a] = edge_message(check_writeback_acc_words[a][k], side_now_q.entry);
+        cq_cmsg_t message;
+        logic signed [POST_W+2:0] first_min;
+        logic signed [POST_W+2:0] second_min;
+        cq_post_t first_up;
+        cq_post_t first_down;
+        cq_post_t second_up;
+        cq_post_t second_down;
+        logic use_second;
+        logic negative;
+        message = check_writeback_acc_words[a][k];
+        first_min = (POST_W + 3)'(message.min1);
+        second_min = (POST_W + 3)'(message.min2);
+        first_up = sat_post(v2c + first_min);
+        first_down = sat_post(v2c - first_min);
+        second_up = sat_post(v2c + second_min);
+        second_down = sat_post(v2c - second_min);
+        use_second = (side_now_q.entry == message.index);
+        negative = message.parity ^ entry_sign(message.signs, side_now_q.entry);
+        if (use_second) begin
+          acc_post[a] = negative ? second_down : second_up;
+        end else begin
+          acc_post[a] = negative ? first_down : first_up;
+        end
       end
-      message = acc_message[select_lane_q[k]];
-      post_lane[k] =
-          sat_post((POST_W + 3)'(cq_post_t'(edge_writeback_v2c[k])) + (POST_W + 3)'(message));
+      post_lane[k] = acc_post[select_lane_q[k]];
     end
     for (int v = 0; v < CIRC; v++) begin
       post_var[v] = post_lane[SHIFT_W'(v)-side_now_q.shift];
@@ -216,20 +230,22 @@ module cq_proc_writeback
     writeback_store_post_write.post = post_var;
   end
 
+  // Tell issue the state of the next cycle apart from its own openings, so that it can register
+  // which entries of a layer are written back
   always_comb begin
     for (int a = 0; a < NUM_ACC; a++) begin
-      writeback_issue_acc_idle[a]   = (busy_q[a] == 2'd0);
-      writeback_issue_acc_single[a] = (busy_q[a] == 2'd1);
+      ready_next[a] = (read_writeback_ready.valid && (read_writeback_ready.acc == 1'(a))) ||
+          (ready_q[a] && !closed[a]);
+      writeback_issue_busy_next[a] = busy_q[a] - 2'(closed[a]);
     end
   end
 
-  assign writeback_issue_active = active;
-  assign writeback_issue_select = select_q;
-  assign writeback_issue_index = index_q;
-  assign writeback_edge_addr = slot_now_q;
-  assign writeback_side_addr = slot_next;
+  assign writeback_issue_active_next = ready_next[select_next];
+  assign writeback_issue_select_next = select_next;
+  assign writeback_issue_index_next = index_next;
+  assign writeback_lookup_addr = slot_next;
   assign writeback_issue_free = active;
-  assign writeback_issue_free_slot = writeback_edge_addr;
+  assign writeback_issue_free_slot = slot_now_q;
   assign writeback_top_retire_final = finalize && layer.retiring;
   assign writeback_check_acc = select_lane_q;
   assign writeback_top_done = layer_last;

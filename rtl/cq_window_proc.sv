@@ -38,58 +38,58 @@ module cq_window_proc
   localparam int unsigned LAST_READ_POS = (FIRST_READ_POS + SPAN + COUPLING - 1 < WINDOW) ?
       FIRST_READ_POS + SPAN + COUPLING - 1 : WINDOW - 1;
 
-  logic            [    NUM_BANKS-1:0] read_banks;
-  logic                                read_side;
-  cq_layer_t                           walk_issue_layer;
-  logic                                walk_issue_valid;
-  logic                                issue_walk_pop;
-  logic                                walk_top_busy;
-  cq_layer_t                           walk_issue_next_layer;
-  logic                                walk_issue_next_valid;
-  logic                                issue_top_busy;
+  logic            [    NUM_BANKS-1:0]      read_banks;
+  logic                                     read_side;
+  cq_layer_t                                walk_issue_layer;
+  logic                                     walk_issue_valid;
+  logic                                     issue_walk_pop;
+  logic                                     walk_top_busy;
+  cq_layer_t                                walk_issue_next_layer;
+  logic                                     walk_issue_next_valid;
+  cq_layer_t                                walk_issue_push_layer;
+  logic                                     walk_issue_push;
+  logic                                     issue_top_busy;
 
-  logic                                issue_read_accept;
-  cq_edge_tag_t                        issue_read_tag;
-  cq_strength_t                        issue_read_strength;
-  logic                                issue_top_open;
+  logic                                     issue_read_accept;
+  cq_edge_tag_t                             issue_read_tag;
+  cq_strength_t                             issue_read_strength;
+  logic                                     issue_top_open;
 
-  logic                                read_edge_write;
-  logic            [  EDGE_ADDR_W-1:0] read_edge_addr;
-  cq_post_word_t                       read_edge_v2c;
-  cq_edge_side_t                       read_edge_side;
-  cq_cn_update_t                       read_check_update;
-  cq_layer_ready_t                     read_writeback_ready;
-  logic                                read_top_busy;
+  logic                                     read_edge_write;
+  logic            [  EDGE_ADDR_W-1:0]      read_edge_addr;
+  cq_post_word_t                            read_edge_v2c;
+  cq_edge_side_t                            read_edge_side;
+  cq_cn_update_t                            read_check_update;
+  cq_layer_ready_t                          read_writeback_ready;
+  logic                                     read_top_busy;
 
-  logic            [  EDGE_ADDR_W-1:0] writeback_edge_addr;
-  logic            [  EDGE_ADDR_W-1:0] writeback_side_addr;
-  cq_post_word_t                       edge_writeback_v2c;
-  cq_edge_side_t                       edge_writeback_side;
-  logic            [         CIRC-1:0] writeback_check_acc;
-  cq_cmsg_word_t                       check_writeback_word;
-  cq_cmsg_word_t   [      NUM_ACC-1:0] check_writeback_acc_words;
-  logic            [      NUM_ACC-1:0] writeback_issue_acc_free;
-  logic            [      NUM_ACC-1:0] writeback_issue_acc_idle;
-  logic            [      NUM_ACC-1:0] writeback_issue_acc_single;
-  logic                                writeback_issue_active;
-  logic                                writeback_issue_select;
-  logic            [      COUNT_W-1:0] writeback_issue_index;
-  logic                                writeback_issue_free;
-  logic            [  EDGE_ADDR_W-1:0] writeback_issue_free_slot;
-  logic                                writeback_top_retire_final;
-  cq_slot_map_t                        read_writeback_slot;
-  logic            [LAYER_COUNT_W-1:0] retire_opened_q;
-  logic            [LAYER_COUNT_W-1:0] retire_finalized_q;
-  logic                                writeback_top_done;
+  logic            [  EDGE_ADDR_W-1:0]      writeback_lookup_addr;
+  cq_post_word_t                            edge_writeback_v2c;
+  cq_edge_side_t                            edge_writeback_side;
+  logic            [         CIRC-1:0]      writeback_check_acc;
+  cq_cmsg_word_t                            check_writeback_word;
+  cq_cmsg_word_t   [      NUM_ACC-1:0]      check_writeback_acc_words;
+  logic            [      NUM_ACC-1:0]      writeback_issue_acc_free;
+  logic            [      NUM_ACC-1:0][1:0] writeback_issue_busy_next;
+  logic                                     writeback_issue_active_next;
+  logic                                     writeback_issue_select_next;
+  logic            [      COUNT_W-1:0]      writeback_issue_index_next;
+  logic                                     writeback_issue_free;
+  logic            [  EDGE_ADDR_W-1:0]      writeback_issue_free_slot;
+  logic                                     writeback_top_retire_final;
+  cq_slot_map_t                             read_writeback_slot;
+  logic            [LAYER_COUNT_W-1:0]      retire_opened_q;
+  logic            [LAYER_COUNT_W-1:0]      retire_finalized_q;
+  logic                                     writeback_top_done;
 
-  logic                                phase_open_q;
-  logic            [LAYER_COUNT_W-1:0] layers_opened_q;
-  logic            [LAYER_COUNT_W-1:0] layers_done_q;
-  logic            [              1:0] drain_count_q;
-  logic            [LAYER_COUNT_W-1:0] drain_head_q;
-  logic            [LAYER_COUNT_W-1:0] drain_tail_q;
-  logic                                issued;
-  logic                                drained;
+  logic                                     phase_open_q;
+  logic            [LAYER_COUNT_W-1:0]      layers_opened_q;
+  logic            [LAYER_COUNT_W-1:0]      layers_done_q;
+  logic            [              1:0]      drain_count_q;
+  logic            [LAYER_COUNT_W-1:0]      drain_head_q;
+  logic            [LAYER_COUNT_W-1:0]      drain_tail_q;
+  logic                                     issued;
+  logic                                     drained;
 
   // Claim the banks of the valid rounds this processor can read in the phase, on its own side.
   // Only valid positions count, because positions not yet filled after reset repeat slot 0.
@@ -128,37 +128,40 @@ module cq_window_proc
       .walk_issue_valid     (walk_issue_valid),
       .walk_issue_next_layer(walk_issue_next_layer),
       .walk_issue_next_valid(walk_issue_next_valid),
+      .walk_issue_push_layer(walk_issue_push_layer),
+      .walk_issue_push      (walk_issue_push),
       .walk_top_busy        (walk_top_busy)
   );
 
   // Issue one circulant per cycle
   cq_proc_issue u_issue (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .cfg_issue_row             (cfg_proc_active.row),
-      .cfg_issue_strength        (cfg_proc_active.strength),
-      .seq_issue_window          (seq_proc_ctrl.window),
-      .walk_issue_layer          (walk_issue_layer),
-      .walk_issue_valid          (walk_issue_valid),
-      .walk_issue_next_layer     (walk_issue_next_layer),
-      .walk_issue_next_valid     (walk_issue_next_valid),
-      .issue_walk_pop            (issue_walk_pop),
-      .commit_issue_fold_busy    (commit_proc_fold_busy),
-      .writeback_issue_acc_free  (writeback_issue_acc_free),
-      .writeback_issue_acc_idle  (writeback_issue_acc_idle),
-      .writeback_issue_acc_single(writeback_issue_acc_single),
-      .writeback_issue_active    (writeback_issue_active),
-      .writeback_issue_select    (writeback_issue_select),
-      .writeback_issue_index     (writeback_issue_index),
-      .writeback_issue_free      (writeback_issue_free),
-      .writeback_issue_free_slot (writeback_issue_free_slot),
-      .issue_store_var_req       (proc_store_var_req),
-      .store_issue_var_ready     (store_proc_var_ready),
-      .issue_read_accept         (issue_read_accept),
-      .issue_read_tag            (issue_read_tag),
-      .issue_read_strength       (issue_read_strength),
-      .issue_top_busy            (issue_top_busy),
-      .issue_top_open            (issue_top_open)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .cfg_issue_row              (cfg_proc_active.row),
+      .cfg_issue_strength         (cfg_proc_active.strength),
+      .seq_issue_window           (seq_proc_ctrl.window),
+      .walk_issue_layer           (walk_issue_layer),
+      .walk_issue_valid           (walk_issue_valid),
+      .walk_issue_next_layer      (walk_issue_next_layer),
+      .walk_issue_next_valid      (walk_issue_next_valid),
+      .walk_issue_push_layer      (walk_issue_push_layer),
+      .walk_issue_push            (walk_issue_push),
+      .issue_walk_pop             (issue_walk_pop),
+      .commit_issue_fold_busy     (commit_proc_fold_busy),
+      .writeback_issue_acc_free   (writeback_issue_acc_free),
+      .writeback_issue_busy_next  (writeback_issue_busy_next),
+      .writeback_issue_active_next(writeback_issue_active_next),
+      .writeback_issue_select_next(writeback_issue_select_next),
+      .writeback_issue_index_next (writeback_issue_index_next),
+      .writeback_issue_free       (writeback_issue_free),
+      .writeback_issue_free_slot  (writeback_issue_free_slot),
+      .issue_store_var_req        (proc_store_var_req),
+      .store_issue_var_ready      (store_proc_var_ready),
+      .issue_read_accept          (issue_read_accept),
+      .issue_read_tag             (issue_read_tag),
+      .issue_read_strength        (issue_read_strength),
+      .issue_top_busy             (issue_top_busy),
+      .issue_top_open             (issue_top_open)
   );
 
   // Refresh, rotate and subtract
@@ -195,7 +198,7 @@ module cq_window_proc
       .we   (read_edge_write),
       .waddr(read_edge_addr),
       .wdata(read_edge_v2c),
-      .raddr(writeback_edge_addr),
+      .raddr(writeback_lookup_addr),
       .rdata(edge_writeback_v2c)
   );
 
@@ -207,7 +210,7 @@ module cq_window_proc
       .we   (read_edge_write),
       .waddr(read_edge_addr),
       .wdata(read_edge_side),
-      .raddr(writeback_side_addr),
+      .raddr(writeback_lookup_addr),
       .rdata(edge_writeback_side)
   );
 
@@ -223,34 +226,29 @@ module cq_window_proc
 
   // Write back in table order
   cq_proc_writeback u_writeback (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .issue_writeback_open      (issue_top_open),
-      .issue_writeback_open_acc  (issue_read_tag.acc),
-      .read_writeback_slot       (read_writeback_slot),
-      .read_writeback_ready      (read_writeback_ready),
-      .read_edge_write           (read_edge_write),
-      .read_edge_addr            (read_edge_addr),
-      .read_edge_side            (read_edge_side),
-      .writeback_edge_addr       (writeback_edge_addr),
-      .writeback_side_addr       (writeback_side_addr),
-      .edge_writeback_v2c        (edge_writeback_v2c),
-      .edge_writeback_side       (edge_writeback_side),
-      .writeback_check_acc       (writeback_check_acc),
-      .check_writeback_word      (check_writeback_word),
-      .check_writeback_acc_words (check_writeback_acc_words),
-      .writeback_store_cmsg_write(proc_store_cmsg_write),
-      .writeback_store_post_write(proc_store_post_write),
-      .writeback_issue_acc_free  (writeback_issue_acc_free),
-      .writeback_issue_acc_idle  (writeback_issue_acc_idle),
-      .writeback_issue_acc_single(writeback_issue_acc_single),
-      .writeback_issue_active    (writeback_issue_active),
-      .writeback_issue_select    (writeback_issue_select),
-      .writeback_issue_index     (writeback_issue_index),
-      .writeback_issue_free      (writeback_issue_free),
-      .writeback_issue_free_slot (writeback_issue_free_slot),
-      .writeback_top_retire_final(writeback_top_retire_final),
-      .writeback_top_done        (writeback_top_done)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .issue_writeback_open       (issue_top_open),
+      .issue_writeback_open_acc   (issue_read_tag.acc),
+      .read_writeback_slot        (read_writeback_slot),
+      .read_writeback_ready       (read_writeback_ready),
+      .writeback_lookup_addr      (writeback_lookup_addr),
+      .edge_writeback_v2c         (edge_writeback_v2c),
+      .edge_writeback_side        (edge_writeback_side),
+      .writeback_check_acc        (writeback_check_acc),
+      .check_writeback_word       (check_writeback_word),
+      .check_writeback_acc_words  (check_writeback_acc_words),
+      .writeback_store_cmsg_write (proc_store_cmsg_write),
+      .writeback_store_post_write (proc_store_post_write),
+      .writeback_issue_acc_free   (writeback_issue_acc_free),
+      .writeback_issue_busy_next  (writeback_issue_busy_next),
+      .writeback_issue_active_next(writeback_issue_active_next),
+      .writeback_issue_select_next(writeback_issue_select_next),
+      .writeback_issue_index_next (writeback_issue_index_next),
+      .writeback_issue_free       (writeback_issue_free),
+      .writeback_issue_free_slot  (writeback_issue_free_slot),
+      .writeback_top_retire_final (writeback_top_retire_final),
+      .writeback_top_done         (writeback_top_done)
   );
 
   // Hold the issue barrier until the message of a layer on the oldest check round has landed.

@@ -18,7 +18,7 @@ bind cq_window_proc cq_window_proc_checker u_window_proc_checker (
     .read_edge_write      (read_edge_write),
     .read_edge_addr       (read_edge_addr),
     .read_check_update    (read_check_update),
-    .writeback_edge_addr  (writeback_edge_addr),
+    .writeback_edge_addr  (writeback_issue_free_slot),
     .writeback_check_acc  (writeback_check_acc),
     .writeback_top_done   (writeback_top_done),
     .drain_count_q        (drain_count_q),

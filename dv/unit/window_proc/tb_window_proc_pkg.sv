@@ -249,7 +249,7 @@ package tb_window_proc_pkg;
     endfunction
 
     function void run_layer(int proc, int side, int position, int row, bit descending,
-                            cq_window_t window);
+                            bit shared[LAYER_MAX], cq_window_t window);
       cq_row_table_t table_row;
       int            order      [$];
       bit            live       [LAYER_MAX];
@@ -331,12 +331,14 @@ package tb_window_proc_pkg;
       end
       state.row_fresh[side][check_slot][row] = 1'b0;
 
-      // Write back by coupling, falling when the next layer sits higher, then by column block
+      // Write back the words of the next layer first, then by coupling, falling when the next
+      // layer sits higher, then by column block
       for (int j = 0; j < LAYER_MAX; j++) begin
         if (live[j]) order.push_back(j);
       end
-      order.sort() with (((descending ? COUPLING - int'(table_row.entry[item].coupling) :
-                           int'(table_row.entry[item].coupling)) * COL_BLOCKS +
+      order.sort() with ((((shared[item] ? 0 : COUPLING + 1) +
+                           (descending ? COUPLING - int'(table_row.entry[item].coupling) :
+                            int'(table_row.entry[item].coupling))) * COL_BLOCKS +
                           int'(table_row.entry[item].col_block)) * LAYER_MAX + item);
       foreach (order[m]) begin
         int j;
@@ -371,9 +373,29 @@ package tb_window_proc_pkg;
       for (int row = 0; row < BLOCK_ROWS; row++) begin
         for (int step = 0; step < SPAN; step++) begin
           bit descending;
+          bit shared[LAYER_MAX];
+          int next_row;
+          int next_offset;
+          int offset;
           descending = (phase_offset(phase, (step + 1) % SPAN) > phase_offset(phase, step));
-          run_layer(proc, side, SPAN * proc + int'(phase_offset(phase, step)), row, descending,
-                    window);
+
+          // Find the words that the next layer in walk order also reads, live or not
+          offset = int'(phase_offset(phase, step));
+          next_row = (step == SPAN - 1) ? row + 1 : row;
+          next_offset = int'(phase_offset(phase, (step + 1) % SPAN));
+          for (int j = 0; j < LAYER_MAX; j++) begin
+            shared[j] = 1'b0;
+            if (next_row >= BLOCK_ROWS) continue;
+            for (int i = 0; i < int'(cfg.row[side][next_row].count); i++) begin
+              if ((next_offset + int'(cfg.row[side][next_row].entry[i].coupling) ==
+                   offset + int'(cfg.row[side][row].entry[j].coupling)) &&
+                  (cfg.row[side][next_row].entry[i].col_block ==
+                   cfg.row[side][row].entry[j].col_block)) begin
+                shared[j] = 1'b1;
+              end
+            end
+          end
+          run_layer(proc, side, SPAN * proc + offset, row, descending, shared, window);
         end
       end
     endfunction
