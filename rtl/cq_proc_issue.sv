@@ -11,13 +11,15 @@ module cq_proc_issue
     input logic          [STRENGTH_ENTRIES-1:0][STRENGTH_W-1:0] cfg_issue_strength,
     input cq_window_t                                           seq_issue_window,
 
-    input  cq_layer_t walk_issue_layer,
-    input  logic      walk_issue_valid,
-    input  cq_layer_t walk_issue_next_layer,
-    input  logic      walk_issue_next_valid,
-    input  cq_layer_t walk_issue_push_layer,
-    input  logic      walk_issue_push,
-    output logic      issue_walk_pop,
+    input  cq_layer_t       walk_issue_layer,
+    input  logic            walk_issue_valid,
+    input  cq_layer_t       walk_issue_next_layer,
+    input  logic            walk_issue_next_valid,
+    input  cq_layer_t [1:0] walk_issue_queue,
+    input  logic            walk_issue_read_ptr,
+    input  cq_layer_t       walk_issue_push_layer,
+    input  logic            walk_issue_push,
+    output logic            issue_walk_pop,
 
     input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_issue_fold_busy,
 
@@ -80,8 +82,10 @@ module cq_proc_issue
   logic                                            accepted_q;
   cq_choice_t                                      choice_q;
 
-  cq_layer_info_t                                  info_now;
-  cq_layer_info_t                                  info_next;
+  cq_layer_info_t [            1:0]                info_queue;
+  cq_choice_t     [            1:0]                stay_queue;
+  cq_choice_t     [            1:0]                after_queue;
+  cq_choice_t     [            1:0]                first_queue;
   logic           [  LAYER_MAX-1:0]                written_q;
   // verilator lint_off UNUSEDSIGNAL
   // Only the dependencies of the layers are needed here
@@ -182,8 +186,9 @@ module cq_proc_issue
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  assign info_now = layer_info(walk_issue_layer);
-  assign info_next = layer_info(walk_issue_next_layer);
+  for (genvar q = 0; q < 2; q++) begin : g_info
+    assign info_queue[q] = layer_info(walk_issue_queue[q]);
+  end
 
   // Mark the entries whose word the previous layer has written back by the end of the next cycle,
   // counting a write in that cycle, and register the mask, because forming it in the cycle of the
@@ -225,14 +230,23 @@ module cq_proc_issue
   // request then leaves from registers, because the store's read data also arrives late.
   assign choice_q = accepted_q ? choice_after_q : choice_stay_q;
 
+  // Choose from both queue entries and let the read pointer pick last, because the pointer
+  // selecting the layer ahead of the table lookups started the longest path of the choice
   always_comb begin
     issued_after = issued_q | (LAYER_MAX'(1) << choice_q.entry);
-    choice_stay  = choose(walk_issue_layer, info_now, walk_issue_valid, issued_q, written);
+    for (int q = 0; q < 2; q++) begin
+      stay_queue[q] =
+          choose(walk_issue_queue[q], info_queue[q], walk_issue_valid, issued_q, written);
+      after_queue[q] =
+          choose(walk_issue_queue[q], info_queue[q], walk_issue_valid, issued_after, written);
+      first_queue[q] = choose(walk_issue_queue[q], info_queue[q], walk_issue_next_valid, '0,
+                              ~walk_issue_queue[q].depend);
+    end
+    choice_stay = stay_queue[walk_issue_read_ptr];
     if (choice_q.last) begin
-      choice_after = choose(walk_issue_next_layer, info_next, walk_issue_next_valid, '0,
-                            ~walk_issue_next_layer.depend);
+      choice_after = first_queue[!walk_issue_read_ptr];
     end else begin
-      choice_after = choose(walk_issue_layer, info_now, walk_issue_valid, issued_after, written);
+      choice_after = after_queue[walk_issue_read_ptr];
     end
   end
 

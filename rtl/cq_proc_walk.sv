@@ -15,14 +15,16 @@ module cq_proc_walk
     // verilator lint_on UNUSEDSIGNAL
     input cq_seq_proc_t seq_walk_ctrl,
 
-    input  logic      issue_walk_pop,
-    output cq_layer_t walk_issue_layer,
-    output logic      walk_issue_valid,
-    output cq_layer_t walk_issue_next_layer,
-    output logic      walk_issue_next_valid,
-    output cq_layer_t walk_issue_push_layer,
-    output logic      walk_issue_push,
-    output logic      walk_top_busy
+    input  logic            issue_walk_pop,
+    output cq_layer_t       walk_issue_layer,
+    output logic            walk_issue_valid,
+    output cq_layer_t       walk_issue_next_layer,
+    output logic            walk_issue_next_valid,
+    output cq_layer_t       walk_issue_push_layer,
+    output logic            walk_issue_push,
+    output cq_layer_t [1:0] walk_issue_queue,
+    output logic            walk_issue_read_ptr,
+    output logic            walk_top_busy
 );
 
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(BLOCK_ROWS - 1);
@@ -294,6 +296,8 @@ module cq_proc_walk
   assign walk_issue_next_valid = (fifo_count_q == 2'd2);
   assign walk_issue_push_layer = ranked_layer;
   assign walk_issue_push = found_push;
+  assign walk_issue_queue = queue_q;
+  assign walk_issue_read_ptr = read_ptr_q;
   assign walk_top_busy = walk_active_q || found_valid_q || (fifo_count_q != 2'd0);
 
 endmodule

@@ -48,6 +48,8 @@ module cq_window_proc
   logic                                     walk_issue_next_valid;
   cq_layer_t                                walk_issue_push_layer;
   logic                                     walk_issue_push;
+  cq_layer_t       [              1:0]      walk_issue_queue;
+  logic                                     walk_issue_read_ptr;
   logic                                     issue_top_busy;
 
   logic                                     issue_read_accept;
@@ -130,6 +132,8 @@ module cq_window_proc
       .walk_issue_next_valid(walk_issue_next_valid),
       .walk_issue_push_layer(walk_issue_push_layer),
       .walk_issue_push      (walk_issue_push),
+      .walk_issue_queue     (walk_issue_queue),
+      .walk_issue_read_ptr  (walk_issue_read_ptr),
       .walk_top_busy        (walk_top_busy)
   );
 
@@ -146,6 +150,8 @@ module cq_window_proc
       .walk_issue_next_valid      (walk_issue_next_valid),
       .walk_issue_push_layer      (walk_issue_push_layer),
       .walk_issue_push            (walk_issue_push),
+      .walk_issue_queue           (walk_issue_queue),
+      .walk_issue_read_ptr        (walk_issue_read_ptr),
       .issue_walk_pop             (issue_walk_pop),
       .commit_issue_fold_busy     (commit_proc_fold_busy),
       .writeback_issue_acc_free   (writeback_issue_acc_free),
