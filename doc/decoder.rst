@@ -122,10 +122,11 @@ Row order
 The result never depends on the order of a row, because the hardware forms each check
 message as the pass in entry order below would, whatever order the entries arrive in, and
 every entry of a row writes a different word. The throughput depends on it only a little.
-The processors choose their own write-back order from the coupling index and column block
-of each entry, and they issue the entries whose words are ready first, in entry order. The
-reference codes order every row by ascending ``(k, c)``, and :doc:`microarchitecture`
-(Schedule as built) gives the slot times measured with that order and with shuffled rows.
+The processors choose their own write-back order, the words that the next layer reads
+first and then by coupling index and column block, and they issue the entries whose words
+are ready first, in entry order. The reference codes order every row by ascending
+``(k, c)``, and :doc:`microarchitecture` (Schedule as built) gives the slot times measured
+with that order and with shuffled rows.
 
 Window, slots and phases
 ------------------------
@@ -430,8 +431,11 @@ table.
 Storage
 -------
 
-Every register that holds a message, posterior, channel term or prior counts against the
-limit of 131,072 bits, pipeline registers included. The shipped build holds:
+The storage limit of 131,072 bits counts the store's arrays (posterior, channel term and
+compressed check messages), the processors' edge buffers, the check-node accumulators and
+the prior, strength and normalization tables. A pipeline register that only carries a
+value from one stage to the next is logic and counts in the cell area that ``make synth``
+reports, not here. The shipped build holds:
 
 .. list-table::
    :header-rows: 1
@@ -460,18 +464,6 @@ limit of 131,072 bits, pipeline registers included. The shipped build holds:
      - 23
      - 4 x 2 x 16
      - 2,944
-   * - Read stage 1 posterior and channel term
-     - 7 + 6
-     - 4 x 16
-     - 832
-   * - Read stage 1 scaled prior
-     - 10
-     - 4
-     - 40
-   * - Read stage 2 posterior less channel term, new channel term and old message
-     - 8 + 6 + 5
-     - 4 x 16
-     - 1,216
    * - Prior, strength and normalization tables (two banks)
      -
      -
@@ -479,8 +471,18 @@ limit of 131,072 bits, pipeline registers included. The shipped build holds:
    * - Total
      -
      -
-     - 130,636
+     - 128,548
+   * - Pipeline registers of the processors (logic, not counted)
+     -
+     -
+     - 3,176
+
+The pipeline registers in the last row are the r1 posterior and channel term (4 x 16 x 13
+= 832 bits) and scaled prior (4 x 10 = 40 bits), the r2 posterior less channel term, new
+channel term and old message as sign, both minima and their choice (4 x 16 x 24 = 1,536
+bits), the r3 magnitude and sign (4 x 16 x 5 = 320 bits), and the ``v2c`` word that
+write-back looks up a cycle ahead (4 x 16 x 7 = 448 bits).
 
 The synthesis summary (``make synth``) counts the arrays of the RAM wrappers, which are the
-first four rows (125,312 bits). The pipeline registers and the tables were counted from the
-RTL. Syndrome bits (24 x 80, 1,920 bits) are listed separately and do not count.
+first four rows (125,312 bits). The accumulators and the tables were counted from the RTL.
+Syndrome bits (24 x 80, 1,920 bits) are listed separately and do not count.

@@ -361,9 +361,9 @@ Pipeline
    * - walk
      - ahead
      - Evaluates one candidate layer a cycle in the phase's row and offset order, keeps the
-       live ones, ranks each entry for write-back, marks the entries whose word the
-       previous layer also uses, and queues up to two layers (``queue_q``) behind a
-       found-layer register
+       live ones, marks the words that the next layer in walk order also reads, ranks each
+       entry for write-back, marks the entries whose word the previous layer also uses, and
+       queues up to two layers (``queue_q``) behind a found-layer register
    * - issue
      - I
      - ``choice_q`` drives the block request. The store answers in the same cycle. The
@@ -374,20 +374,29 @@ Pipeline
      - I + 1
      - Requests the check-message row from the r1 tag. A STALE block forms the new channel
        term and ``P - L`` apart, a FRESH block passes its prior the same way, and a CURRENT
-       block passes ``P``. The old message of each lane is selected as sign and magnitude
-       (0 when the row is FRESH) and registered.
+       block passes ``P``. For the old message each lane registers its sign, both minima
+       (0 when the row is FRESH) and whether the entry is the row's index.
    * - r2
      - I + 2
-     - Adds ``P - L``, the new channel term and ``-c2v_old`` with one saturation, writes L
-       back for FRESH and STALE blocks, forms magnitude and sign, updates the layer's
-       accumulator and writes the edge buffer. With the last entry the syndrome row is
-       read, the parity completed and the minima scaled through a 16-entry table built
-       from the normalization factor.
+     - Selects the old message's minimum, adds ``P - L``, the new channel term and
+       ``-c2v_old`` with one saturation, writes L back for FRESH and STALE blocks, forms
+       magnitude and sign, writes the edge buffer and notes the edge slot of the entry's
+       rank for write-back. With the last entry the syndrome row is read.
+   * - r3
+     - I + 3
+     - Registers the magnitude, sign and syndrome bits (``mag_r3_q``, ``sign_r3_q``,
+       ``syndrome_r3_q``) and updates the layer's accumulator. With the last entry the
+       parity is completed, the minima are scaled through a 16-entry table built from the
+       normalization factor, and write-back is told that the layer is ready.
    * - write-back
-     - I + 3 on
+     - I + 4 on
      - The message row is written with the first posterior. One posterior per cycle in
-       rank order, ``P = sat7(v2c + c2v_new)``, rotated back. The message of each lane is
-       formed from both accumulators and selected last.
+       rank order, ``P = sat7(v2c + c2v_new)``, rotated back. The slot, sideband and
+       ``v2c`` of each write-back are looked up a cycle ahead. Each lane forms the sums
+       with both minima of both accumulators, and the entry and the accumulator select
+       pick among them last.
+
+The r3 stage makes no store access, so the issue barrier waits only for r1 and r2.
 
 Issue chooses the lowest entry not yet issued, preferring entries with no dependency or
 whose dependency is already written back. The circulant, bank slot and
@@ -430,9 +439,17 @@ Storage
      - 16 x 4
      - 64
      - yes
-   * - R2 data (``P - L``, new channel term, ``c2v_old``)
-     - 128 + 96 + 80
-     - 304
+   * - R2 data (``P - L``, new channel term, ``c2v_old`` as sign, both minima and choice)
+     - 128 + 96 + 160
+     - 384
+     - no
+   * - R3 data (magnitude, sign, syndrome bits)
+     - 64 + 16 + 16
+     - 96
+     - no
+   * - Write-back ``v2c`` looked up a cycle ahead
+     - 112
+     - 112
      - no
    * - Claimed banks
      - 24
@@ -447,9 +464,11 @@ Storage
      - 
      - yes
 
-The edge buffer has 14 entries, fewer than two layers of ten. Write-back frees a slot in
-the cycle that it reads it, so back-to-back layers of ten hold at most 12 slots and do not
-stall on room.
+The edge buffer has 14 entries, fewer than two layers of ten. A slot is taken at issue and
+freed in the cycle that write-back reads it. Back-to-back layers of ten hold at most 13
+slots when the next read asks for one, because the first write-back comes four cycles after
+the previous layer's last read. A layer that opens while the layer two before it still has
+three write-backs left finds 13 slots held as well, so no read waits for room.
 
 Hazards
 ~~~~~~~
@@ -462,11 +481,15 @@ Hazards
      - Handling
    * - Read after write, same or other processor
      - The store refuses a read of a pending word until the cycle after its write-back.
-       Nothing is forwarded.
+       Nothing is forwarded. The read-to-write latency is four cycles: a layer whose last
+       read is in cycle I writes its first word back in cycle I + 4, and a read of that
+       word can follow in cycle I + 5.
    * - Accumulator reuse
      - A layer uses the accumulator of the layer two before it. Its first read waits
-       until that layer has at most two write-backs left, so the r2 update lands after
-       the last write-back has read the accumulator.
+       until that layer has at most three write-backs left (``ACC_REUSE_LEFT``), so the
+       r3 update, three cycles after the read, lands after the last write-back has read
+       the accumulator. The checker asserts that an update and a write-back never meet on
+       one accumulator.
    * - Edge buffer room
      - A read waits while no edge slot is free. Write-back frees a slot in the cycle it
        reads it.
@@ -484,23 +507,28 @@ Hazards
 Schedule as built
 ~~~~~~~~~~~~~~~~~
 
-The processor issues one circulant per cycle. The first write-back of a layer lands three
+The processor issues one circulant per cycle. The first write-back of a layer lands four
 cycles after the layer's last read, in rank 0, and a read of that word can follow in the
 next cycle. Write-back of a layer takes one cycle per live entry and starts as soon as the
 previous layer's write-back ends, so the reads of one layer overlap the write-back of the
-one before. A layer runs without a stall when at least three of its entries are unshared
+one before. A layer runs without a stall when at least four of its entries are unshared
 with the previous layer, so that they fill the cycles before the first shared word is
-written, and the previous layer writes the shared words back first.
+written, and the previous layer writes the shared words back first. A layer with ``u``
+unshared entries (``u`` below four) stalls ``4 - u`` cycles before its first shared read.
+A read of the word that a layer of ten writes back last can follow 14 cycles after that
+layer's last read.
 
 The processor chooses the write-back order itself, so the table's write-back positions
-change neither the result nor the slot time. Write-back rank is by coupling index and then
-column block. The coupling order is ascending, and descending when the next layer of the
-walk sits at a higher position (offset 0 of either phase in the shipped build), because
-that layer shares the words of the previous layer's highest coupling. Issue takes the lowest
-entry whose word is written back, so the entry order of a row still moves the slot time by a
-few cycles.
+change neither the result nor the slot time. Write-back rank puts first the words that the
+next layer in walk order reads (the same row at the next offset, or the next row at the
+first offset), whether or not that layer turns out live. Within each group the rank is by
+coupling index and then column block. The coupling order is ascending, and descending when
+the next layer of the walk sits at a higher position (offset 0 of either phase in the
+shipped build). Issue takes the lowest entry whose word is written back, so the entry order
+of a row still moves the slot time by a few cycles.
 
-``make test`` measures the largest slot time, which must stay within 320 cycles:
+``make test`` measures the largest slot time, which must stay within 320 cycles. The
+figures below were measured with the r3 stage and the write-back order above:
 
 .. list-table::
    :header-rows: 1
@@ -513,10 +541,12 @@ few cycles.
      - 306 cycles
    * - ten random codes at the largest limits, reference order
      - ``top_random_02`` to ``top_random_20``, even numbers
-     - 306 to 309 cycles
+     - 306 to 307 cycles
    * - ten random codes at the largest limits, shuffled rows and write-back positions
      - ``top_random_01`` to ``top_random_19``, odd numbers
-     - 306 to 316 cycles
+     - 307 to 319 cycles
+
+The shuffled code of ``top_random_19`` comes within one cycle of the limit.
 
 The issue stalls in these cases:
 
@@ -1002,15 +1032,21 @@ before the chain stops.
 Storage count
 -------------
 
-The storage table of :doc:`decoder` gives every register of the shipped build that holds a
-message, posterior, channel term or prior, with a total of 130,636 bits against the limit of
-131,072. It was counted from the RTL. The synthesis summary of ``make synth`` counts the
-arrays of the RAM wrappers among them (125,312 bits). Note that the r1 stage also keeps a
-copy of the strength for each lane (4 x 16 x 4 = 256 bits) and the issue register one
-strength (4 x 4 = 16 bits). They hold no message or prior and are not counted. Counted,
-they would bring the total to 130,908 bits, still within the limit. Bus staging registers
-that carry a table word only in passing, the syndromes, the faults, the residuals and the
-records (the record queue and the DMA's 4,096-bit record buffer) are not counted.
+The storage table of :doc:`decoder` counts the store's arrays, the edge buffers, the
+check-node accumulators and the prior, strength and normalization tables, 128,548 bits
+against the limit of 131,072. The synthesis summary of ``make synth`` counts the arrays of
+the RAM wrappers among them (125,312 bits), and the accumulators and tables were counted
+from the RTL.
+
+A pipeline register that only carries a value from one stage to the next is logic and
+counts in the cell area of ``make synth``. These are the r1 posterior, channel term and
+scaled prior, the r2 posterior less channel term, new channel term and old message, the r3
+magnitude and sign, and the ``v2c`` that write-back looks up a cycle ahead (3,176 bits,
+listed below the storage table). The per-lane strength copies of r1 (4 x 16 x 4 = 256
+bits), the strength of the issue register (4 x 4 = 16 bits) and the r3 syndrome bits
+(4 x 16 = 64 bits) are pipeline registers as well. Bus staging registers that carry a table
+word only in passing, the syndromes, the faults, the residuals and the records (the record
+queue and the DMA's 4,096-bit record buffer) are not counted.
 
 Checkers
 --------
@@ -1061,7 +1097,7 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        twice in one layer). One write-back per read of a layer, the message written at
        the start of write-back. ``issued`` once per start and ``drained`` after
        ``issued``. No layer opens on a fold-busy round. Edge slots written only when free
-       and read only when full. The r2 update and write-back never share an accumulator.
+       and read only when full. The r3 update and write-back never share an accumulator.
        Every variable and check-row read names a bank claimed at the phase start.
    * - ``cq_chain_seq_checker``
      - ``cq_chain_seq``
