@@ -91,7 +91,7 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
-synthesize
+synthesize -stages $out_dir/stages
 
 # Netlist and reports
 write_netlist $out_dir/$top.v
