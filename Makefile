@@ -153,11 +153,12 @@ sim-verilator:
 	@test -n "$(TEST)" || { echo "sim-verilator: give TEST=name"; exit 1; }
 	@line=$$(sed -e 's/#.*$$//' dv/tests.list | awk -v name="$(TEST)" '$$1 == name'); \
 	test -n "$$line" || { echo "sim-verilator: $(TEST) is not in dv/tests.list"; exit 1; }; \
-	set -- $$line; list=$$2; top=$$3; seed=$$4; shift 4; \
+	set -- $$line; lists=$$2; top=$$3; seed=$$4; shift 4; \
 	dir=$(BUILD)/verilator/$(TEST); rm -rf $$dir; mkdir -p $$dir; ln -s $(ROOT)/dv $$dir/dv; \
+	files=""; for list in $${lists//,/ }; do files="$$files -F $(ROOT)/$$list"; done; \
 	echo "sim-verilator: build $(TEST)"; \
 	verilator --binary --timing --assert --build-jobs $(BUILD_JOBS) \
-	  --top-module $$top --Mdir $$dir/obj -o sim $(ROOT)/$(TB_WAIVERS) -F $(ROOT)/$$list > $$dir/build.log 2>&1 \
+	  --top-module $$top --Mdir $$dir/obj -o sim $(ROOT)/$(TB_WAIVERS) $$files > $$dir/build.log 2>&1 \
 	  || { tail -n 40 $$dir/build.log; echo "sim-verilator: build FAILED, log in $$dir/build.log"; exit 1; }; \
 	echo "sim-verilator: run $(TEST) with seed $$seed"; \
 	(cd $$dir && ./obj/sim +verilator+seed+$$seed "$$@") > $$dir/sim.log 2>&1; status=$$?; \

@@ -83,12 +83,56 @@ cannot tell whether a soft clear came before a pending swap took effect. ``top_c
 reads ``STATUS.swap pending`` after each clear, checks that a shadow bank word holds the
 table of that outcome, and then sets the model's active bank and pending swap to match.
 
-The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
+The same testbench runs on the reduced build, with the RTL list ``rtl/cq_rtl_reduced.f`` in
+place of ``rtl/cq_rtl.f`` on the test's line, and the
 code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
 model takes its window and span from ``cq_pkg`` and its phase offsets and sides from
 :doc:`decoder` (Layers), and it commits both sides after phase B in both builds. On the reduced
 build the latency limit of the scoreboard is still the shipped figure, so the bit-exact
 checks are what bind there.
+
+Port-level mode
+~~~~~~~~~~~~~~~
+
+When you compile the testbench with ``CQ_TB_PORT_LEVEL`` defined, which
+``dv/tb/cq_tb_ports.f`` does, it makes no hierarchical reference into ``cq_top`` and binds
+nothing into it. The test's line then names the RTL list and ``dv/tb/cq_tb_ports.f`` only,
+without ``rtl/cq_checkers.f``, so you can run the mode on any design that has the block's
+ports, a synthesized netlist included. ``top_reduced_smoke_ports`` runs it on the reduced
+build in every regression.
+
+In this mode the block is checked at its ports:
+
+* every feed-forward transfer bit for bit against the model, its latency, and the commit
+  order (each transfer stands for one commit, so a round transfer takes its round off the
+  accepted order and an aborted one counts an abort),
+* every record bit for bit against the model, taken from the W beats of each burst as the
+  burst completes, and the host's reads of the ring against the records written,
+* the burst rules of the host memory that need no record inside the block: the fixed
+  fields, ``wlast``, the strobes, the address against the issue pointer, the four limits,
+  at most four bursts in flight, no gap inside a burst and ``bready``,
+* ``RING_TAIL`` as the host reads it, against the tails that the answers gave,
+* the registers, the counters, the largest slot time, ``irq`` and the outputs in reset, as
+  in the full mode, and the port handshake assertions of ``cq_tb_port_checker``, which the
+  testbench instantiates beside the block.
+
+The following checks need a net inside the block, so the mode leaves them out:
+
+* the commit results against the model and the residual invariant, because the commit
+  port is internal. The commits still show in the transfers and the round records,
+* the records that the block holds but has not issued, so a burst that stops short of a
+  round's end is not caught, and a ring settings write with records owed may be taken or
+  refused,
+* the per-cycle comparison of the block's tail, which the host's ``RING_TAIL`` reads stand
+  in for,
+* the cover points of ``cq_cover.sv`` and the bound checkers.
+
+A test that relies on one of the following fails at once in this mode with a message that
+names what it cannot see: the window shift count (``swap_at_head``, ``flush_stop``,
+``boundary_costs``, ``clear_swap``), the soft clear's end, an error response on the record
+bus, the independent results of the ``stim`` tests, and every ring test. The mode runs
+``smoke``, ``continuous``, ``zero``, ``first_round``, ``shared_columns``,
+``back_to_back``, ``errors``, ``swap`` and ``reset``.
 
 The store, the window processor and the result DMA have unit testbenches of their own, each
 with a model of its unit written from the interface contract. The other units are covered by
@@ -294,6 +338,10 @@ of the cycles.
      - the reduced build with its own code, 20 % event rate: two experiments, back-to-back
        experiments and idle input, every input error, 400 random rounds with errors
      - bit-exact outputs, invariants, abort transfers and error records
+   * - ``top_reduced_smoke_ports``
+     - ``top_reduced_smoke`` in the port-level mode, with no checker and no reference into
+       the block
+     - bit-exact feed-forward transfers and ring records, registers and counters
    * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
        ``top_reduced_swap``, ``top_reduced_reset``
      - the shipped tests of the same names on the reduced build. Its rows are full, so

@@ -81,17 +81,24 @@ run_one() {
     echo "FAIL registry line needs a file list, a top and a seed" > "$dir/verdict"
     return
   fi
-  if [[ ! -f $root/$file_list ]]; then
-    echo "FAIL file list $file_list not found" > "$dir/verdict"
-    return
-  fi
+
+  # Join the comma-separated file lists into one
+  local part
+  : > "$dir/files.f"
+  for part in ${file_list//,/ }; do
+    if [[ ! -f $root/$part ]]; then
+      echo "FAIL file list $part not found" > "$dir/verdict"
+      return
+    fi
+    echo "-F $root/$part" >> "$dir/files.f"
+  done
 
   # Link dv/ so that input paths relative to the repository root still resolve
   ln -s "$root/dv" "$dir/dv"
 
   local start=$SECONDS
   (cd "$dir" && timeout --kill-after=10 "$test_timeout" \
-    $SIM_TEST "$root/$file_list" "$top" "$seed" "${plusargs[@]}") > "$log" 2>&1
+    $SIM_TEST "$dir/files.f" "$top" "$seed" "${plusargs[@]}") > "$log" 2>&1
   local status=$?
   local elapsed=$((SECONDS - start))
 

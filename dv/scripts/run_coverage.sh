@@ -24,13 +24,20 @@ declare -a names=() groups=()
 declare -A lines=() group_of=() group_list=() group_top=() known=()
 while read -r name file_list top seed rest; do
   [[ -z $name ]] && continue
-  if [[ -z $top || -z $seed || ! -f $root/$file_list ]]; then
+  if [[ -z $top || -z $seed ]]; then
     echo "coverage: the line of $name in ${test_list#"$root"/} names no usable file list, top and seed"
     exit 1
   fi
+  group=$top
+  for part in ${file_list//,/ }; do
+    if [[ ! -f $root/$part ]]; then
+      echo "coverage: the line of $name in ${test_list#"$root"/} names $part, which does not exist"
+      exit 1
+    fi
+    group+=__$(basename "$part" .f)
+  done
   names+=("$name")
   lines[$name]="$seed ${rest:-}"
-  group=${top}__$(basename "$file_list" .f)
   if [[ -z ${group_list[$group]+set} ]]; then
     groups+=("$group")
     group_list[$group]=$file_list
@@ -58,11 +65,13 @@ echo "coverage: ${#names[@]} tests in ${#groups[@]} builds, $jobs tests at a tim
 # minutes to compile with optimization and runs only a few times slower without it, so the
 # generated code is compiled at -O0.
 build_group() {
-  local group=$1 dir=$build/build/$1
+  local group=$1 dir=$build/build/$1 part
+  local -a files=()
   mkdir -p "$dir"
+  for part in ${group_list[$group]//,/ }; do files+=(-F "$root/$part"); done
   verilator --binary --timing --assert --coverage-line --coverage-user \
     --build-jobs "$build_jobs" -MAKEFLAGS OPT_FAST=-O0 --top-module "${group_top[$group]}" --Mdir "$dir/obj" -o sim \
-    "$waivers" -F "$root/${group_list[$group]}" > "$dir/build.log" 2>&1
+    "$waivers" "${files[@]}" > "$dir/build.log" 2>&1
 }
 
 declare -A built=()

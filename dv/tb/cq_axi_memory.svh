@@ -215,7 +215,7 @@ class cq_axi_memory;
     if (front != null && front.beats != 0 && vif.wvalid !== 1'b1) begin
       env.fail($sformatf("wvalid low after beat %0d of burst %0d", front.beats, front.number));
     end
-    if (ring_log2 < RING_SIZE_MIN) return;
+    if (ring_log2 < RING_SIZE_MIN || env.cfg.port_level) return;
     for (int i = tail_history.size() - 1; i >= 0 && i >= int'(tail_history.size()) - 3; i--) begin
       if ((tail_history[i] % ring_records()) == (longint'(env.probe.ring_tail) % ring_records())) tail_known = 1;
     end
@@ -294,8 +294,10 @@ class cq_axi_memory;
     if (count == to_end) wraps++;
     if (count == room_seen) full_ring_waits++;
 
-    // Records, the oldest buffered first
-    if (buffered.size() < burst.records) begin
+    // Records, the oldest buffered first. The port-level mode sees them first in the write data.
+    if (env.cfg.port_level) begin
+      ends_round = 1;
+    end else if (buffered.size() < burst.records) begin
       env.fail($sformatf("burst %0d of %0d records with %0d records buffered", burst.number, burst.records,
                          buffered.size()));
     end
@@ -362,6 +364,16 @@ class cq_axi_memory;
     burst.beats++;
     if (burst.beats != burst.records * RECORD_BEATS) return;
 
+    // Take the records from the write data in the port-level mode
+    if (env.cfg.port_level) begin
+      for (int r = 0; r < burst.records; r++) begin
+        cq_record_t record;
+        for (int w = 0; w < RECORD_BEATS; w++) record[AXI_DATA_W*w+:AXI_DATA_W] = burst.data[RECORD_BEATS*r+w];
+        burst.expected.push_back(record);
+        env.on_record(record);
+      end
+    end
+
     // Compare the whole burst with the records it took
     for (int r = 0; r < burst.records && r < burst.expected.size(); r++) begin
       cq_record_t record;
@@ -399,6 +411,7 @@ class cq_axi_memory;
     end
 
     if (vif.bresp != AXI_RESP_OKAY) begin
+      env.need_internal("following the records that an error response drops");
       expected_dropped += burst.records;
       foreach (flight[i]) begin
         expected_dropped += flight[i].records;
@@ -515,9 +528,18 @@ class cq_axi_memory;
   // Ring idle in the cycle that a settings write completes: 1 idle, 0 busy, 2 either, because
   // a record or an answer in that cycle or the one before leaves the order open
   function int ring_idle_at_write();
-    bit near_cross = last_cross_time != 0 && $time - last_cross_time <= period;
-    bit near_answer = last_response_time != 0 && $time - last_response_time <= period;
-    int unsigned held = buffered.size();
+    bit near_cross;
+    bit near_answer;
+    int unsigned held;
+
+    // Records inside the block are unseen in the port-level mode, so only a ring with none owed is idle
+    if (env.cfg.port_level) begin
+      if (flight.size() != 0) return 0;
+      return env.model.record_expected.size() == 0 && env.rtl_record.size() == 0 ? 1 : 2;
+    end
+    near_cross = last_cross_time != 0 && $time - last_cross_time <= period;
+    near_answer = last_response_time != 0 && $time - last_response_time <= period;
+    held = buffered.size();
     if (near_cross && held != 0) held--;
     if (flight.size() != 0 || held != 0) return near_answer && flight.size() == 0 && held == 0 ? 2 : 0;
     return (near_cross || near_answer) ? 2 : 1;

@@ -270,6 +270,9 @@ module cq_cover
 
 endmodule
 
+// Leave the block untouched in the port-level mode
+`ifndef CQ_TB_PORT_LEVEL
+
 // Watch the top from inside, with the chain and store internals taken by name
 bind cq_top cq_cover u_cover (
     .clk                 (clk),
@@ -314,3 +317,4 @@ bind cq_top cq_cover u_cover (
     .obs_commit_ready    (obs_commit_ready),
     .commit_obs_data     (commit_obs_data)
 );
+`endif

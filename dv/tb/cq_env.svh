@@ -155,14 +155,24 @@ class cq_env;
       axis.run();
       ff.drive();
       ff.watch();
-      result.watch();
       axi.drive();
       axi.watch();
       host.run();
-      watch_clear();
-      watch_shift();
     join_none
+    if (!cfg.port_level) begin
+      fork
+        result.watch();
+        watch_clear();
+        watch_shift();
+      join_none
+    end
   endtask
+
+  // Stop a check that needs a net inside the block, which the port-level mode cannot see
+  function void need_internal(string what);
+    if (!cfg.port_level) return;
+    fail($sformatf("%s reads a net inside the block, which the port-level mode does not", what));
+  endfunction
 
   task count_cycles();
     forever begin
@@ -306,6 +316,7 @@ class cq_env;
     if (addr == REG_RING_HEAD) axi.on_head_write(data);
     if (addr == REG_ERR_STATUS && data[ERR_DMA_RESPONSE]) axi.on_error_clear();
     if (addr == REG_CTRL && data[3] && !clear_requested) begin
+      need_internal("following a soft clear");
       clear_requested = 1;
       clear_request_time = $time;
       $display("[tb] %0d: soft clear requested, %0d W beats and %0d responses owed, ff_valid %b", cycle,
@@ -447,7 +458,9 @@ class cq_env;
       end
       r.ff_cycle = present_cycle;
     end
-    if (ff_from_commit.size() == 0) begin
+    if (cfg.port_level) begin
+      check_order_at_port(p);
+    end else if (ff_from_commit.size() == 0) begin
       fail($sformatf("feed-forward transfer exp %0d seq %0d with no commit before it", p.experiment, p.seq));
     end else begin
       cq_ff_payload_t expected = ff_from_commit.pop_front();
@@ -464,6 +477,10 @@ class cq_env;
     cq_record_t reference = record;
     progress();
     rtl_record.push_back(record);
+    if (cfg.port_level) begin
+      compare();
+      return;
+    end
     if (model.record_expected.size() >= rtl_record.size()) reference = model.record_expected[rtl_record.size()-1];
     axi.on_record_port(reference, probe.record_last);
     check_record_from_commit(record);
@@ -476,6 +493,7 @@ class cq_env;
     string line;
     bit [15:0] experiment, seq;
     int count = 0;
+    need_internal("comparing with independent results");
     handle = $fopen(path, "r");
     if (handle == 0) begin
       fail($sformatf("cannot open expected results %s", path));
@@ -524,6 +542,49 @@ class cq_env;
     end
   endfunction
 
+  // Take a committed round off the accepted order, with the rounds of aborted experiments before it
+  function bit take_in_order(bit [31:0] key, output cq_round r);
+    int experiment = key[31:16];
+    r = null;
+    if (!round_by_key.exists(key)) begin
+      fail($sformatf("commit of exp %0d seq %0d, which was never accepted", key[31:16], key[15:0]));
+      return 0;
+    end
+    r = round_by_key[key];
+    while (accept_order.size() != 0 && accept_order[0] != key) begin
+      bit [31:0] skipped = accept_order.pop_front();
+      int skipped_experiment = skipped[31:16];
+      if (!gen.aborted.exists(skipped_experiment)) begin
+        fail($sformatf("exp %0d seq %0d was skipped by the commits", skipped[31:16], skipped[15:0]));
+      end
+      closed[skipped_experiment] = 1;
+    end
+    if (accept_order.size() == 0) begin
+      fail($sformatf("exp %0d seq %0d committed twice", key[31:16], key[15:0]));
+      return 0;
+    end
+    void'(accept_order.pop_front());
+    if (closed.exists(experiment)) begin
+      fail($sformatf("exp %0d seq %0d committed after a round of its aborted experiment was dropped", key[31:16],
+                     key[15:0]));
+    end
+    return 1;
+  endfunction
+
+  // Commit order from the feed-forward transfers, one for each commit, in the port-level mode
+  function void check_order_at_port(cq_ff_payload_t p);
+    cq_round r;
+    if (p.aborted) begin
+      aborts_seen++;
+      return;
+    end
+    commits_valid++;
+    if (!take_in_order({p.experiment, p.seq}, r)) return;
+    if (p.final_round != r.final_round) begin
+      fail($sformatf("feed-forward final flag of %s is %0d", r.describe(), p.final_round));
+    end
+  endfunction
+
   // Residual invariant, commit order and flips, from the block's own commits
   function void check_commit(cq_commit_t c);
     cq_ff_payload_t expected_ff = '0;
@@ -551,28 +612,7 @@ class cq_env;
       cq_code_table code;
 
       // Check commit order
-      if (!round_by_key.exists(key)) begin
-        fail($sformatf("commit of exp %0d seq %0d, which was never accepted", c.experiment, c.seq));
-        return;
-      end
-      r = round_by_key[key];
-      while (accept_order.size() != 0 && accept_order[0] != key) begin
-        bit [31:0] skipped = accept_order.pop_front();
-        int skipped_experiment = skipped[31:16];
-        if (!gen.aborted.exists(skipped_experiment)) begin
-          fail($sformatf("exp %0d seq %0d was skipped by the commits", skipped[31:16], skipped[15:0]));
-        end
-        closed[skipped_experiment] = 1;
-      end
-      if (accept_order.size() == 0) begin
-        fail($sformatf("exp %0d seq %0d committed twice", c.experiment, c.seq));
-        return;
-      end
-      void'(accept_order.pop_front());
-      if (closed.exists(c.experiment)) begin
-        fail($sformatf("exp %0d seq %0d committed after a round of its aborted experiment was dropped",
-                       c.experiment, c.seq));
-      end
+      if (!take_in_order(key, r)) return;
       if (c.first_round != r.first_round || c.final_round != r.final_round) begin
         fail($sformatf("commit flags of %s are first %0d final %0d", r.describe(), c.first_round, c.final_round));
       end
@@ -694,6 +734,8 @@ class cq_env;
 
   // Bit-exact comparison with the model queues
   function void compare();
+    // Drop the model's commits in the port-level mode, which sees their transfers and records only
+    if (cfg.port_level) model.commit_expected.delete();
     while (rtl_commit.size() != 0 && model.commit_expected.size() != 0) begin
       cq_commit_t seen = rtl_commit.pop_front();
       cq_commit_t expected = model.commit_expected.pop_front();

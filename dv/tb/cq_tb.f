@@ -1,6 +1,4 @@
-// Top-level testbench, paths relative to this file
--F ../../rtl/cq_rtl.f
--F ../../rtl/cq_checkers.f
+// Top-level testbench without the RTL, paths relative to this file
 -F ../model/model.f
 +incdir+.
 cq_axis_if.sv

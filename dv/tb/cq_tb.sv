@@ -62,6 +62,44 @@ module cq_tb;
       .irq(probe_if.irq)
   );
 
+  // Check the port handshakes from outside the block
+  cq_tb_port_checker u_port_checker (
+      .clk(clk),
+      .rst_n(probe_if.rst_n),
+      .s_axis_tready(axis_if.tready),
+      .apb_psel(apb_if.psel),
+      .apb_pready(apb_if.pready),
+      .apb_pslverr(apb_if.pslverr),
+      .m_axi_awid(axi_if.awid),
+      .m_axi_awaddr(axi_if.awaddr),
+      .m_axi_awlen(axi_if.awlen),
+      .m_axi_awvalid(axi_if.awvalid),
+      .m_axi_awready(axi_if.awready),
+      .m_axi_wdata(axi_if.wdata),
+      .m_axi_wlast(axi_if.wlast),
+      .m_axi_wvalid(axi_if.wvalid),
+      .m_axi_wready(axi_if.wready),
+      .m_axi_bready(axi_if.bready),
+      .ff_valid(ff_if.valid),
+      .ff_ready(ff_if.ready),
+      .ff_payload(ff_if.payload),
+      .irq(probe_if.irq)
+  );
+
+`ifdef CQ_TB_PORT_LEVEL
+  // Tie off the internal observation points, which the port-level mode never reads
+  assign probe_if.commit_valid = 1'b0;
+  assign probe_if.commit_ready = 1'b0;
+  assign probe_if.commit_data  = '0;
+  assign probe_if.record_valid = 1'b0;
+  assign probe_if.record_ready = 1'b0;
+  assign probe_if.record_data  = '0;
+  assign probe_if.record_last  = 1'b0;
+  assign probe_if.shift_valid  = 1'b0;
+  assign probe_if.clear_active = 1'b0;
+  assign probe_if.clear_flush  = 1'b0;
+  assign probe_if.ring_tail    = '0;
+`else
   // Internal observation points
   assign probe_if.commit_valid = dut.commit_obs_valid;
   assign probe_if.commit_ready = dut.obs_commit_ready;
@@ -74,6 +112,7 @@ module cq_tb;
   assign probe_if.clear_active = dut.seq_core_clear.active;
   assign probe_if.clear_flush  = dut.seq_core_clear.flush;
   assign probe_if.ring_tail    = dut.dma_regs_status.tail;
+`endif
 
   // Run the selected test
   initial begin
@@ -83,6 +122,9 @@ module cq_tb;
     cq_ring_tests ring_tests;
     cfg = new();
     cfg.parse();
+`ifdef CQ_TB_PORT_LEVEL
+    cfg.port_level = 1;
+`endif
     env = new(cfg, probe_if, axis_if, apb_if, ff_if, axi_if);
     if (cfg.test.substr(0, 4) == "ring_") begin
       ring_tests = new(env);

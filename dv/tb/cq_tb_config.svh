@@ -28,6 +28,9 @@ class cq_tb_config;
   int          drop_h0_block = -1;
   int unsigned event_permille = 80;
 
+  // Checks at the block's ports only, set at compile time
+  bit          port_level = 0;
+
   // Result bus and host
   bit          ring_checks = 0;
   int unsigned bus_ready_percent = 70;

@@ -55,26 +55,3 @@ module cq_tb_port_checker
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wlast}))
   else $error("tb port checker: write data changed before wready");
 endmodule
-
-bind cq_top cq_tb_port_checker u_tb_port_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .s_axis_tready(s_axis_tready),
-    .apb_psel(apb_psel),
-    .apb_pready(apb_pready),
-    .apb_pslverr(apb_pslverr),
-    .m_axi_awid(m_axi_awid),
-    .m_axi_awaddr(m_axi_awaddr),
-    .m_axi_awlen(m_axi_awlen),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wdata(m_axi_wdata),
-    .m_axi_wlast(m_axi_wlast),
-    .m_axi_wvalid(m_axi_wvalid),
-    .m_axi_wready(m_axi_wready),
-    .m_axi_bready(m_axi_bready),
-    .ff_valid(ff_valid),
-    .ff_ready(ff_ready),
-    .ff_payload(ff_payload),
-    .irq(irq)
-);

@@ -21,9 +21,16 @@ class cq_tests;
     env.axis.idle_max = cfg.beat_gap;
     gen.event_permille = cfg.event_permille;
     env.start();
-    fork
-      count_shifts();
-    join_none
+    if (cfg.port_level) $display("[tb] port-level mode, the block is checked at its ports only");
+    if (cfg.port_level && !runs_at_ports(cfg.test)) begin
+      env.need_internal($sformatf("test %s", cfg.test));
+      env.finish();
+    end
+    if (!cfg.port_level) begin
+      fork
+        count_shifts();
+      join_none
+    end
     case (cfg.test)
       "smoke": smoke();
       "continuous": continuous();
@@ -46,6 +53,12 @@ class cq_tests;
     endcase
     env.finish();
   endtask
+
+  // Tests whose checks all stand at the block's ports
+  static function bit runs_at_ports(string test);
+    return test inside {"smoke", "continuous", "zero", "first_round", "shared_columns", "back_to_back", "errors",
+                        "swap", "reset"};
+  endfunction
 
   function cq_code_table code(string path);
     cq_code_table table_image = new();

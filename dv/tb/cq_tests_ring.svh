@@ -22,6 +22,10 @@ class cq_ring_tests extends cq_tests;
     cfg.ring_checks = 1;
     env.axis.idle_max = cfg.beat_gap;
     env.start();
+    if (cfg.port_level) begin
+      env.need_internal($sformatf("test %s", cfg.test));
+      env.finish();
+    end
     fork
       vary_bus();
     join_none
