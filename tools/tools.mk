@@ -40,3 +40,12 @@ EQCHECK := eqcheck
 
 # Version lines of the four tools
 TOOL_VERSIONS = for tool in gatesyn laypnr poppy eqcheck; do $$tool --version 2>&1 | head -n 1; done
+
+# Equivalence of a netlist with its RTL: $(call EQCHECK_RUN,top,file list,synthesis folder,netlist,work folder)
+# The synthesis folder holds the stages of the run that wrote the netlist.
+EQCHECK_WALL ?= 1800
+EQCHECK_RUN = EQCHECK="$(EQCHECK)" EQCHECK_WALL=$(EQCHECK_WALL) EQCHECK_THREADS=$(BUILD_JOBS) \
+	SYNTH_LIBS="$(SYNTH_LIBS)" $(TOOLS_DIR)/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+
+# One test on a netlist with the kit's cell models: $(call GATE_SIM,netlist,file list,top,seed)
+GATE_SIM = env FLOW_HOME=$(FLOW_HOME) $(TOOLS_DIR)/gate_sim.sh $(1) $(2) $(3) $(4)

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Equivalence of a netlist and its RTL
+set -uo pipefail
+
+if [[ $# -ne 5 ]]; then
+  echo "usage: eqcheck.sh TOP FILE_LIST SYNTH_FOLDER NETLIST WORK_FOLDER" >&2
+  exit 2
+fi
+top=$1
+file_list=$(realpath "$2")
+synth_dir=$(realpath "$3")
+netlist=$(realpath "$4")
+work=$5
+wall=${EQCHECK_WALL:-1800}
+threads=${EQCHECK_THREADS:-3}
+
+# Check the inputs
+for path in "$file_list" "$netlist" "$synth_dir/stages/ladder.txt"; do
+  if [[ ! -f $path ]]; then
+    echo "eqcheck: $path is missing"
+    exit 1
+  fi
+done
+if [[ -z ${SYNTH_LIBS:-} ]]; then
+  echo "eqcheck: SYNTH_LIBS is empty"
+  exit 1
+fi
+
+# Copy the inputs one folder below the working folder, since the checker refuses links
+# and inputs in the folder it runs in
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$netlist" "$work/in/net.v"
+cp -rL "$synth_dir/stages" "$work/in/stages"
+cd "$work" || exit 1
+
+# Write the reference
+echo "eqcheck: reference of $top from $file_list"
+if ! gatesyn ref --top "$top" --ignore-assertions -o in/ref.v --findings in/findings.txt \
+  -F "$file_list" > ref.log 2>&1; then
+  tail -n 20 ref.log
+  echo "eqcheck: the reference could not be written, log in $work/ref.log"
+  exit 1
+fi
+if grep -q '^stop' in/findings.txt; then
+  grep '^stop' in/findings.txt
+  echo "eqcheck: the reference was stopped"
+  exit 1
+fi
+grep -E '^(x|z|undriven|latch|full_case|parallel_case|timing) ' in/findings.txt | sed -e 's/^/eqcheck: finding: /'
+
+# Write the job. The register of the reset synchronizer that drives the clears finds no
+# partner of its own among the free registers of the reference, so the control rule is off,
+# which leaves pulses on the clock and the clears to timing.
+libraries=$(printf "'%s', " $SYNTH_LIBS)
+cat > job.yaml <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${libraries%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+controls: plain
+control_rule: off
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+budget_wall_s: $wall
+threads: $threads
+JOB
+
+# Prove, and pass on exit status 0 alone
+echo "eqcheck: proving $netlist against the reference, at most $wall s"
+start=$SECONDS
+${EQCHECK:-eqcheck} --config job.yaml > run.log 2>&1
+status=$?
+verdict=$(grep -m 1 'Verdict:' run.log | sed -e 's/^.*Verdict: //')
+echo "eqcheck: exit status $status after $((SECONDS - start)) s: ${verdict:-no verdict in the log}"
+if [[ $status -ne 0 ]]; then
+  tail -n 20 run.log
+  echo "eqcheck: FAILED, log in $work/run.log"
+  exit 1
+fi
+echo "eqcheck: $top passed"
