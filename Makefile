@@ -60,7 +60,7 @@ define step
 endef
 
 .PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab formal \
-	sim-verilator synth pnr tool-versions check-lists clean \
+	sim-verilator synth pnr eqcheck gate tool-versions check-lists clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
@@ -74,6 +74,8 @@ help:
 	@echo "make synth         synthesis at the slow corner, reports in build/synth/"
 	@echo "make pnr           layout with the stock OpenROAD flow, in build/pnr/"
 	@echo "                   (SYNTH_BUILD=reduced takes the reduced build through both)"
+	@echo "make eqcheck       each routed netlist against its RTL in the equivalence checker"
+	@echo "make gate          the synthesized reduced build in one test, started from unknown flops"
 	@echo "make lint-verible  style lint of rtl/"
 	@echo "make test-long     the long regression of dv/tests_long.list (hours)"
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
@@ -203,6 +205,42 @@ pnr: synth
 	    DESIGN_HOME=$(ROOT) NUM_CORES=$(BUILD_JOBS))
 	$(call step,pnr reports,$(BUILD)/pnr/check.log,\
 	  $(call PNR_CHECK,$(BUILD)/pnr/reports/asap7/$(TOP)/base,$(BUILD)/pnr/logs/asap7/$(TOP)/base))
+
+# Sign-off of the layouts: each routed netlist against its RTL in the equivalence checker
+PNR_NETLIST = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+
+eqcheck: $(PNR_DESIGN:%=eqcheck-%)
+	@test -n "$(PNR_DESIGN)" || { echo "eqcheck: no layout design is selected"; exit 1; }
+
+$(PNR_DESIGNS:%=eqcheck-%): eqcheck-%: check-lists
+	$(call step,eqcheck $*,$(BUILD)/eqcheck/$*.log,\
+	  $(call EQCHECK_RUN,$(PNR_TOP_$*),$(PNR_LIST_$*),$(BUILD)/pnr/$*/synth,$(call PNR_NETLIST,$*),$(BUILD)/eqcheck/$*))
+	@grep -E '^eqcheck: (exit status|finding)' $(BUILD)/eqcheck/$*.log
+
+# Sign-off of the layouts: the synthesized netlist of the reduced build in one port-level test,
+# started with every flop unknown, with the reset checker of dv/gate/ bound to it
+GATE_TEST ?= top_reduced_smoke_ports
+GATE_LIST := dv/gate/cq_gate_reduced.f
+GATE_NETLIST ?= $(BUILD)/pnr/reduced/synth/$(TOP).v
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, so the test cannot run"; exit 1; }
+	@line=$$(sed -e 's/#.*$$//' dv/tests.list | awk -v name="$(GATE_TEST)" '$$1 == name'); \
+	test -n "$$line" || { echo "gate: $(GATE_TEST) is not in dv/tests.list"; exit 1; }; \
+	set -- $$line; top=$$3; seed=$$4; shift 4; \
+	dir=$(BUILD)/gate/$(GATE_TEST); rm -rf $$dir; mkdir -p $$dir; ln -s $(ROOT)/dv $$dir/dv; \
+	echo "gate: $(GATE_TEST) on $(GATE_NETLIST:$(ROOT)/%=%) with seed $$seed"; \
+	start=$$SECONDS; \
+	(cd $$dir && timeout --kill-after=10 $(TEST_TIMEOUT) \
+	  $(call GATE_SIM,$(GATE_NETLIST),$(ROOT)/$(GATE_LIST),$$top,$$seed) "$$@") > $$dir/sim.log 2>&1; \
+	status=$$?; \
+	tail -n 20 $$dir/sim.log; \
+	if [[ $$status -eq 0 ]] && grep -q 'TEST PASSED' $$dir/sim.log && ! grep -q 'TEST FAILED' $$dir/sim.log \
+	  && grep -q 'gate reset checker: control outputs known' $$dir/sim.log; then \
+	  echo "gate: $(GATE_TEST) passed ($$((SECONDS - start)) s)"; \
+	else \
+	  echo "gate: $(GATE_TEST) FAILED (exit status $$status), log in $$dir/sim.log"; exit 1; \
+	fi
 
 tool-versions:
 	@$(TOOL_VERSIONS)
