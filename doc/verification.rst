@@ -78,7 +78,14 @@ test holds the first round at the head with ``CTRL.enable`` cleared, so that the
 the table check and the round's entry follows from the ports. When one write sets
 ``CTRL.enable`` and requests a swap, the model lets the head in before it takes the
 request, because the check is still busy at the next STATUS read. Entries behind the head
-race with the check, so the test keeps one entry queued. For the same reason the model
+race with the check, so the test keeps one entry queued. ``top_swap_at_head_backpressure``
+and ``top_swap_at_head_slot`` hold the round at the head with the chain enabled, by
+feed-forward backpressure and by the slot that the previous round started. The testbench
+watches the window shifts to confirm that the round had not entered when the check ended,
+or that it entered between the request and the end of the check. For a round that the block
+holds in this way, the testbench keeps the model from letting it in
+(``hold_model_entries()``) until the swap request, because the model would otherwise take
+the round at once. For the same reason the model
 cannot tell whether a soft clear came before a pending swap took effect. ``top_clear_swap``
 reads ``STATUS.swap pending`` after each clear, checks that a shadow bank word holds the
 table of that outcome, and then sets the model's active bank and pending swap to match.
@@ -314,6 +321,20 @@ of the cycles.
      - no shift while held, the first swap bound to the held round and the others to the
        next first round, the round seen entering while the check is busy, bit-exact outputs
        with the right table
+   * - ``top_swap_at_head_backpressure``
+     - ``ff_ready`` held low until the chain stops behind an experiment of 8 rounds, then a
+       first round queued at the head and a swap request whose check ends while the round is
+       still held, then the same hold released in the cycle after the swap request
+     - no shift while held, the first swap bound to the held round, the second round seen
+       entering while the check is busy and the swap bound to the next first round,
+       bit-exact outputs with the right table
+   * - ``top_swap_at_head_slot``
+     - an experiment of 6 rounds queued at once on an empty window with a first round behind
+       it, which waits at the head while the final round's slot runs. The swap is requested
+       at the start of that slot, and again 40 cycles before its measured end
+     - no shift before the check ends in the first case, the round seen entering while the
+       check is busy in the second, the swaps bound to the held round and to the next first
+       round, bit-exact outputs with the right table
    * - ``top_boundary_costs``
      - first rounds after the flush has stopped, at the nominal rate after a final round,
        at eight points of flush slots 1 to 6, and back-to-back experiments sent as fast as

@@ -834,6 +834,13 @@ class cq_env;
     write(REG_CTRL, {30'd0, fault_bit, enable_bit});
   endtask
 
+  // Keep the model from letting queued rounds in, for a round that the block holds at the head
+  // for a reason the model does not follow (backpressure or a running slot). The model sees
+  // the hold as CTRL.enable cleared, so the release must come before the next CTRL write.
+  function void hold_model_entries(bit hold);
+    model.ctrl_enable = hold ? 1'b0 : enable;
+  endfunction
+
   // Wait until no swap is pending, because the shadow bank refuses writes until then
   task wait_swap_applied();
     bit [31:0] status;

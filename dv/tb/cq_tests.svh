@@ -41,6 +41,8 @@ class cq_tests;
       "errors": errors();
       "swap": swap();
       "swap_at_head": swap_at_head();
+      "swap_at_head_backpressure": swap_at_head_backpressure();
+      "swap_at_head_slot": swap_at_head_slot();
       "flush_stop": flush_stop();
       "reset": reset();
       "stim": stim();
@@ -807,6 +809,222 @@ class cq_tests;
     $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
     gen.experiment_rounds(6);
     stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Cycle of the last window shift, or -1 before the first
+  function longint last_shift_cycle();
+    return env.shift_cycles.size() == 0 ? -1 : env.shift_cycles[env.shift_cycles.size()-1];
+  endfunction
+
+  // Cycle of the first shift after a cycle, or -1 when there is none yet
+  function longint shift_after_cycle(longint after);
+    foreach (env.shift_cycles[i]) if (env.shift_cycles[i] > after) return env.shift_cycles[i];
+    return -1;
+  endfunction
+
+  // Wait until the window has made no shift for some flush intervals
+  task wait_no_shift(int unsigned intervals);
+    longint quiet = longint'(intervals * FLUSH_INTERVAL);
+    do begin
+      wait_cycles(FLUSH_INTERVAL / 4);
+    end while (env.cycle - last_shift_cycle() < quiet);
+  endtask
+
+  // Request a swap, release the feed-forward port when asked, then poll the check. Returns the
+  // cycle of the request write and of the last STATUS read that shows the check busy.
+  task request_swap_polled(bit release_ff, output longint request_cycle, output longint last_busy);
+    bit [31:0] status;
+    int unsigned polls = 0;
+    env.write(REG_CTRL, {28'd0, 1'b0, 1'b1, env.fault_records, env.enable});
+    request_cycle = env.cycle;
+    if (release_ff) begin
+      env.ff.hold = 0;
+      env.progress();
+    end
+    last_busy = -1;
+    do begin
+      env.read(REG_STATUS, status);
+      polls++;
+      if (status[3]) last_busy = env.cycle;
+    end while (status[3] && polls < 2000);
+    if (last_busy < 0) env.fail("STATUS.table check busy is 0 right after the swap request");
+    if (!status[0]) begin
+      env.fail($sformatf("swap request not pending after the check, STATUS %h", status));
+      return;
+    end
+    env.pending_table = env.shadow.copy(env.shadow.name);
+    env.swap_outstanding = 1;
+    $display("[tb] %0d: swap request written in cycle %0d, check last seen busy in cycle %0d", env.cycle,
+             request_cycle, last_busy);
+  endtask
+
+  // Continue the experiment of a first round, then start one more, which takes a swap that
+  // did not bind to that round
+  task finish_experiment(int unsigned rounds_after_first, bit next_experiment);
+    for (int i = 1; i <= rounds_after_first; i++) void'(gen.next(0, i == rounds_after_first));
+    stream_rounds();
+    if (next_experiment) begin
+      $display("[tb] %0d: next experiment, which takes the swap", env.cycle);
+      gen.experiment_rounds(5);
+      stream_rounds();
+    end
+  endtask
+
+  // Common start of the swap tests with a first round held at the head for another reason
+  task start_swap_at_head(output cq_code_table table_a, output cq_code_table table_b);
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    table_a = code(cfg.code_file);
+    table_b = table_a.copy({table_a.name, " with shifts moved by 5"});
+    table_b.offset_shifts(5);
+
+    // Rounds held at the head wait longer than the latency limit allows
+    env.enforce_latency = 0;
+    apply_reset(8);
+    env.bring_up(table_a, 1);
+    gen.experiment_rounds(6);
+    stream_rounds();
+  endtask
+
+  // Stop the chain by feed-forward backpressure behind an experiment, then queue a first
+  // round, which waits at the head because no feed-forward credit is left
+  task hold_by_backpressure(bit hold_model, output cq_round head);
+    env.ff.hold = 1;
+    gen.experiment_rounds(8);
+    stream_rounds();
+    wait_no_shift(3);
+    if (env.ff_vif.valid !== 1'b1) env.fail("the chain stopped with no feed-forward transfer held");
+    env.hold_model_entries(hold_model);
+    head = gen.next(1, 0);
+    env.send_and_wait();
+    wait_cycles(20);
+    held_shifts = shift_count;
+    $display("[tb] %0d: feed-forward held, chain stopped, %s waits at the head", env.cycle, head.describe());
+  endtask
+
+  // Swap requests that meet a first round held at the head by feed-forward backpressure
+  task swap_at_head_backpressure();
+    cq_code_table table_a, table_b;
+    cq_round head;
+    bit accepted;
+    longint request_cycle, last_busy;
+    start_swap_at_head(table_a, table_b);
+
+    // The check ends while the transfers are still held, so the swap binds to the held round
+    $display("[tb] %0d: swap request with a first round held by backpressure, check first", env.cycle);
+    prepare_swap(table_b);
+    hold_by_backpressure(1, head);
+    env.hold_model_entries(0);
+    env.request_swap(1, accepted);
+    check_held();
+    bind_swap(head);
+    $display("[tb] %0d: check done with %s held at the head, so the swap binds to it", env.cycle, head.describe());
+    env.ff.hold = 0;
+    env.progress();
+    finish_experiment(5, 0);
+
+    // Release the transfers just after the request, so the round enters during the check
+    $display("[tb] %0d: swap request with a first round held by backpressure, round first", env.cycle);
+    prepare_swap(table_a);
+    hold_by_backpressure(0, head);
+    watch_entry();
+    request_swap_polled(1, request_cycle, last_busy);
+    if (entered_cycle < 0 || entered_cycle <= request_cycle || entered_cycle > last_busy) begin
+      env.fail($sformatf("held first round entered at cycle %0d, not between the request in cycle %0d and the end of the check after cycle %0d",
+                         entered_cycle, request_cycle, last_busy));
+    end
+    $display("[tb] %0d: %s entered at cycle %0d during the check, so the swap binds to the next first round",
+             env.cycle, head.describe(), entered_cycle);
+    finish_experiment(4, 1);
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Queue an experiment at once behind an empty window, followed by a first round, and wait
+  // for the shift that lets the final round in. The first round then waits at the head
+  // until the slot of that shift ends.
+  task hold_by_slot(int unsigned length, bit hold_model, output cq_round head, output longint final_shift,
+                    output longint slot_cycles);
+    longint previous;
+    cq_round last;
+    int unsigned shifts = 0;
+    wait_no_shift(2);
+    previous = last_shift_cycle();
+    gen.asap = 1;
+    gen.experiment_rounds(length);
+    last = gen.out[gen.out.size()-1];
+    env.send_all();
+    env.watchdog_on = 1;
+
+    // Queue the first round once the final round is in, with the model holding it when asked
+    while (last.accept_cycle < 0) @(negedge env.probe.clk);
+    env.hold_model_entries(hold_model);
+    head = gen.next(1, 0);
+    gen.asap = 0;
+    env.send_all();
+    final_shift = -1;
+    slot_cycles = 0;
+
+    // Count the entries, one at every shift, because the input is queued ahead
+    while (shifts < length) begin
+      @(negedge env.probe.clk);
+      if (shift_after_cycle(previous) < 0) continue;
+      slot_cycles = shift_after_cycle(previous) - previous;
+      previous = shift_after_cycle(previous);
+      shifts++;
+    end
+    final_shift = previous;
+    if (head.accept_cycle < 0 || head.accept_cycle > final_shift) begin
+      env.fail($sformatf("%s was not queued when the final round entered at cycle %0d", head.describe(),
+                         final_shift));
+    end
+    $display("[tb] %0d: final round entered at cycle %0d after a slot of %0d cycles, %s waits at the head",
+             env.cycle, final_shift, slot_cycles, head.describe());
+  endtask
+
+  // Swap requests that meet a first round held at the head by the slot in progress
+  task swap_at_head_slot();
+    cq_code_table table_a, table_b;
+    cq_round head;
+    longint final_shift, slot_cycles, request_cycle, last_busy, entry;
+    int unsigned margin = 40;
+    start_swap_at_head(table_a, table_b);
+
+    // Request at the start of the slot, so the check ends before the slot does
+    $display("[tb] %0d: swap request at the start of a slot with a first round at the head, check first",
+             env.cycle);
+    prepare_swap(table_b);
+    hold_by_slot(6, 1, head, final_shift, slot_cycles);
+    env.hold_model_entries(0);
+    request_swap_polled(0, request_cycle, last_busy);
+    entry = shift_after_cycle(final_shift);
+    if (entry >= 0 && entry <= last_busy + 1) begin
+      env.fail($sformatf("a shift in cycle %0d came before the check ended after cycle %0d", entry, last_busy));
+    end
+    bind_swap(head);
+    $display("[tb] %0d: check done before the slot from cycle %0d ended, so the swap binds to %s", env.cycle,
+             final_shift, head.describe());
+    finish_experiment(5, 0);
+
+    // Request near the end of the slot, so the round enters during the check
+    $display("[tb] %0d: swap request near the end of a slot with a first round at the head, round first",
+             env.cycle);
+    prepare_swap(table_a);
+    hold_by_slot(6, 0, head, final_shift, slot_cycles);
+    if (slot_cycles <= margin) env.fail($sformatf("a slot of %0d cycles leaves no room for the request", slot_cycles));
+    while (env.cycle < final_shift + slot_cycles - margin) @(negedge env.probe.clk);
+    request_swap_polled(0, request_cycle, last_busy);
+    entry = shift_after_cycle(final_shift);
+    if (entry < 0 || entry <= request_cycle || entry > last_busy) begin
+      env.fail($sformatf("held first round entered at cycle %0d, not between the request in cycle %0d and the end of the check after cycle %0d",
+                         entry, request_cycle, last_busy));
+    end
+    $display("[tb] %0d: %s entered at cycle %0d during the check, so the swap binds to the next first round",
+             env.cycle, head.describe(), entry);
+    finish_experiment(4, 1);
     env.drain();
     env.finish_checks();
   endtask
