@@ -23,7 +23,7 @@ BUILD_JOBS ?= 3
 TESTS ?=
 TEST ?=
 TEST_TIMEOUT ?= 900
-LONG_TIMEOUT ?= 36000
+LONG_TIMEOUT ?= 1800
 MUTANT_UNITS ?= store window_proc result_dma
 
 # Modules that synthesis lint keeps as black boxes
@@ -75,7 +75,7 @@ help:
 	@echo "make pnr           layout with the stock OpenROAD flow, in build/pnr/"
 	@echo "                   (SYNTH_BUILD=reduced takes the reduced build through both)"
 	@echo "make lint-verible  style lint of rtl/"
-	@echo "make test-long     the long regression of dv/tests_long.list (hours)"
+	@echo "make test-long     the long regression of dv/tests_long.list, run in CI as well"
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
 	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
 	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store, window_proc and result_dma)"

@@ -371,7 +371,8 @@ of the cycles.
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
 with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
-by up to 300 cycles.
+by up to 300 cycles. It is the only run of use case 1 at full length, so CI runs it after
+the other targets, with a time-out of 1,800 seconds (``LONG_TIMEOUT``).
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
 NumPy models on 2,000 experiments of 16 rounds.
 
