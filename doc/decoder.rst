@@ -106,8 +106,7 @@ Each side has one table of circulants, organized by block row. Row ``b`` holds u
 ``LAYER_MAX`` entries in issue order ``j = 0, 1, ...``. An entry has a coupling index
 ``k`` (0, 1 or 2, selecting H0, H1 or H2), a column block ``c`` and a shift ``s``. Check
 ``t`` of the row is connected to variable ``(t + s) mod CIRC`` of column block ``c`` in
-the round that is ``k`` rounds older than the check's round. Each row also has a
-write-back order, which is a permutation of its entries and does not change the result.
+the round that is ``k`` rounds older than the check's round.
 
 The observable matrix holds, per side, ``NUM_OBS`` rows of 160 bits over the data
 variables. Priors are given per class. Each column block has a 2-bit class, shared by both

@@ -137,7 +137,8 @@ covers it. Test names are those of ``dv/tests.list``.
      - A table with two entries on one column in one row, or a write-back order that is not
        a permutation, hangs the scoreboard.
      - High
-     - The table check refuses both.
+     - The table check refuses two entries on one column. The table no longer holds a
+       write-back order, because the processors rank the write-backs themselves.
      - ``top_swap`` (six kinds of refused table)
    * - S6
      - In the reduced build side Z is committed before its last update, because the span

@@ -444,9 +444,6 @@ used. The others read 0 and ignore writes.
      - column block, 0 to 9 data, 10 to 14 measurement
    * - 9:8
      - coupling index ``k``, selecting H0, H1 or H2
-   * - 19:16
-     - write-back position of this entry in its row, checked but without effect on the
-       result or the timing
    * - 31
      - valid
 
@@ -462,11 +459,10 @@ shadow bank while ``STATUS.table check busy`` is set, which is from the cycle af
 write until the outcome is known, so the first STATUS read after the request shows it. It refuses the bank and sets
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
 48 valid entries on one side, a coupling index above 2, a column block outside
-``CODE_DIM``, two entries with the same coupling index and column block, or write-back
-positions that are not a permutation of 0 to count minus 1. The order of the entries in a
-row and their write-back positions are not refused. They never change the result, and the
-processors choose their own write-back order, so the order changes the slot time by a few
-cycles only. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
+``CODE_DIM``, or two entries with the same coupling index and column block. The order of
+the entries in a row is not refused. It never changes the result, and the processors
+choose their own write-back order, so the order changes the slot time by a few cycles
+only. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.
 

@@ -179,8 +179,8 @@ a clear is busy, and STATUS shows the clear busy from that pulse on. A ring sett
 tested against ``STATUS.ring idle`` in its completing cycle, because a record can reach the
 DMA between the decode and the completion. The counters add increments of up to 17 (the
 DMA's dropped count) to their low half. The table check walks the shadow bank one entry a cycle, 100
-cycles for both sides, and also builds each row's count and write-back permutation
-(``check_order_q``), which become active at the swap.
+cycles for both sides, and also counts the entries of each row (``check_count_q``), which
+become active at the swap.
 
 .. list-table::
    :header-rows: 1
@@ -191,12 +191,12 @@ cycles for both sides, and also builds each row's count and write-back permutati
      - Bits
      - Reset
    * - Circulant tables, shadow and active
-     - 2 x 100 x 15
-     - 3,000
+     - 2 x 100 x 11
+     - 2,200
      - yes
-   * - Row counts and write-back orders, checked and active
-     - 2 x 10 x 44
-     - 880
+   * - Row counts, checked and active
+     - 2 x 10 x 4
+     - 80
      - yes
    * - Scalar settings (dimensions, norm, classes, priors, strengths), two banks
      - 2 x 161
@@ -492,9 +492,8 @@ one before. A layer runs without a stall when at least three of its entries are 
 with the previous layer, so that they fill the cycles before the first shared word is
 written, and the previous layer writes the shared words back first.
 
-The processor chooses the write-back order itself, so the table's write-back positions
-change neither the result nor the slot time. Write-back rank is by coupling index and then
-column block. The coupling order is ascending, and descending when the next layer of the
+The processor chooses the write-back order itself. Write-back rank is by coupling index and
+then column block. The coupling order is ascending, and descending when the next layer of the
 walk sits at a higher position (offset 0 of either phase in the shipped build), because
 that layer shares the words of the previous layer's highest coupling. Issue takes the lowest
 entry whose word is written back, so the entry order of a row still moves the slot time by a
@@ -514,7 +513,7 @@ few cycles.
    * - ten random codes at the largest limits, reference order
      - ``top_random_02`` to ``top_random_20``, even numbers
      - 306 to 309 cycles
-   * - ten random codes at the largest limits, shuffled rows and write-back positions
+   * - ten random codes at the largest limits, shuffled rows
      - ``top_random_01`` to ``top_random_19``, odd numbers
      - 306 to 316 cycles
 

@@ -174,7 +174,7 @@ of the cycles.
    * - ``top_random_01`` to ``top_random_20``
      - 40 rounds on each of 20 random legal codes at the largest limits (48 circulants a
        side, nonzero H2), drawn by ``dv/scripts/cq_codes.py --random``, the odd ones with
-       shuffled issue and write-back orders
+       shuffled issue orders
      - bit-exact outputs, and every slot time at most 320 cycles
    * - ``top_back_to_back``
      - back-to-back experiments at the nominal rate with jitter and after idle gaps

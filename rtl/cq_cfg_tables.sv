@@ -35,7 +35,6 @@ module cq_cfg_tables
   // One circulant entry as the window holds it, before range checks
   typedef struct packed {
     logic valid;
-    logic [RAW_FIELD_W-1:0] writeback;
     logic [COUPLING_W-1:0] coupling;
     logic [RAW_FIELD_W-1:0] col_block;
     logic [RAW_FIELD_W-1:0] shift;
@@ -52,13 +51,8 @@ module cq_cfg_tables
     logic [STRENGTH_ENTRIES-1:0][STRENGTH_W-1:0] strength;
   } cq_scalar_bank_t;
 
-  // Row figures computed by the check
-  typedef struct packed {
-    logic [COUNT_W-1:0] count;
-    logic [LAYER_MAX-1:0][ENTRY_W-1:0] writeback_entry;
-  } cq_row_order_t;
-
-  typedef cq_row_order_t [NUM_SIDES-1:0][BLOCK_ROWS-1:0] cq_order_table_t;
+  // Entry count of every row, computed by the check
+  typedef logic [NUM_SIDES-1:0][BLOCK_ROWS-1:0][COUNT_W-1:0] cq_count_table_t;
 
   typedef enum logic [1:0] {
     CHECK_IDLE,
@@ -71,8 +65,8 @@ module cq_cfg_tables
   cq_scalar_bank_t active_scalar_q;
   cq_raw_table_t shadow_table_q;
   cq_raw_table_t active_table_q;
-  cq_order_table_t active_order_q;
-  cq_order_table_t check_order_q;
+  cq_count_table_t active_count_q;
+  cq_count_table_t check_count_q;
   logic active_obs_bank_q;
 
 
@@ -121,16 +115,9 @@ module cq_cfg_tables
   logic [COUNT_W-1:0] row_count_q;
   logic [COUNT_W-1:0] row_count_next;
   logic [NUM_MATRICES-1:0][COL_BLOCKS-1:0] row_pair_seen_q;
-  logic [LAYER_MAX-1:0] row_writeback_seen_q;
-  logic [LAYER_MAX-1:0] row_writeback_seen_next;
-  logic [LAYER_MAX-1:0][ENTRY_W-1:0] row_writeback_q;
-  logic [LAYER_MAX-1:0][ENTRY_W-1:0] row_writeback_next;
-  logic [LAYER_MAX-1:0] row_count_mask;
   logic col_block_bad;
   logic pair_repeat;
-  logic writeback_repeat;
   logic entry_bad;
-  logic row_order_bad;
   logic swap_now;
 
   // Observable arrays
@@ -207,8 +194,7 @@ module cq_cfg_tables
           access_rdata[3:0] = circ_read_entry.shift;
           access_rdata[7:4] = circ_read_entry.col_block;
           access_rdata[9:8] = circ_read_entry.coupling;
-          access_rdata[19:16] = circ_read_entry.writeback;
-          access_rdata[31] = circ_read_entry.valid;
+          access_rdata[31]  = circ_read_entry.valid;
         end else if (obs_used) begin
           access_rdata = obs_shadow_word;
         end
@@ -260,7 +246,6 @@ module cq_cfg_tables
     write_entry.shift = table_wdata_q[3:0];
     write_entry.col_block = table_wdata_q[7:4];
     write_entry.coupling = table_wdata_q[9:8];
-    write_entry.writeback = table_wdata_q[19:16];
     write_entry.valid = table_wdata_q[31];
   end
 
@@ -275,14 +260,14 @@ module cq_cfg_tables
       active_scalar_q.norm <= NORM_W'(NORM_RESET);
       shadow_table_q <= '0;
       active_table_q <= '0;
-      active_order_q <= '0;
+      active_count_q <= '0;
       active_obs_bank_q <= 1'b0;
     end else if (swap_now) begin
       shadow_scalar_q <= active_scalar_q;
       active_scalar_q <= shadow_scalar_q;
       shadow_table_q <= active_table_q;
       active_table_q <= shadow_table_q;
-      active_order_q <= check_order_q;
+      active_count_q <= check_count_q;
       active_obs_bank_q <= !active_obs_bank_q;
     end else if (table_write_q) begin
       unique casez (table_addr_q[APB_ADDR_W-1:2])
@@ -423,34 +408,12 @@ module cq_cfg_tables
     end
   end
 
-  always_comb begin
-    writeback_repeat = 1'b0;
-    row_writeback_seen_next = row_writeback_seen_q;
-    row_writeback_next = row_writeback_q;
-    for (int unsigned position = 0; position < LAYER_MAX; position++) begin
-      if (walk_entry.valid && walk_entry.writeback == RAW_FIELD_W'(position)) begin
-        writeback_repeat = row_writeback_seen_q[position];
-        row_writeback_seen_next[position] = 1'b1;
-        row_writeback_next[position] = walk_entry_q;
-      end
-    end
-  end
-
   assign row_count_next = row_count_q + COUNT_W'(walk_entry.valid);
-  always_comb begin
-    for (int unsigned position = 0; position < LAYER_MAX; position++) begin
-      row_count_mask[position] = (row_count_next > COUNT_W'(position));
-    end
-  end
 
   assign entry_bad = walk_entry.valid && (row_invalid_seen_q ||
       (walk_entry.coupling > COUPLING_W'(COUPLING)) || col_block_bad ||
       ({1'b0, walk_entry.shift} >= 5'(CIRC)) || pair_repeat ||
-      ({1'b0, walk_entry.writeback} >= 5'(LAYER_MAX)) || writeback_repeat ||
       (side_count_q >= SIDE_COUNT_W'(SIDE_CIRC_MAX)));
-
-  // Write-back positions must cover 0 to count-1 exactly once
-  assign row_order_bad = walk_row_end && (row_writeback_seen_next != row_count_mask);
 
   // Register the request first, because the walk start fans out to every accumulator
   assign check_start = check_request_q && (check_state_q == CHECK_IDLE);
@@ -468,9 +431,7 @@ module cq_cfg_tables
       row_invalid_seen_q <= 1'b0;
       row_count_q <= '0;
       row_pair_seen_q <= '0;
-      row_writeback_seen_q <= '0;
-      row_writeback_q <= '0;
-      check_order_q <= '0;
+      check_count_q <= '0;
     end else begin
       check_request_q <= (regs_cfg_swap_req && (check_state_q == CHECK_IDLE)) ||
           (check_request_q && !check_start);
@@ -486,12 +447,10 @@ module cq_cfg_tables
             row_invalid_seen_q <= 1'b0;
             row_count_q <= '0;
             row_pair_seen_q <= '0;
-            row_writeback_seen_q <= '0;
-            row_writeback_q <= '0;
           end
         end
         CHECK_WALK: begin
-          check_error_q <= check_error_q || entry_bad || row_order_bad;
+          check_error_q <= check_error_q || entry_bad;
           if (walk_entry.valid) begin
             side_count_q <= side_count_q + SIDE_COUNT_W'(1);
             for (int unsigned coupling = 0; coupling < NUM_MATRICES; coupling++) begin
@@ -505,20 +464,15 @@ module cq_cfg_tables
           end else begin
             row_invalid_seen_q <= 1'b1;
           end
-          row_count_q <= row_count_next;
-          row_writeback_seen_q <= row_writeback_seen_next;
-          row_writeback_q <= row_writeback_next;
+          row_count_q  <= row_count_next;
           walk_entry_q <= walk_entry_q + WALK_ENTRY_W'(1);
           if (walk_row_end) begin
-            check_order_q[walk_side_q][walk_row_q].count <= row_count_next;
-            check_order_q[walk_side_q][walk_row_q].writeback_entry <= row_writeback_next;
+            check_count_q[walk_side_q][walk_row_q] <= row_count_next;
             walk_entry_q <= '0;
             walk_row_q <= walk_row_q + ROW_W'(1);
             row_invalid_seen_q <= 1'b0;
             row_count_q <= '0;
             row_pair_seen_q <= '0;
-            row_writeback_seen_q <= '0;
-            row_writeback_q <= '0;
           end
           if (walk_side_end) begin
             walk_row_q   <= '0;
@@ -526,8 +480,7 @@ module cq_cfg_tables
             side_count_q <= '0;
           end
           if (check_last) begin
-            check_state_q <= (check_error_q || entry_bad || row_order_bad) ? CHECK_IDLE :
-                CHECK_PENDING;
+            check_state_q <= (check_error_q || entry_bad) ? CHECK_IDLE : CHECK_PENDING;
           end
         end
         CHECK_PENDING: begin
@@ -546,7 +499,7 @@ module cq_cfg_tables
       check_refused_q <= 1'b0;
     end else begin
       check_refused_q <= (check_state_q == CHECK_WALK) && check_last &&
-          (check_error_q || entry_bad || row_order_bad);
+          (check_error_q || entry_bad);
     end
   end
 
@@ -564,8 +517,7 @@ module cq_cfg_tables
     cfg_core_active.prior_value = active_scalar_q.prior_value;
     for (int unsigned side = 0; side < NUM_SIDES; side++) begin
       for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
-        cfg_core_active.row[side][row].count = active_order_q[side][row].count;
-        cfg_core_active.row[side][row].writeback_entry = active_order_q[side][row].writeback_entry;
+        cfg_core_active.row[side][row].count = active_count_q[side][row];
         for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
           cfg_core_active.row[side][row].entry[entry].valid =
               active_table_q[side][row][entry].valid;

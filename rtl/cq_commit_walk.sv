@@ -66,15 +66,13 @@ module cq_commit_walk
   logic           [      CIRC-1:0] fold_mask_q;
 
   // Only the circulant lists are walked
-  always_comb begin
-    unused_cfg = ^{cfg_commit_active.prior_value, cfg_commit_active.prior_class,
-                   cfg_commit_active.strength, cfg_commit_active.norm, cfg_commit_active.code_dim};
-    for (int side = 0; side < NUM_SIDES; side++) begin
-      for (int row = 0; row < BLOCK_ROWS; row++) begin
-        unused_cfg = unused_cfg ^ (^cfg_commit_active.row[side][row].writeback_entry);
-      end
-    end
-  end
+  assign unused_cfg = ^{
+    cfg_commit_active.prior_value,
+    cfg_commit_active.prior_class,
+    cfg_commit_active.strength,
+    cfg_commit_active.norm,
+    cfg_commit_active.code_dim
+  };
 
   // Walk the active rows of one side in table order
   assign entry_index = entry_q[ENTRY_W-1:0];

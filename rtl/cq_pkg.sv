@@ -215,10 +215,9 @@ package cq_pkg;
     logic [SHIFT_W-1:0] shift;
   } cq_circ_entry_t;
 
-  // One block row of one side: entries in issue order and the write-back permutation
+  // One block row of one side: the entry count and the entries in issue order
   typedef struct packed {
     logic [COUNT_W-1:0] count;
-    logic [LAYER_MAX-1:0][ENTRY_W-1:0] writeback_entry;
     cq_circ_entry_t [LAYER_MAX-1:0] entry;
   } cq_row_table_t;
 

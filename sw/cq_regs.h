@@ -85,10 +85,9 @@ enum cq_counter {
 };
 
 /* Circulant window entry */
-#define CQ_CIRC_ENTRY(shift, col_block, coupling, wb_pos) \
+#define CQ_CIRC_ENTRY(shift, col_block, coupling) \
   (((uint32_t)(shift) & 0xFu) | (((uint32_t)(col_block) & 0xFu) << 4) | \
-   (((uint32_t)(coupling) & 0x3u) << 8) | (((uint32_t)(wb_pos) & 0xFu) << 16) | \
-   (1u << 31))
+   (((uint32_t)(coupling) & 0x3u) << 8) | (1u << 31))
 
 /* Record types and header fields */
 #define CQ_RECORD_ROUND        1u

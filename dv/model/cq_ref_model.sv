@@ -17,7 +17,7 @@ class cq_ref_model;
   localparam int ObsWindowRows = 16;
   localparam int ObsWords = (DATA_VARS + 31) / 32;
   localparam int NumCounters = 11;
-  localparam bit [31:0] CircFieldMask = 32'h800F_03FF;
+  localparam bit [31:0] CircFieldMask = 32'h8000_03FF;
   localparam bit [31:0] CodeDimMask = 32'h1F07_0F07;
   localparam bit [31:0] PriorValueMask = 32'h3F3F_3F3F;
 
@@ -64,7 +64,6 @@ class cq_ref_model;
   int tab_coupling[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
   int tab_block[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
   int tab_shift[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
-  int tab_writeback[NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
   int tab_norm;
   int tab_prior[NUM_SIDES][COL_BLOCKS];
   int tab_strength[STRENGTH_ENTRIES];
@@ -437,7 +436,6 @@ class cq_ref_model;
       for (int row = 0; row < BLOCK_ROWS; row++) begin
         bit seen_invalid = 0;
         int count = 0;
-        bit [LAYER_MAX-1:0] position_used = '0;
         for (int entry = 0; entry < LAYER_MAX; entry++) begin
           bit [31:0] word = circ_word[shadow][side][row][entry];
           int coupling = int'(word[9:8]);
@@ -462,15 +460,6 @@ class cq_ref_model;
           end
           count++;
         end
-
-        // Require a write-back permutation
-        for (int entry = 0; entry < count; entry++) begin
-          int position = int'(circ_word[shadow][side][row][entry][19:16]);
-          if (position >= count || position_used[position]) begin
-            return 0;
-          end
-          position_used[position] = 1;
-        end
         side_total += count;
       end
       if (side_total > SIDE_CIRC_MAX) begin
@@ -494,15 +483,11 @@ class cq_ref_model;
           tab_coupling[side][row][entry] = int'(word[9:8]);
           tab_block[side][row][entry] = int'(word[7:4]);
           tab_shift[side][row][entry] = int'(word[3:0]) % CIRC;
-          tab_writeback[side][row][entry] = 0;
           if (word[31] && count == entry) begin
             count++;
           end
         end
         tab_count[side][row] = count;
-        for (int entry = 0; entry < count; entry++) begin
-          tab_writeback[side][row][int'(circ_word[bank][side][row][entry][19:16])] = entry;
-        end
       end
       for (int obs = 0; obs < NUM_OBS; obs++) begin
         for (int v = 0; v < DATA_VARS; v++) begin
@@ -877,9 +862,8 @@ class cq_ref_model;
     end
     row_fresh[side][check_slot][row] = 0;
 
-    // Write back in the table's order
-    for (int order = 0; order < count; order++) begin
-      int entry = tab_writeback[side][row][order];
+    // Write back in entry order, which gives the same words as any other order
+    for (int entry = 0; entry < count; entry++) begin
       int var_slot;
       int base;
       int shift;

@@ -333,8 +333,8 @@ module tb_model;
     void'(load_apb({case_dir, "/small.apb"}));
     model.apb_write(REG_CIRC_BASE + 16'h4, 32'hFFFF_FFFF);
     value = model.apb_read_expect(REG_CIRC_BASE + 16'h4, known);
-    expect_equal("table word field mask", {known, value}, {1'b1, 32'h800F_03FF});
-    model.apb_write(REG_CIRC_BASE + 16'h4, 32'h8001_0032);
+    expect_equal("table word field mask", {known, value}, {1'b1, 32'h8000_03FF});
+    model.apb_write(REG_CIRC_BASE + 16'h4, 32'h8000_0032);
     value = model.apb_read_expect(REG_CIRC_BASE + 16'h28, known);
     expect_equal("entry 10 reads zero", {known, value}, {1'b1, 32'h0});
     model.apb_write(REG_CIRC_BASE + 16'h28, 32'h8000_0001);
@@ -346,20 +346,20 @@ module tb_model;
 
     // Refuse a layer that repeats a matrix and column block
     value = model.apb_read_expect(REG_CIRC_BASE, known);
-    model.apb_write(REG_CIRC_BASE + 16'h24, value | 32'h0009_0000);
+    model.apb_write(REG_CIRC_BASE + 16'h24, value);
     model.apb_write(REG_CTRL, 32'h5);
     expect_equal("repeated block refused",
                  {model.swap_pending, model.errors_seen[ERR_TABLE_REFUSED]}, 2'b01);
     model.apb_write(REG_CIRC_BASE + 16'h24, 32'h0);
 
-    // Refuse a write-back order that is not a permutation
-    value = model.apb_read_expect(REG_CIRC_BASE + 16'h4, known);
-    model.apb_write(REG_CIRC_BASE + 16'h4, value & 32'hFFF0_FFFF);
+    // Refuse a valid entry after an invalid one
+    value = model.apb_read_expect(REG_CIRC_BASE, known);
+    model.apb_write(REG_CIRC_BASE, value & 32'h7FFF_FFFF);
     model.errors_seen = '0;
     model.apb_write(REG_CTRL, 32'h5);
-    expect_equal("write-back order refused",
+    expect_equal("entry after a gap refused",
                  {model.swap_pending, model.errors_seen[ERR_TABLE_REFUSED]}, 2'b01);
-    model.apb_write(REG_CIRC_BASE + 16'h4, value);
+    model.apb_write(REG_CIRC_BASE, value);
 
     // Drop table writes while a swap waits
     model.errors_seen = '0;

@@ -56,8 +56,8 @@ column. Every side then has 38 data and 10 measurement circulants, 48 in
 all, with 8 data and 2 measurement circulants in at least one block row. A
 draw is taken again from the same seed when H2 stays empty or k falls
 outside 1 to 16. Codes with an even seed keep the reference order. Codes
-with an odd seed shuffle the issue order and the write-back order of every
-row, which the table check also accepts.
+with an odd seed shuffle the issue order of every row, which the table check
+also accepts.
 
 Usage: cq_codes.py [--output DIR] [--reduced | --random]
 """
@@ -240,13 +240,13 @@ def build_code(name, builder, strength, title, shuffle=None, strict=True):
     print("code {}: {} block rows, {} data and {} measurement column blocks".format(
         name, block_rows, data_blocks, meas_blocks))
 
-    # Shuffle the issue order and draw a write-back order when asked
-    writeback = [[list(range(len(entries))) for entries in rows] for rows in (rows_x, rows_z)]
+    # Shuffle the issue order when asked. Each row also draws one unused permutation, so that
+    # the shuffled random codes keep the draws that they were first written with.
     if shuffle is not None:
-        for side, rows in enumerate((rows_x, rows_z)):
-            for row, entries in enumerate(rows):
+        for rows in (rows_x, rows_z):
+            for entries in rows:
                 shuffle.shuffle(entries)
-                writeback[side][row] = [int(position) for position in shuffle.permutation(len(entries))]
+                shuffle.permutation(len(entries))
 
     # Check the table limits
     totals = [check_limits(name, rows, data_blocks, meas_blocks, shuffle is None) for rows in (rows_x, rows_z)]
@@ -311,9 +311,6 @@ def build_code(name, builder, strength, title, shuffle=None, strict=True):
         "obs_x": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_x],
         "obs_z": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_z],
     }
-    if shuffle is not None:
-        code["writeback_x"] = writeback[0]
-        code["writeback_z"] = writeback[1]
     return code
 
 
@@ -346,13 +343,11 @@ def register_writes(code):
     for side, key in enumerate(("rows_x", "rows_z")):
         for row in range(common.BLOCK_ROWS):
             entries = code[key][row] if row < code["block_rows"] else []
-            orders = code.get("writeback_" + key[-1])
             for index in range(common.LAYER_MAX):
                 word_index = (side * 8 + row) * 16 + index
                 if index < len(entries):
                     coupling, block, shift = entries[index]
-                    position = orders[row][index] if orders else index
-                    data = shift | (block << 4) | (coupling << 8) | (position << 16) | (1 << 31)
+                    data = shift | (block << 4) | (coupling << 8) | (1 << 31)
                 else:
                     data = 0
                 note = "{} block row {}".format(common.SIDE_NAMES[side], row)
@@ -400,7 +395,7 @@ def random_codes(output):
     for seed in RANDOM_SEEDS:
         name = "random_{:02d}".format(seed)
         rng = np.random.default_rng(seed)
-        order = "reference order" if seed % 2 == 0 else "shuffled issue and write-back order"
+        order = "reference order" if seed % 2 == 0 else "shuffled issue order"
         for attempt in range(100):
             blocks = random_blocks(rng)
             if blocks is None or not any(term[1] == 2 for terms in blocks[2].values() for term in terms):

@@ -180,7 +180,7 @@ class cq_code_table;
     return 0;
   endfunction
 
-  // Reverse issue and write-back order of every row
+  // Reverse the issue order of every row
   // Entries with the highest coupling index are read first and written back last, so
   // consecutive layers of a processor meet on shared columns as early as possible.
   function void worst_order();
@@ -194,7 +194,6 @@ class cq_code_table;
         for (int e = 0; e < LAYER_MAX; e++) begin
           if (e < valid_entries.size()) begin
             circ_word[s][b][e] = valid_entries[e];
-            circ_word[s][b][e][19:16] = 4'(e);
           end else begin
             circ_word[s][b][e] = 0;
           end
@@ -203,21 +202,15 @@ class cq_code_table;
     end
   endfunction
 
-  // Remove entries from a row and close the gaps, keeping issue and write-back order
+  // Remove entries from a row and close the gaps, keeping the issue order
   function void drop_entries(int side, int row, bit drop[LAYER_MAX]);
     bit [31:0] kept[$];
-    int unsigned writeback[$];
-    int unsigned rank;
     for (int e = 0; e < LAYER_MAX; e++) begin
       if (circ_word[side][row][e][31] && !drop[e]) kept.push_back(circ_word[side][row][e]);
     end
-    foreach (kept[i]) writeback.push_back(kept[i][19:16]);
     for (int e = 0; e < LAYER_MAX; e++) begin
       if (e < kept.size()) begin
-        rank = 0;
-        foreach (writeback[i]) if (writeback[i] < writeback[e]) rank++;
         circ_word[side][row][e] = kept[e];
-        circ_word[side][row][e][19:16] = 4'(rank);
       end else begin
         circ_word[side][row][e] = 0;
       end

@@ -496,24 +496,12 @@ class cq_tests;
         broken.circ_word[SIDE_X][2%BLOCK_ROWS][0][9:8] = 2'd3;
       end
       2: begin
-        broken = good.copy("write-back position used twice");
-        broken.circ_word[SIDE_X][3%BLOCK_ROWS][1][19:16] = broken.circ_word[SIDE_X][3%BLOCK_ROWS][0][19:16];
+        broken = good.copy("data column block beyond CODE_DIM");
+        broken.scalar[0][11:8] = broken.scalar[0][11:8] - 4'd1;
       end
       3: begin
-        int unsigned rank;
         broken = good.copy("valid entry after an invalid one");
         broken.circ_word[SIDE_X][0][1][31] = 0;
-        for (int e = 0; e < LAYER_MAX; e++) begin
-          if (!broken.circ_word[SIDE_X][0][e][31]) continue;
-          rank = 0;
-          for (int o = 0; o < LAYER_MAX; o++) begin
-            if (broken.circ_word[SIDE_X][0][o][31] &&
-                broken.circ_word[SIDE_X][0][o][19:16] < good.circ_word[SIDE_X][0][e][19:16]) begin
-              rank++;
-            end
-          end
-          broken.circ_word[SIDE_X][0][e][19:16] = 4'(rank);
-        end
       end
       4: begin
         broken = good.copy("column block 15");
@@ -521,7 +509,7 @@ class cq_tests;
       end
       default: begin
         broken = good.copy("one entry over the side limit");
-        broken.circ_word[SIDE_Z][row][count] = 32'h8000_0000 | (32'(count) << 16) | (32'd2 << 8);
+        broken.circ_word[SIDE_Z][row][count] = 32'h8000_0000 | (32'd2 << 8);
         for (int c = 0; c < DATA_BLOCKS; c++) begin
           bit used = 0;
           for (int e = 0; e < count; e++) begin

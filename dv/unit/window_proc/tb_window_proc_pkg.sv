@@ -387,7 +387,6 @@ package tb_window_proc_pkg;
       for (int row = 0; row < BLOCK_ROWS; row++) begin
         int count;
         int keys  [$];
-        int order [$];
         cfg.row[side][row] = '0;
         count = (row < sizes.size()) ? sizes[row] : 0;
         while (keys.size() < count) begin
@@ -403,11 +402,6 @@ package tb_window_proc_pkg;
           cfg.row[side][row].entry[j].coupling = COUPLING_W'(keys[j] / COL_BLOCKS);
           cfg.row[side][row].entry[j].col_block = CB_W'(keys[j] % COL_BLOCKS);
           cfg.row[side][row].entry[j].shift = SHIFT_W'($urandom_range(CIRC - 1, 0));
-          order.push_back(j);
-        end
-        if (!sorted) order.shuffle();
-        for (int m = 0; m < count; m++) begin
-          cfg.row[side][row].writeback_entry[m] = ENTRY_W'(order[m]);
         end
         cfg.row[side][row].count = COUNT_W'(count);
       end
@@ -421,7 +415,6 @@ package tb_window_proc_pkg;
       cfg.row[side][row].entry[j].col_block = CB_W'(col_block);
       cfg.row[side][row].entry[j].shift = SHIFT_W'(shift);
       if (j + 1 > int'(cfg.row[side][row].count)) cfg.row[side][row].count = COUNT_W'(j + 1);
-      for (int m = 0; m < LAYER_MAX; m++) cfg.row[side][row].writeback_entry[m] = ENTRY_W'(m);
     endfunction
 
     static function void random_settings(ref cq_cfg_active_t cfg, input int norm);
