@@ -422,9 +422,11 @@ HEADER = """\
 # processor walk and issue, store scoreboard, FIFO and reset synchronizer are control files, and
 # all others are datapath files.
 #
-# The test column names the unit testbench for store and window_proc rows and a top-level test
-# for the others. A row leaves the table only when its mutant does not build or its line is
-# gone, and later draws (--add) only add rows. A note that starts with "equivalent:" marks a
+# The test column names the unit testbench for store, window_proc and result_dma rows and a
+# top-level test for the others. The runner first checks that the text of every row occurs
+# exactly once in its file, and fails the run otherwise. A row leaves the table only when its
+# mutant does not build or its line is gone or no longer unique, and later draws (--add) only
+# add rows. A replacement is drawn in the class that has fewer rows. A note that starts with "equivalent:" marks a
 # survivor that dv/mutants/<id>.eqy proves equal to the unmutated RTL, and the runner repeats
 # that proof on every run. A note that starts with "waived:" gives the reason a survivor is
 # accepted, and at most two rows may carry one.

@@ -6,12 +6,13 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 build=${MUTANT_BUILD:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-3}
+check_only=0
+if [[ ${1:-} == --check ]]; then
+  check_only=1
+  shift
+fi
 units=("$@")
 
-if [[ -z ${SIM_TEST:-} ]]; then
-  echo "mutants: SIM_TEST is not set, so no mutant can run"
-  exit 1
-fi
 if [[ ! -f $table ]]; then
   echo "mutants: $table is missing"
   exit 1
@@ -37,6 +38,39 @@ if [[ ${#ids[@]} -eq 0 ]]; then
 fi
 if [[ $waived_count -gt 2 ]]; then
   echo "mutants: $waived_count rows are waived, and at most two may be"
+  exit 1
+fi
+
+# Count the lines of a file whose trimmed text is exactly the given text
+count_text() {
+  MUTANT_OLD=$2 awk '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == ENVIRON["MUTANT_OLD"] { count++ } END { print count + 0 }' "$1"
+}
+
+# Check that every row of the table still names exactly one line of its file
+declare -i bad_rows=0
+while IFS=$'\t' read -r id path _number _unit _class _operator old_text _rest; do
+  [[ -z $id || $id == \#* || $id == id ]] && continue
+  if [[ ! -f $root/$path ]]; then
+    echo "mutants: row $id names $path, which is gone"
+    bad_rows+=1
+    continue
+  fi
+  found=$(count_text "$root/$path" "$old_text")
+  if [[ $found -ne 1 ]]; then
+    echo "mutants: row $id: its line occurs $found times in $path, and it must occur exactly once"
+    bad_rows+=1
+  fi
+done < "$table"
+if [[ $bad_rows -gt 0 ]]; then
+  echo "mutants: $bad_rows rows of ${table#"$root"/} no longer name one line, so the table must be redrawn"
+  exit 1
+fi
+echo "mutants: every row of ${table#"$root"/} names exactly one line of its file"
+[[ $check_only -eq 1 ]] && exit 0
+
+if [[ -z ${SIM_TEST:-} ]]; then
+  echo "mutants: SIM_TEST is not set, so no mutant can run"
   exit 1
 fi
 
@@ -80,14 +114,12 @@ apply_mutant() {
     return 1
   fi
 
-  # Find the line by its text, at its table position if it is still there
+  # Find the line by its text, which must occur exactly once
   local -a found
   mapfile -t found < <(MUTANT_OLD=${old[$id]} awk '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
     text == ENVIRON["MUTANT_OLD"] { print NR }' "$target")
   local at=""
-  if [[ " ${found[*]} " == *" ${line[$id]} "* ]]; then
-    at=${line[$id]}
-  elif [[ ${#found[@]} -eq 1 ]]; then
+  if [[ ${#found[@]} -eq 1 ]]; then
     at=${found[0]}
   elif [[ ${#found[@]} -eq 0 ]]; then
     echo "line is gone from ${file[$id]}"
