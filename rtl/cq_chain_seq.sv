@@ -171,8 +171,8 @@ module cq_chain_seq
       ((ff_credit_q != '0) && (record_credit_q >= RECORD_CREDIT_W'(RECORDS_PER_ROUND)));
 
   // Decide the shift
-  assign shift_fire = regs_seq_ctrl.enable && !regs_seq_ctrl.soft_clear && shift_allowed &&
-      commit_seq_shift_ready && credit_ok && (entry_ready || flush_ready) && !clear_busy;
+  assign shift_fire = regs_seq_ctrl.enable && !clear_hold && shift_allowed &&
+      commit_seq_shift_ready && credit_ok && (entry_ready || flush_ready);
   assign entry_fire = shift_fire && entry_ready;
   assign credit_reserve = shift_fire && credit_needed;
   assign seq_ingest_pop = entry_fire;

@@ -124,6 +124,7 @@ module cq_result_dma
   logic [BURST_SIZE_W-1:0] response_records;
   logic response_seen;
   logic response_ok;
+  logic response_written;
   logic response_fail;
   logic drain_done;
   logic [BURST_SIZE_W-1:0] limit_next;
@@ -237,6 +238,7 @@ module cq_result_dma
   assign response_seen = b_seen_q && (bursts_q != '0);
   assign response_ok = response_seen && !b_error_q;
   assign response_fail = response_seen && b_error_q;
+  assign response_written = response_ok && (state_q == RING_RUN);
   assign response_records = burst_records_q[burst_response_q];
 
   // Track issued bursts
@@ -397,7 +399,7 @@ module cq_result_dma
       end
       if (regs_dma_ring.restart) begin
         tail_q <= '0;
-      end else if (response_ok && (state_q == RING_RUN)) begin
+      end else if (response_written) begin
         tail_q <= (tail_q + RING_INDEX_W'(response_records)) & ring_mask;
       end
     end
@@ -419,8 +421,7 @@ module cq_result_dma
       records_written_q <= '0;
       records_dropped_q <= '0;
     end else begin
-      records_written_q <= (response_ok && (state_q == RING_RUN)) ?
-          DMA_COUNT_W'(response_records) : '0;
+      records_written_q <= response_written ? DMA_COUNT_W'(response_records) : '0;
       records_dropped_q <= dropped_next;
     end
   end
