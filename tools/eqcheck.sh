@@ -13,6 +13,7 @@ netlist=$(realpath "$4")
 work=$5
 wall=${EQCHECK_WALL:-1800}
 threads=${EQCHECK_THREADS:-3}
+control_rule=${EQCHECK_CONTROL_RULE:-on}
 
 # Check the inputs
 for path in "$file_list" "$netlist" "$synth_dir/stages/ladder.txt"; do
@@ -50,9 +51,7 @@ if grep -q '^stop' in/findings.txt; then
 fi
 grep -E '^(x|z|undriven|latch|full_case|parallel_case|timing) ' in/findings.txt | sed -e 's/^/eqcheck: finding: /'
 
-# Write the job. The register of the reset synchronizer that drives the clears finds no
-# partner of its own among the free registers of the reference, so the control rule is off,
-# which leaves pulses on the clock and the clears to timing.
+# Write the job
 libraries=$(printf "'%s', " $SYNTH_LIBS)
 cat > job.yaml <<JOB
 input_paths:
@@ -65,7 +64,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 controls: plain
-control_rule: off
+control_rule: $control_rule
 clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
@@ -75,7 +74,7 @@ threads: $threads
 JOB
 
 # Prove, and pass on exit status 0 alone
-echo "eqcheck: proving $netlist against the reference, at most $wall s"
+echo "eqcheck: proving $netlist against the reference, control rule $control_rule, at most $wall s"
 start=$SECONDS
 ${EQCHECK:-eqcheck} --config job.yaml > run.log 2>&1
 status=$?
