@@ -76,8 +76,11 @@ JOB
 # Prove, and pass on exit status 0 alone
 echo "eqcheck: proving $netlist against the reference, control rule $control_rule, at most $wall s"
 start=$SECONDS
-${EQCHECK:-eqcheck} --config job.yaml > run.log 2>&1
+timeout --kill-after=30 $((wall + 300)) ${EQCHECK:-eqcheck} --config job.yaml > run.log 2>&1
 status=$?
+if [[ $status -eq 124 || $status -eq 137 ]]; then
+  echo "eqcheck: no answer within $((wall + 300)) s, the checker was stopped" >> run.log
+fi
 verdict=$(grep -m 1 'Verdict:' run.log | sed -e 's/^.*Verdict: //')
 echo "eqcheck: exit status $status after $((SECONDS - start)) s: ${verdict:-no verdict in the log}"
 if [[ $status -ne 0 ]]; then
