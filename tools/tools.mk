@@ -29,11 +29,15 @@ SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1
 	printf '\nLayout estimate: %s\n' "$$estimate" >> $(4)/summary.rpt; \
 	test $$status -eq 0
 
-# Layout report check: $(call PNR_CHECK,reports folder,logs folder)
-PNR_CHECK = $(TOOLS_DIR)/check_pnr.sh $(1) $(2)
+# Layout report check: $(call PNR_CHECK,flow work folder,design nickname)
+# The check also runs the router's check_wiring on the final database.
+PNR_CHECK = PNR_EXE=$(PNR_EXE) $(TOOLS_DIR)/check_pnr.sh $(1) $(2)
 
 # Router, taken by the stock flow in place of its own executable
 PNR_EXE := $(shell command -v laypnr)
+
+# Router settings given to the stock flow
+PNR_FLOW_OPTIONS :=
 
 # Equivalence checker
 EQCHECK := eqcheck
