@@ -43,7 +43,17 @@ SYNTH_MACRO_LIBS ?=
 SYNTH_BUILD ?= shipped
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SDC := syn/cq_top.sdc
+SYNTH_ENV = export CQ_PRE_PLACEMENT=1 SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(BUILD_JOBS)
+
+# Layout designs, each with its top module and file list
 PNR_CONFIG := syn/config.mk
+PNR_DESIGNS := reduced proc
+PNR_DESIGN ?= $(PNR_DESIGNS)
+PNR_TOP_reduced := $(TOP)
+PNR_LIST_reduced := $(RTL_REDUCED_LIST)
+PNR_TOP_proc := cq_window_proc
+PNR_LIST_proc := $(RTL_LIST)
 
 include tools/tools.mk
 
@@ -61,7 +71,7 @@ endef
 
 .PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab formal \
 	sim-verilator synth pnr tool-versions check-lists clean \
-	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
+	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) $(PNR_DESIGNS:%=pnr-%)
 
 all: lint test elab
 
@@ -72,8 +82,10 @@ help:
 	@echo "make sim-verilator TEST=name   one test under Verilator"
 	@echo "make coverage      line, branch and cover-point coverage under Verilator"
 	@echo "make synth         synthesis at the slow corner, reports in build/synth/"
-	@echo "make pnr           layout with the stock OpenROAD flow, in build/pnr/"
-	@echo "                   (SYNTH_BUILD=reduced takes the reduced build through both)"
+	@echo "make synth SYNTH_BUILD=reduced   the same for the reduced build"
+	@echo "make pnr           synthesis and layout of the reduced build and of one full-size"
+	@echo "                   window processor, in build/pnr/reduced/ and build/pnr/proc/"
+	@echo "make pnr PNR_DESIGN=proc   one of them (reduced or proc)"
 	@echo "make lint-verible  style lint of rtl/"
 	@echo "make test-long     the long regression of dv/tests_long.list (hours)"
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
@@ -185,23 +197,31 @@ synth: check-lists
 	@rm -rf $(BUILD)/synth
 	@mkdir -p $(BUILD)/synth
 	$(call step,synth $(SYNTH_BUILD),$(BUILD)/synth/step.log,\
-	  export CQ_PRE_PLACEMENT=1 SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	    SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(BUILD_JOBS); \
-	  $(call SYNTH,$(TOP),$(RTL_LIST_$(SYNTH_BUILD)),$(SDC),$(BUILD)/synth))
+	  $(SYNTH_ENV); $(call SYNTH,$(TOP),$(RTL_LIST_$(SYNTH_BUILD)),$(SDC),$(BUILD)/synth))
 	@cat $(BUILD)/synth/summary.rpt
 
-# Layout
-pnr: synth
+# Layout: synthesis, the stock flow and the report check of each design
+pnr: $(PNR_DESIGN:%=pnr-%)
+
+$(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
-	@rm -rf $(BUILD)/pnr
-	@mkdir -p $(BUILD)/pnr
-	$(call step,pnr,$(BUILD)/pnr/step.log,\
-	  $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(ROOT)/$(PNR_CONFIG) FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(BUILD)/pnr \
-	    OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(BUILD)/synth/$(TOP).v \
+	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do \
+	  [[ -f $$lib ]] || { echo "pnr: library $$lib not found"; exit 1; }; \
+	done
+	@rm -rf $(BUILD)/pnr/$*
+	@mkdir -p $(BUILD)/pnr/$*/synth
+	$(call step,pnr $* synth,$(BUILD)/pnr/$*/synth/step.log,\
+	  $(SYNTH_ENV); $(call SYNTH,$(PNR_TOP_$*),$(PNR_LIST_$*),$(SDC),$(BUILD)/pnr/$*/synth))
+	@grep -E '^(Cell area|Setup slack|Layout estimate)' $(BUILD)/pnr/$*/synth/summary.rpt
+	$(call step,pnr $* layout,$(BUILD)/pnr/$*/flow.log,\
+	  $(MAKE) -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(ROOT)/$(PNR_CONFIG) PNR_DESIGN=$* FLOW_HOME=$(FLOW_HOME) \
+	    WORK_HOME=$(BUILD)/pnr/$* OPENROAD_EXE=$(PNR_EXE) $(PNR_FLOW_OPTIONS) \
+	    SYNTH_NETLIST_FILES=$(BUILD)/pnr/$*/synth/$(PNR_TOP_$*).v \
 	    DESIGN_HOME=$(ROOT) NUM_CORES=$(BUILD_JOBS))
-	$(call step,pnr reports,$(BUILD)/pnr/check.log,\
-	  $(call PNR_CHECK,$(BUILD)/pnr/reports/asap7/$(TOP)/base,$(BUILD)/pnr/logs/asap7/$(TOP)/base))
+	$(call step,pnr $* check,$(BUILD)/pnr/$*/check.log,\
+	  $(call PNR_CHECK,$(BUILD)/pnr/$*,$*))
+	@cat $(BUILD)/pnr/$*/check.log
 
 tool-versions:
 	@$(TOOL_VERSIONS)

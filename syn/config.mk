@@ -2,12 +2,13 @@
 
 CQ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export PLATFORM = asap7
-export DESIGN_NAME = cq_top
-export DESIGN_NICKNAME = cq_top
+# Design to lay out: reduced (the reduced build) or proc (one full-size window processor)
+PNR_DESIGN ?= reduced
 
-# The netlist comes from make synth through SYNTH_NETLIST_FILES
-export VERILOG_FILES = $(CQ_ROOT)/rtl/cq_top.sv
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(PNR_DESIGN)
+
+# The netlist comes from synthesis through SYNTH_NETLIST_FILES
 export SDC_FILE = $(CQ_ROOT)/syn/cq_top.sdc
 
 # Corners
@@ -19,13 +20,30 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+ifeq ($(PNR_DESIGN),reduced)
+export DESIGN_NAME = cq_top
+export VERILOG_FILES = $(CQ_ROOT)/rtl/cq_top.sv
+export CORE_UTILIZATION = 40
+else ifeq ($(PNR_DESIGN),proc)
+export DESIGN_NAME = cq_window_proc
+export VERILOG_FILES = $(CQ_ROOT)/rtl/cq_window_proc.sv
+# Size the die for the 3,088 pins rather than for the cells. Pins take two tracks of
+# 48 nm each on the 440 um edge, which leaves a third of the edge free.
+export DIE_AREA = 0 0 110 110
+export CORE_AREA = 2 2 108 108
+else
+$(error PNR_DESIGN must be reduced or proc, not '$(PNR_DESIGN)')
+endif
+
 # Timing repair margins in ps
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 10
+
+# Per-corner slack and routing figures for the report check
+export POST_FINAL_REPORT_TCL = $(CQ_ROOT)/syn/signoff_report.tcl

@@ -24,7 +24,11 @@ set_output_delay -min $output_delay_min -clock core_clk [all_outputs]
 
 # Time data pins only before placement, because the reset tree is not buffered
 # until then. Synthesis sets CQ_PRE_PLACEMENT; the layout times reset recovery.
+# A design without the reset synchronizer (a processor alone) has no rst_n_sync.
 if {[info exists ::env(CQ_PRE_PLACEMENT)] && $::env(CQ_PRE_PLACEMENT)} {
   set_false_path -from [get_ports $reset_port]
-  set_false_path -through [get_nets rst_n_sync]
+  set synchronized_reset [get_nets -quiet rst_n_sync]
+  if {[llength $synchronized_reset] > 0} {
+    set_false_path -through $synchronized_reset
+  }
 }
