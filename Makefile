@@ -54,6 +54,9 @@ PNR_TOP_reduced := $(TOP)
 PNR_LIST_reduced := $(RTL_REDUCED_LIST)
 PNR_TOP_proc := cq_window_proc
 PNR_LIST_proc := $(RTL_LIST)
+ifneq ($(filter-out $(PNR_DESIGNS),$(PNR_DESIGN)),)
+  $(error PNR_DESIGN takes $(PNR_DESIGNS), not '$(filter-out $(PNR_DESIGNS),$(PNR_DESIGN))')
+endif
 
 include tools/tools.mk
 
