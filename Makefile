@@ -207,8 +207,15 @@ synth: check-lists
 	  $(SYNTH_ENV); $(call SYNTH,$(TOP),$(RTL_LIST_$(SYNTH_BUILD)),$(SDC),$(BUILD)/synth))
 	@cat $(BUILD)/synth/summary.rpt
 
-# Layout: synthesis, the stock flow and the report check of each design
+# Layout: synthesis, the stock flow and the report check of each design, then the sign-off
+# runs on the new netlists. Both sign-off runs go ahead when one fails, and either fails the step.
 pnr: $(PNR_DESIGN:%=pnr-%)
+	@status=0; \
+	$(MAKE) --no-print-directory eqcheck PNR_DESIGN="$(PNR_DESIGN)" || status=1; \
+	$(if $(filter reduced,$(PNR_DESIGN)),$(MAKE) --no-print-directory gate || status=1, \
+	  echo "gate: not run because the reduced build was not laid out in this run"); \
+	if [[ $$status -ne 0 ]]; then echo "pnr: sign-off FAILED"; fi; \
+	exit $$status
 
 $(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
