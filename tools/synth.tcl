@@ -91,7 +91,12 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc $sdc_file
 
-synthesize -stages $out_dir/stages
+# Keep the inner stages for the equivalence check when the layout asks for them
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES)} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 # Netlist and reports
 write_netlist $out_dir/$top.v
