@@ -225,7 +225,7 @@ $(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 	@rm -rf $(BUILD)/pnr/$*
 	@mkdir -p $(BUILD)/pnr/$*/synth
 	$(call step,pnr $* synth,$(BUILD)/pnr/$*/synth/step.log,\
-	  $(SYNTH_ENV); $(call SYNTH,$(PNR_TOP_$*),$(PNR_LIST_$*),$(SDC),$(BUILD)/pnr/$*/synth))
+	  $(SYNTH_ENV) SYNTH_STAGES=1; $(call SYNTH,$(PNR_TOP_$*),$(PNR_LIST_$*),$(SDC),$(BUILD)/pnr/$*/synth))
 	@grep -E '^(Cell area|Setup slack|Layout estimate)' $(BUILD)/pnr/$*/synth/summary.rpt
 	$(call step,pnr $* layout,$(BUILD)/pnr/$*/flow.log,\
 	  $(MAKE) -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
