@@ -65,6 +65,7 @@ class cq_axi_memory;
   // Counts since reset
   int unsigned bursts = 0;
   int unsigned bursts_ever = 0;
+  int unsigned records_ever = 0;
   int unsigned records = 0;
   int unsigned expected_written = 0;
   int unsigned expected_dropped = 0;
@@ -456,6 +457,7 @@ class cq_axi_memory;
 
   // Records leaving the frame unit, with the model's value
   function void on_record_port(cq_record_t record, bit last);
+    records_ever++;
     if (dma_error || error_clear_time == $time) begin
       expected_dropped++;
       return;

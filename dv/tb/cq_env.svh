@@ -302,9 +302,9 @@ class cq_env;
   event clear_done;
   longint shift_cycles[$];
 
-  // The whole ring check applies in ring tests, and elsewhere once the block has issued a burst
+  // The whole ring check applies in ring tests, and elsewhere once a record has reached the DMA
   function bit ring_live();
-    return cfg.ring_checks || axi.bursts_ever != 0;
+    return cfg.ring_checks || axi.bursts_ever != 0 || axi.records_ever != 0;
   endfunction
 
   static function bit is_ring_setting(bit [15:0] addr);
@@ -415,7 +415,7 @@ class cq_env;
   task check_ring();
     bit [31:0] written, dropped;
     if (!ring_live()) begin
-      $display("[tb] no burst was issued, ring not checked");
+      $display("[tb] no record reached the DMA, ring not checked");
       return;
     end
     if (!axi.settled()) begin
