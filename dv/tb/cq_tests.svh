@@ -860,6 +860,16 @@ class cq_tests;
              request_cycle, last_busy);
   endtask
 
+  // The held round must enter after the request and while the check is still busy
+  function void check_entered_during(cq_round head, longint entry, longint request_cycle, longint last_busy);
+    if (entry < 0 || entry <= request_cycle || entry > last_busy) begin
+      env.fail($sformatf("held first round entered at cycle %0d, outside the check from cycle %0d to %0d", entry,
+                         request_cycle, last_busy));
+    end
+    $display("[tb] %0d: %s entered at cycle %0d during the check, so the swap binds to the next first round",
+             env.cycle, head.describe(), entry);
+  endfunction
+
   // Continue the experiment of a first round, then start one more, which takes a swap that
   // did not bind to that round
   task finish_experiment(int unsigned rounds_after_first, bit next_experiment);
@@ -932,12 +942,7 @@ class cq_tests;
     hold_by_backpressure(0, head);
     watch_entry();
     request_swap_polled(1, request_cycle, last_busy);
-    if (entered_cycle < 0 || entered_cycle <= request_cycle || entered_cycle > last_busy) begin
-      env.fail($sformatf("held first round entered at cycle %0d, not between the request in cycle %0d and the end of the check after cycle %0d",
-                         entered_cycle, request_cycle, last_busy));
-    end
-    $display("[tb] %0d: %s entered at cycle %0d during the check, so the swap binds to the next first round",
-             env.cycle, head.describe(), entered_cycle);
+    check_entered_during(head, entered_cycle, request_cycle, last_busy);
     finish_experiment(4, 1);
     env.drain();
     env.finish_checks();
@@ -1018,12 +1023,7 @@ class cq_tests;
     while (env.cycle < final_shift + slot_cycles - margin) @(negedge env.probe.clk);
     request_swap_polled(0, request_cycle, last_busy);
     entry = shift_after_cycle(final_shift);
-    if (entry < 0 || entry <= request_cycle || entry > last_busy) begin
-      env.fail($sformatf("held first round entered at cycle %0d, not between the request in cycle %0d and the end of the check after cycle %0d",
-                         entry, request_cycle, last_busy));
-    end
-    $display("[tb] %0d: %s entered at cycle %0d during the check, so the swap binds to the next first round",
-             env.cycle, head.describe(), entry);
+    check_entered_during(head, entry, request_cycle, last_busy);
     finish_experiment(4, 1);
     env.drain();
     env.finish_checks();
