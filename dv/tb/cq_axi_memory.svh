@@ -295,7 +295,8 @@ class cq_axi_memory;
     if (count == to_end) wraps++;
     if (count == room_seen) full_ring_waits++;
 
-    // Records, the oldest buffered first. The port-level mode sees them first in the write data.
+    // Records, the oldest buffered first. The port-level mode sees them only in the write data,
+    // so it cannot tell a burst that stops short of a round's end.
     if (env.cfg.port_level) begin
       ends_round = 1;
     end else if (buffered.size() < burst.records) begin
