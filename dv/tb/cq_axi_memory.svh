@@ -65,6 +65,7 @@ class cq_axi_memory;
   // Counts since reset
   int unsigned bursts = 0;
   int unsigned bursts_ever = 0;
+  int unsigned records_ever = 0;
   int unsigned records = 0;
   int unsigned expected_written = 0;
   int unsigned expected_dropped = 0;
@@ -294,7 +295,8 @@ class cq_axi_memory;
     if (count == to_end) wraps++;
     if (count == room_seen) full_ring_waits++;
 
-    // Records, the oldest buffered first. The port-level mode sees them first in the write data.
+    // Records, the oldest buffered first. The port-level mode sees them only in the write data,
+    // so it cannot tell a burst that stops short of a round's end.
     if (env.cfg.port_level) begin
       ends_round = 1;
     end else if (buffered.size() < burst.records) begin
@@ -456,6 +458,7 @@ class cq_axi_memory;
 
   // Records leaving the frame unit, with the model's value
   function void on_record_port(cq_record_t record, bit last);
+    records_ever++;
     if (dma_error || error_clear_time == $time) begin
       expected_dropped++;
       return;
