@@ -462,7 +462,11 @@ write until the outcome is known, so the first STATUS read after the request sho
 ``CODE_DIM``, or two entries with the same coupling index and column block. The order of
 the entries in a row is not refused. It never changes the result, and the processors
 choose their own write-back order, so the order changes the slot time by a few cycles
-only. A bank that passes sets ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
+only. The check does not bound the slot time. Rows whose consecutive layers share words
+that the processors write back late can take up to 364 cycles a slot, which
+:doc:`microarchitecture` (Worst-case slot time) derives, and above 320 cycles a flush
+takes longer than the 12 x 320 cycles of its bound. A bank that passes sets
+``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.
 

@@ -530,6 +530,92 @@ read of the phase, later if a layer at position 11 has not yet written its messa
 Between the last read of one phase and the first read of the next on the slowest
 processor there are therefore at least six idle cycles.
 
+Worst-case slot time
+~~~~~~~~~~~~~~~~~~~~
+
+The slot time that the counter reports runs from a shift to the first cycle that the
+barriers allow the next one. Each phase lasts as long as its slowest processor, and
+processors 0 to 2 walk every entry of their layers. Below, ``R`` is the read-to-write
+latency of Schedule as built (a layer's first write-back lands ``R`` cycles after its last
+read, 4 in the shipped build), and a row holds ``a``, ``b`` and ``g`` entries of couplings
+0, 1 and 2.
+
+A layer issues its unshared entries first and each shared entry in the cycle after its
+word is written. If the previous layer writes ``q`` more words after its latest shared
+word, the layer's last read comes ``R - q`` cycles late, and not late at all when ``q`` is
+``R`` or more. The write-back rank fixes ``q`` from the rows alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Next layer of the walk
+     - Words shared with the previous layer
+     - Wait at most
+   * - one position lower, same row (phase A offset 1 to 0, phase B 2 to 1 and 1 to 0)
+     - coupling ``k`` on the block of the next layer's coupling ``k + 1``, written before
+       the row's coupling-2 entries, or before the coupling-1 entry of its own block
+     - ``R - 1``
+   * - two positions higher, same row (phase A offset 0 to 2)
+     - coupling 2 on the block of a coupling-0 entry, written ahead of the ``a + b`` others
+     - ``R - a - b``, and ``R - 1`` with the wait above it
+   * - one position lower, next row (phase A offset 2 to 1)
+     - as in the first row, but the next row can hold coupling 2 on the block of the
+       previous row's last coupling-1 entry
+     - ``R`` behind a row without coupling 2, ``R - 1`` otherwise
+   * - two positions higher, next row (phase B offset 0 to 2)
+     - coupling 2 of the previous row, ahead of its ``a + b`` others
+     - ``R - a - b``, above 0 only when ``g`` is ``R`` or more in a row of ``2R - 1``
+       entries, which clears the row's two waits above
+
+In phase A a row and the first layer of the next row wait at most ``2R - 1`` cycles
+together when the row has no coupling-2 entry, which needs coupling 2 in the next row,
+``2R - 2`` when both rows have coupling 2, and ``2R - 3`` when only the first has it. The
+last row waits at most ``R - 1``, so phase A waits at most ``9R - 8`` cycles. In phase B a
+row waits at most ``2R - 2``, ``10 (R - 1)`` in all. A row shorter than the row before it
+also waits for the longer write-back, one cycle for each entry less, once a phase. Fewer
+entries lower the figure, because an entry removes three reads from each phase and
+lengthens its waits by one cycle at most. The table below adds the parts for 48 circulants
+a side in rows of 10, 10, 10, 10 and 8 entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Cycles
+   * - Start pulse, first read and ``issued`` of the two phases (1 + 4 + 2 each)
+     - 14
+   * - Reads, three check rounds of 48 circulants, two phases
+     - 288
+   * - Waits of the 8-entry row behind the write-back of row 3, two a phase
+     - 4
+   * - Phase A, the layer at offset 0 of each of the 5 rows
+     - ``5 (R - 1)``
+   * - Phase A, the first layer of rows 1 to 4, one of them behind a row without coupling 2
+     - ``4R - 3``
+   * - Phase B, the layers at offsets 1 and 0 of each of the 5 rows
+     - ``10 (R - 1)``
+   * - Total
+     - ``288 + 19R``, 364 for ``R = 4``
+
+The figure covers processors 0 to 2. Processor 3 drops the entries that reach past
+position 11, ``2g + b`` a row, and its waits are not bounded separately here. Both sides
+can reach the figure in the same slot, because the even processors walk one side in
+phase A and the other in phase B.
+
+``dv/scripts/cq_codes.py --worst`` writes the table that reaches the figure
+(``dv/tests/cases/slot_worst.apb``). Side X has a row of coupling 0 on blocks 1 to 9 and
+coupling 1 on block 9, then rows of coupling 0 with couplings 1 and 2 on block 9, and side
+Z has the second kind of row throughout. ``top_slot_worst`` runs it at the top level and
+requires the slot counter to stay at or below the figure. It reads 364 cycles, exactly
+the figure.
+
+The figure is over the 320-cycle flush interval, and the table check does not refuse such
+tables. With one, the slots of a flush take longer than the timer, and the final round of
+an experiment commits after the flush bound that the chain checker asserts, so
+``top_slot_worst`` fails on that assertion and is listed in ``dv/known_issues.list``.
+
 Chain and termination sequencer
 -------------------------------
 

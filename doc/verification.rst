@@ -227,6 +227,11 @@ of the cycles.
        side, nonzero H2), drawn by ``dv/scripts/cq_codes.py --random``, the odd ones with
        shuffled issue orders
      - bit-exact outputs, and every slot time at most 320 cycles
+   * - ``top_slot_worst``
+     - 60 rounds on the table of ``dv/scripts/cq_codes.py --worst``, at the nominal rate and
+       then with a backlog
+     - bit-exact outputs, and the largest slot time at most the figure of Worst-case slot
+       time (364 cycles)
    * - ``top_back_to_back``
      - back-to-back experiments at the nominal rate with jitter and after idle gaps
      - bit-exact outputs, latency of a final round with idle input

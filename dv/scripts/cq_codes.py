@@ -59,7 +59,18 @@ outside 1 to 16. Codes with an even seed keep the reference order. Codes
 with an odd seed shuffle the issue order of every row, which the table check
 also accepts.
 
-Usage: cq_codes.py [--output DIR] [--reduced | --random]
+With --worst the script writes only slot_worst.apb, the table that reaches the
+worst-case slot time of the microarchitecture specification (Window processor,
+Worst-case slot time). It is a timing table, not a code: H_X H_Z^T is not zero
+and it has no observables. Side X, which the even processors walk in phase A,
+has rows of 10, 10, 10, 10 and 8 entries. Row 0 holds coupling 0 on column
+blocks 1 to 9 and coupling 1 on block 9. Rows 1 to 4 hold coupling 0 on blocks
+0 up to their size minus 3, and couplings 1 and 2 on block 9. Side Z, which the
+even processors walk in phase B, has the second pattern in every row. Block 9
+is the word that each layer writes back last but one, or last, and that the
+next layer of the walk reads.
+
+Usage: cq_codes.py [--output DIR] [--reduced | --random | --worst]
 """
 
 import argparse
@@ -412,6 +423,57 @@ def random_codes(output):
     print("all random codes pass")
 
 
+# Row sizes of the worst-case slot table, 48 circulants a side
+WORST_ROW_SIZES = [10, 10, 10, 10, 8]
+WORST_BLOCK = 9
+
+
+def worst_row(size, first_row_x):
+    """One row of the worst-case slot table as (coupling, column block, shift) entries."""
+    if first_row_x:
+        entries = [(0, block, 0) for block in range(WORST_BLOCK - size + 2, WORST_BLOCK + 1)]
+        return entries + [(1, WORST_BLOCK, 0)]
+    entries = [(0, block, 0) for block in range(size - 2)]
+    return entries + [(1, WORST_BLOCK, 0), (2, WORST_BLOCK, 0)]
+
+
+def worst_table(output):
+    """Write slot_worst.apb, the accepted table with the largest slot time."""
+    rows_x = [worst_row(size, row == 0) for row, size in enumerate(WORST_ROW_SIZES)]
+    rows_z = [worst_row(size, False) for size in WORST_ROW_SIZES]
+
+    # Give every entry a shift of its own, so that the syndromes mix
+    for rows in (rows_x, rows_z):
+        for row, entries in enumerate(rows):
+            for index, (coupling, block, _) in enumerate(entries):
+                entries[index] = (coupling, block, (3 * row + 5 * index + coupling) % CIRC)
+    data_blocks = common.DATA_BLOCKS
+    meas_blocks = common.MEAS_BLOCKS
+    totals = [check_limits("slot_worst", rows, data_blocks, meas_blocks) for rows in (rows_x, rows_z)]
+    if totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
+        sys.exit("slot_worst: {} circulants a side, not {}".format(totals, common.SIDE_CIRC_MAX))
+    prior = common.quantized_prior(DESIGN_RATE)
+    code = {
+        "name": "slot_worst",
+        "title": "worst-case slot time table, rows {} on both sides, not a code".format(WORST_ROW_SIZES),
+        "block_rows": common.BLOCK_ROWS,
+        "data_blocks": data_blocks,
+        "meas_blocks": meas_blocks,
+        "norm": NORM,
+        "strength": STRENGTH_ON,
+        "prior_class": [0] * data_blocks + [1] * meas_blocks,
+        "prior_x": [prior, prior, 0, 0],
+        "prior_z": [prior, prior, 0, 0],
+        "observables": 0,
+        "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
+        "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
+        "obs_x": [],
+        "obs_z": [],
+    }
+    print("table slot_worst: circulants per side {}".format(totals))
+    write_table(code, output, "python3 dv/scripts/cq_codes.py --worst")
+
+
 def write_files(code, output):
     json_path = output / "{}.json".format(code["name"])
     with open(json_path, "w") as handle:
@@ -567,6 +629,7 @@ def main():
     parser.add_argument("--output", default=str(common.CASES))
     parser.add_argument("--reduced", action="store_true", help="write only the reduced build's code")
     parser.add_argument("--random", action="store_true", help="write the random codes at the largest limits")
+    parser.add_argument("--worst", action="store_true", help="write the worst-case slot time table")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
@@ -575,6 +638,9 @@ def main():
         return
     if args.random:
         random_codes(output)
+        return
+    if args.worst:
+        worst_table(output)
         return
 
     # Build, check and write every code

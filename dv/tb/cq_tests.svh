@@ -1,6 +1,7 @@
 // Top-level test scenarios
 
 typedef class cq_boundary_tests;
+typedef class cq_slot_tests;
 
 class cq_tests;
   cq_env env;
@@ -50,6 +51,11 @@ class cq_tests;
         cq_boundary_tests boundary;
         boundary = new(env);
         boundary.run_case();
+      end
+      "slot_worst": begin
+        cq_slot_tests slot;
+        slot = new(env);
+        slot.run_case();
       end
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
