@@ -565,8 +565,8 @@ word, the layer's last read comes ``R - q`` cycles late, and not late at all whe
      - ``R`` behind a row without coupling 2, ``R - 1`` otherwise
    * - two positions higher, next row (phase B offset 0 to 2)
      - coupling 2 of the previous row, ahead of its ``a + b`` others
-     - ``R - a - b``, above 0 only when ``g`` is ``R`` or more in a row of ``2R - 1``
-       entries, which clears the row's two waits above
+     - ``R - a - b``, above 0 only when ``a + b`` is below ``R``, which leaves ``R``
+       coupling-2 entries in a row of ``2R - 1`` or more and clears the row's own waits
 
 In phase A a row and the first layer of the next row wait at most ``2R - 1`` cycles
 together when the row has no coupling-2 entry, which needs coupling 2 in the next row,
@@ -600,16 +600,20 @@ a side in rows of 10, 10, 10, 10 and 8 entries.
      - ``288 + 19R``, 364 for ``R = 4``
 
 The figure covers processors 0 to 2. Processor 3 drops the entries that reach past
-position 11, ``2g + b`` a row, and its waits are not bounded separately here. Both sides
-can reach the figure in the same slot, because the even processors walk one side in
-phase A and the other in phase B.
+position 11, ``2g + b`` a row, and its waits are not bounded separately here. The start of
+a phase adds no wait in the worst table, because a neighbour's write-backs of the previous
+phase, and the capture of the retired round, land before the layers that read their words.
+With a first row shorter than ``R + 3`` entries they could, but such a row removes more
+reads than it adds waits.
+Both sides can reach the figure in the same slot, because the even processors walk one
+side in phase A and the other in phase B.
 
 ``dv/scripts/cq_codes.py --worst`` writes the table that reaches the figure
 (``dv/tests/cases/slot_worst.apb``). Side X has a row of coupling 0 on blocks 1 to 9 and
 coupling 1 on block 9, then rows of coupling 0 with couplings 1 and 2 on block 9, and side
 Z has the second kind of row throughout. ``top_slot_worst`` runs it at the top level and
-requires the slot counter to stay at or below the figure. It reads 364 cycles, exactly
-the figure.
+requires the slot counter to stay at or below the figure, because the figure is a bound
+rather than a prediction for one table. It reads 364 cycles, exactly the figure.
 
 The figure is over the 320-cycle flush interval, and the table check does not refuse such
 tables. With one, the slots of a flush take longer than the timer, and the final round of
