@@ -45,16 +45,16 @@ EQCHECK := eqcheck
 # Version lines of the four tools
 TOOL_VERSIONS = for tool in gatesyn laypnr poppy eqcheck; do $$tool --version 2>&1 | head -n 1; done
 
-# Equivalence of a netlist with its RTL: $(call EQCHECK_RUN,top,file list,synthesis folder,netlist,work folder)
+# Equivalence of a netlist with its RTL: $(call EQUIV_RUN,top,file list,synthesis folder,netlist,work folder)
 # The synthesis folder holds the stages of the run that wrote the netlist.
 EQCHECK_WALL ?= 1800
 # In cq_top the clears come from the register of the reset synchronizer, which finds no partner
 # of its own among the free registers of the reference (control-hazard), so the control rule is
 # off for that top and pulses on its clock and clears are left to timing.
 EQCHECK_CONTROL_RULE_OFF := cq_top
-EQCHECK_RUN = EQCHECK="$(EQCHECK)" EQCHECK_WALL=$(EQCHECK_WALL) EQCHECK_THREADS=$(BUILD_JOBS) \
+EQUIV_RUN = EQCHECK="$(EQCHECK)" EQCHECK_WALL=$(EQCHECK_WALL) EQCHECK_THREADS=$(BUILD_JOBS) \
 	EQCHECK_CONTROL_RULE=$(if $(filter $(1),$(EQCHECK_CONTROL_RULE_OFF)),off,on) \
-	SYNTH_LIBS="$(SYNTH_LIBS)" $(TOOLS_DIR)/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+	SYNTH_LIBS="$(SYNTH_LIBS)" $(TOOLS_DIR)/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 # One test on a netlist with the kit's cell models: $(call GATE_SIM,netlist,file list,top,seed)
 GATE_SIM = env FLOW_HOME=$(FLOW_HOME) $(TOOLS_DIR)/gate_sim.sh $(1) $(2) $(3) $(4)

@@ -3,7 +3,7 @@
 set -uo pipefail
 
 if [[ $# -ne 5 ]]; then
-  echo "usage: eqcheck.sh TOP FILE_LIST SYNTH_FOLDER NETLIST WORK_FOLDER" >&2
+  echo "usage: equiv.sh TOP FILE_LIST SYNTH_FOLDER NETLIST WORK_FOLDER" >&2
   exit 2
 fi
 top=$1
@@ -18,12 +18,12 @@ control_rule=${EQCHECK_CONTROL_RULE:-on}
 # Check the inputs
 for path in "$file_list" "$netlist" "$synth_dir/stages/ladder.txt"; do
   if [[ ! -f $path ]]; then
-    echo "eqcheck: $path is missing"
+    echo "equiv: $path is missing"
     exit 1
   fi
 done
 if [[ -z ${SYNTH_LIBS:-} ]]; then
-  echo "eqcheck: SYNTH_LIBS is empty"
+  echo "equiv: SYNTH_LIBS is empty"
   exit 1
 fi
 
@@ -37,16 +37,16 @@ cp -rL "$synth_dir/stages" "$work/in/stages"
 cd "$work" || exit 1
 
 # Write the reference
-echo "eqcheck: reference of $top from $file_list"
+echo "equiv: reference of $top from $file_list"
 if ! gatesyn ref --top "$top" --ignore-assertions -o in/ref.v --findings in/findings.txt \
   -F "$file_list" > ref.log 2>&1; then
   tail -n 20 ref.log
-  echo "eqcheck: the reference could not be written, log in $work/ref.log"
+  echo "equiv: the reference could not be written, log in $work/ref.log"
   exit 1
 fi
 if grep -q '^stop' in/findings.txt; then
   grep '^stop' in/findings.txt
-  echo "eqcheck: the reference was stopped"
+  echo "equiv: the reference was stopped"
   exit 1
 fi
 grep -E '^(x|z|undriven|latch|full_case|parallel_case|timing) ' in/findings.txt | sed -e 's/^/eqcheck: finding: /'
@@ -74,18 +74,18 @@ threads: $threads
 JOB
 
 # Prove, and pass on exit status 0 alone
-echo "eqcheck: proving $netlist against the reference, control rule $control_rule, at most $wall s"
+echo "equiv: proving $netlist against the reference, control rule $control_rule, at most $wall s"
 start=$SECONDS
 timeout --kill-after=30 $((wall + 300)) ${EQCHECK:-eqcheck} --config job.yaml > run.log 2>&1
 status=$?
 if [[ $status -eq 124 || $status -eq 137 ]]; then
-  echo "eqcheck: no answer within $((wall + 300)) s, the checker was stopped" >> run.log
+  echo "equiv: no answer within $((wall + 300)) s, the checker was stopped" >> run.log
 fi
 verdict=$(grep -m 1 'Verdict:' run.log | sed -e 's/^.*Verdict: //')
-echo "eqcheck: exit status $status after $((SECONDS - start)) s: ${verdict:-no verdict in the log}"
+echo "equiv: exit status $status after $((SECONDS - start)) s: ${verdict:-no verdict in the log}"
 if [[ $status -ne 0 ]]; then
   tail -n 20 run.log
-  echo "eqcheck: FAILED, log in $work/run.log"
+  echo "equiv: FAILED, log in $work/run.log"
   exit 1
 fi
-echo "eqcheck: $top passed"
+echo "equiv: $top passed"
