@@ -73,9 +73,9 @@ define step
 endef
 
 .PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab formal \
-	sim-verilator synth pnr eqcheck gate tool-versions check-lists clean \
+	sim-verilator synth pnr equiv gate tool-versions check-lists clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) $(PNR_DESIGNS:%=pnr-%) \
-	$(PNR_DESIGNS:%=eqcheck-%)
+	$(PNR_DESIGNS:%=equiv-%)
 
 all: lint test elab
 
@@ -90,7 +90,7 @@ help:
 	@echo "make pnr           synthesis and layout of the reduced build and of one full-size"
 	@echo "                   window processor, in build/pnr/reduced/ and build/pnr/proc/"
 	@echo "make pnr PNR_DESIGN=proc   one of them (reduced or proc)"
-	@echo "make eqcheck       each routed netlist against its RTL in the equivalence checker"
+	@echo "make equiv         each routed netlist against its RTL in the equivalence checker"
 	@echo "make gate          the synthesized reduced build in one test, started from unknown flops"
 	@echo "make lint-verible  style lint of rtl/"
 	@echo "make test-long     the long regression of dv/tests_long.list, run in CI as well"
@@ -211,7 +211,7 @@ synth: check-lists
 # runs on the new netlists. Both sign-off runs go ahead when one fails, and either fails the step.
 pnr: $(PNR_DESIGN:%=pnr-%)
 	@status=0; \
-	$(MAKE) --no-print-directory eqcheck PNR_DESIGN="$(PNR_DESIGN)" || status=1; \
+	$(MAKE) --no-print-directory equiv PNR_DESIGN="$(PNR_DESIGN)" || status=1; \
 	$(if $(filter reduced,$(PNR_DESIGN)),$(MAKE) --no-print-directory gate || status=1, \
 	  echo "gate: not run because the reduced build was not laid out in this run"); \
 	if [[ $$status -ne 0 ]]; then echo "pnr: sign-off FAILED"; fi; \
@@ -240,13 +240,13 @@ $(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 # Sign-off of the layouts: each routed netlist against its RTL in the equivalence checker
 PNR_NETLIST = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 
-eqcheck: $(PNR_DESIGN:%=eqcheck-%)
-	@test -n "$(PNR_DESIGN)" || { echo "eqcheck: no layout design is selected"; exit 1; }
+equiv: $(PNR_DESIGN:%=equiv-%)
+	@test -n "$(PNR_DESIGN)" || { echo "equiv: no layout design is selected"; exit 1; }
 
-$(PNR_DESIGNS:%=eqcheck-%): eqcheck-%: check-lists
-	$(call step,eqcheck $*,$(BUILD)/eqcheck/$*.log,\
-	  $(call EQCHECK_RUN,$(PNR_TOP_$*),$(PNR_LIST_$*),$(BUILD)/pnr/$*/synth,$(call PNR_NETLIST,$*),$(BUILD)/eqcheck/$*))
-	@grep -E '^eqcheck: (exit status|finding)' $(BUILD)/eqcheck/$*.log
+$(PNR_DESIGNS:%=equiv-%): equiv-%: check-lists
+	$(call step,equiv $*,$(BUILD)/equiv/$*.log,\
+	  $(call EQUIV_RUN,$(PNR_TOP_$*),$(PNR_LIST_$*),$(BUILD)/pnr/$*/synth,$(call PNR_NETLIST,$*),$(BUILD)/equiv/$*))
+	@grep -E '^equiv: (exit status|finding)' $(BUILD)/equiv/$*.log
 
 # Sign-off of the layouts: the synthesized netlist of the reduced build in one port-level test,
 # started with every flop unknown, with the reset checker of dv/gate/ bound to it
