@@ -87,6 +87,19 @@ package cq_pkg;
   localparam int unsigned RECORDS_PER_ROUND = 5;
   localparam int unsigned RECORD_QUEUE_DEPTH = 16;
 
+  // Cycles from a start pulse to issued, from issued or the last drained to drained, and from a
+  // soft clear request to its flush. The checkers assert them and the chain proofs assume the
+  // first two.
+`ifdef CQ_REDUCED
+  localparam int unsigned PROC_ISSUE_LIMIT = 33;
+  localparam int unsigned PROC_DRAIN_LIMIT = 17;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 89;
+`else
+  localparam int unsigned PROC_ISSUE_LIMIT = 482;
+  localparam int unsigned PROC_DRAIN_LIMIT = 12;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 496;
+`endif
+
   // Bus widths
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;

@@ -2,43 +2,59 @@
 
 module cq_chain_props_checker
   import cq_pkg::*;
-(
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             enable,
-    input logic                             clear_flush,
-    input cq_round_entry_t                  ingest_seq_head,
-    input logic                             seq_ingest_pop,
-    input logic                             shift_fire,
-    input cq_seq_proc_t                     seq_proc_ctrl,
-    input logic                             commit_obs_valid,
-    input logic                             obs_commit_ready,
-    input cq_commit_t                       commit_obs_data,
-    input logic            [           2:0] commit_state,
-    input logic                             capture_z,
-    input logic                             capture_x,
-    input cq_bank_t                         commit_store_capture_bank,
-    input logic            [    SLOT_W-1:0] commit_store_syn_slot,
-    input cq_syn_fold_t                     commit_store_fold,
-    input logic                             walk_mask_valid,
-    input logic            [COUPLING_W-1:0] walk_mask_coupling,
-    input logic                             record_push,
-    input cq_record_t                       record_push_data,
-    input logic                             obs_dma_record_valid,
-    input logic                             dma_obs_record_ready,
-    input logic            [  NUM_PROC-1:0] issue_accept,
-    input cq_bank_t        [  NUM_PROC-1:0] issue_var_bank,
-    input cq_bank_t        [  NUM_PROC-1:0] issue_check_bank,
-    input logic                             ff_valid,
-    input logic                             ff_ready,
-    input cq_ff_payload_t                   ff_payload
+#(
+    localparam int unsigned FF_LEVEL_W = $clog2(FF_DEPTH + 1),
+    localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_QUEUE_DEPTH + 1)
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 enable,
+    input logic                                 soft_clear,
+    input logic                                 clear_busy,
+    input logic                                 clear_active,
+    input logic                                 clear_flush,
+    input cq_seq_pos_t     [        WINDOW-1:0] seq_window,
+    input logic            [               2:0] commit_queue_count,
+    input logic            [               1:0] frame_state,
+    input logic            [    FF_LEVEL_W-1:0] ff_level,
+    input logic            [RECORD_LEVEL_W-1:0] record_level,
+    input logic            [RECORD_LEVEL_W-1:0] record_tag_level,
+    input cq_round_entry_t                      ingest_seq_head,
+    input logic                                 seq_ingest_pop,
+    input logic                                 shift_fire,
+    input cq_seq_proc_t                         seq_proc_ctrl,
+    input logic                                 commit_obs_valid,
+    input logic                                 obs_commit_ready,
+    input cq_commit_t                           commit_obs_data,
+    input logic            [               2:0] commit_state,
+    input logic                                 capture_z,
+    input logic                                 capture_x,
+    input cq_bank_t                             commit_store_capture_bank,
+    input logic            [        SLOT_W-1:0] commit_store_syn_slot,
+    input cq_syn_fold_t                         commit_store_fold,
+    input logic                                 walk_mask_valid,
+    input logic            [    COUPLING_W-1:0] walk_mask_coupling,
+    input logic                                 record_push,
+    input cq_record_t                           record_push_data,
+    input logic                                 obs_dma_record_valid,
+    input logic                                 dma_obs_record_ready,
+    input logic            [      NUM_PROC-1:0] issue_accept,
+    input cq_bank_t        [      NUM_PROC-1:0] issue_var_bank,
+    input cq_bank_t        [      NUM_PROC-1:0] issue_check_bank,
+    input logic                                 ff_valid,
+    input logic                                 ff_ready,
+    input cq_ff_payload_t                       ff_payload
 );
 
   localparam int unsigned EXPECT_DEPTH = 8;
   localparam int unsigned EXPECT_W = $clog2(EXPECT_DEPTH);
   localparam int unsigned FLUSH_LIMIT = WINDOW * FLUSH_INTERVAL;
   localparam int unsigned AGE_W = $clog2(FLUSH_LIMIT + 2);
+  localparam logic [2:0] ENGINE_IDLE = 3'd0;
   localparam logic [2:0] ENGINE_SYN = 3'd1;
+  localparam logic [1:0] FRAME_IDLE = 2'd0;
+  localparam int unsigned CLEAR_WAIT_W = $clog2(CLEAR_FLUSH_LIMIT + 2);
+  localparam int unsigned SINCE_W = 4;
 
   // Entry as the window holds it
   typedef cq_seq_pos_t cq_track_pos_t;
@@ -110,6 +126,21 @@ module cq_chain_props_checker
   logic                              empty_behind_end;
   logic                              flush_in_time;
   logic                              pending_bounded;
+
+  // Soft clear: time to the flush, state after it, and events since it
+  logic                              clear_request;
+  logic                              clear_flushed_q;
+  logic           [CLEAR_WAIT_W-1:0] clear_wait_q;
+  logic                              clear_after_q;
+  logic                              clear_kept_q;
+  logic                              units_empty;
+  logic           [     SINCE_W-1:0] entered_since_q;
+  logic           [     SINCE_W-1:0] results_since_q;
+  logic           [     SINCE_W-1:0] records_since_q;
+  logic           [     SINCE_W-1:0] ff_since_q;
+  logic                              since_counting;
+  logic                              clear_in_time;
+  logic                              clear_no_stale;
 
   logic                              unused_fields;
 
@@ -363,7 +394,7 @@ module cq_chain_props_checker
   // result. Its result is found by its place in the expected results, which the ordering
   // properties tie to its experiment and sequence number.
   assign flush_done_now = flush_pushed_q && commit_taken && (commit_count_q == flush_index_q);
-  assign flush_abandon = !enable || clear_flush || (ff_valid && !ff_ready) ||
+  assign flush_abandon = !enable || clear_active || (ff_valid && !ff_ready) ||
       (obs_dma_record_valid && !dma_obs_record_ready) || (seq_ingest_pop && !entering.final_round);
 
   always_ff @(posedge clk) begin
@@ -397,6 +428,76 @@ module cq_chain_props_checker
 
   assign flush_in_time = (flush_age_q < AGE_W'(FLUSH_LIMIT));
 
+  // Time each soft clear from its request to its flush
+  assign clear_request = soft_clear && !clear_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_flushed_q <= 1'b0;
+      clear_wait_q <= '0;
+    end else if (clear_request) begin
+      clear_flushed_q <= 1'b0;
+      clear_wait_q <= CLEAR_WAIT_W'(1);
+    end else begin
+      if (clear_flush) begin
+        clear_flushed_q <= 1'b1;
+      end
+      if (clear_busy && !clear_flushed_q && !clear_flush && (clear_wait_q != '1)) begin
+        clear_wait_q <= clear_wait_q + 1'b1;
+      end
+    end
+  end
+
+  assign clear_in_time = (32'(clear_wait_q) <= CLEAR_FLUSH_LIMIT);
+
+  // Every unit that holds a round is empty in the cycle after the flush, apart from a
+  // feed-forward transfer that was on offer and not taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_after_q <= 1'b0;
+      clear_kept_q  <= 1'b0;
+    end else begin
+      clear_after_q <= clear_flush;
+      if (clear_flush) begin
+        clear_kept_q <= ff_valid && !ff_ready;
+      end
+    end
+  end
+
+  always_comb begin
+    units_empty = (commit_queue_count == '0) && (commit_state == ENGINE_IDLE) &&
+        (frame_state == FRAME_IDLE) && (ff_level == FF_LEVEL_W'(clear_kept_q)) &&
+        (record_level == '0) && (record_tag_level == '0);
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      units_empty &= !seq_window[pos].occupied && !seq_window[pos].valid &&
+          !seq_window[pos].abort_marker;
+    end
+  end
+
+  // Count entries, results, records and transfers from the flush on, until the count of
+  // entries saturates
+  assign since_counting = (entered_since_q != '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      entered_since_q <= '0;
+      results_since_q <= '0;
+      records_since_q <= '0;
+      ff_since_q <= '0;
+    end else if (since_counting) begin
+      entered_since_q <= entered_since_q + SINCE_W'(seq_ingest_pop);
+      results_since_q <= results_since_q + SINCE_W'(commit_taken);
+      records_since_q <= records_since_q + SINCE_W'(record_first);
+      ff_since_q <= ff_since_q + SINCE_W'(ff_taken);
+    end
+  end
+
+  // Each result, record and transfer since the flush has an entry since the flush before it
+  assign clear_no_stale = !since_counting ||
+      ((!commit_taken || (results_since_q < entered_since_q)) &&
+       (!record_first || (records_since_q < results_since_q)) &&
+       (!ff_taken || (ff_since_q < results_since_q + SINCE_W'(clear_kept_q))));
+
 `ifdef FORMAL
   always_ff @(posedge clk) begin
     if (checking) begin
@@ -413,6 +514,9 @@ module cq_chain_props_checker
       a_capture_isolated : assert (!(capture_z || capture_x) || capture_isolated);
       a_empty_behind_end : assert (!(shift_fire && !seq_ingest_pop) || empty_behind_end);
       a_flush_bound : assert (!flush_track_q || flush_in_time);
+      a_clear_bound : assert (!(clear_busy && !clear_flushed_q) || clear_in_time);
+      a_clear_empties : assert (!clear_after_q || units_empty);
+      a_clear_no_stale : assert (clear_no_stale);
     end
   end
 `else
@@ -475,6 +579,19 @@ module cq_chain_props_checker
   a_flush_bound :
   assert property (@(posedge clk) disable iff (!checking) flush_track_q |-> flush_in_time)
   else $error("chain props: final round not committed within the flush bound");
+
+  a_clear_bound :
+  assert property (@(posedge clk) disable iff (!checking)
+      clear_busy && !clear_flushed_q |-> clear_in_time)
+  else $error("chain props: soft clear took more than %0d cycles to its flush", CLEAR_FLUSH_LIMIT);
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!checking) clear_flush |=> units_empty)
+  else $error("chain props: window, commit queue or frame unit not empty after a soft clear");
+
+  a_clear_no_stale :
+  assert property (@(posedge clk) disable iff (!checking) clear_no_stale)
+  else $error("chain props: result, record or transfer of a round entered before the soft clear");
 `endif
 
 endmodule

@@ -29,10 +29,6 @@ module cq_chain_seq_checker
     input logic            [$clog2(RECORD_QUEUE_DEPTH+1)-1:0] record_credit_q
 );
 
-  // Longest time from a soft clear request to its flush, from the phase bound in the
-  // microarchitecture
-  localparam int unsigned CLEAR_FLUSH_LIMIT = 496;
-
   // Check only once a first reset has cleared the design. The flag starts at zero in
   // simulation, before any reset, so it carries an initial value on purpose.
   /* verilator lint_off PROCASSINIT */
@@ -88,7 +84,6 @@ module cq_chain_seq_checker
   // Soft clear progress
   logic                        clear_request;
   logic                        clear_flushed_q;
-  int unsigned                 clear_wait_q;
 
   logic                        unused_fields;
 
@@ -250,21 +245,14 @@ module cq_chain_seq_checker
     end
   end
 
-  // Time each soft clear from its request to its flush
+  // Note the flush of each soft clear
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_flushed_q <= 1'b0;
-      clear_wait_q <= 0;
     end else if (clear_request) begin
       clear_flushed_q <= 1'b0;
-      clear_wait_q <= 1;
-    end else begin
-      if (seq_core_clear.flush) begin
-        clear_flushed_q <= 1'b1;
-      end
-      if (clear_busy && !clear_flushed_q && !seq_core_clear.flush) begin
-        clear_wait_q <= clear_wait_q + 1;
-      end
+    end else if (seq_core_clear.flush) begin
+      clear_flushed_q <= 1'b1;
     end
   end
 
@@ -384,10 +372,5 @@ module cq_chain_seq_checker
       !dma_seq_busy
   ))
   else $error("chain_seq: soft clear ended without a flush or with the DMA busy");
-
-  a_clear_duration :
-  assert property (@(posedge clk) disable iff (!checking)
-      clear_busy && !clear_flushed_q |-> clear_wait_q <= CLEAR_FLUSH_LIMIT)
-  else $error("chain_seq: soft clear took more than %0d cycles to its flush", CLEAR_FLUSH_LIMIT);
 
 endmodule

@@ -76,6 +76,10 @@ module cq_window_proc_checker
   int unsigned                                        starts_q;
   int unsigned                                        issued_q;
   int unsigned                                        drained_q;
+  logic                                               issue_owed_q;
+  logic        [              1:0]                    drain_owed_q;
+  int unsigned                                        issue_wait_q;
+  int unsigned                                        drain_wait_q;
 
   // Look up whether a bank tag is one of the banks claimed for the phase
   function automatic logic claimed(input cq_bank_t bank);
@@ -152,6 +156,26 @@ module cq_window_proc_checker
     end
   end
 
+  // Time since the phase start without issued, and since the last drained or issued
+  // without drained
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_owed_q <= 1'b0;
+      drain_owed_q <= '0;
+      issue_wait_q <= 0;
+      drain_wait_q <= 0;
+    end else begin
+      if (seq_proc_ctrl.start) begin
+        issue_owed_q <= 1'b1;
+      end else if (proc_seq_status.issued) begin
+        issue_owed_q <= 1'b0;
+      end
+      drain_owed_q <= drain_owed_q + 2'(proc_seq_status.issued) - 2'(proc_seq_status.drained);
+      issue_wait_q <= (issue_owed_q && !proc_seq_status.issued) ? issue_wait_q + 1 : 0;
+      drain_wait_q <= ((drain_owed_q != '0) && !proc_seq_status.drained) ? drain_wait_q + 1 : 0;
+    end
+  end
+
   // Reads
   a_read_into_r1 :
   assert property (@(posedge clk) disable iff (!checking) read_accept |=> read_top_busy)
@@ -212,6 +236,20 @@ module cq_window_proc_checker
   assert property (@(posedge clk) disable iff (!checking)
       proc_seq_status.drained |-> (drained_q < issued_q))
   else $error("window_proc: drained pulse before the phase issued");
+
+  // Phase latency, which the chain proofs assume
+  a_issue_latency :
+  assert property (@(posedge clk) disable iff (!checking)
+      issue_owed_q && !proc_seq_status.issued |-> (issue_wait_q + 1 < PROC_ISSUE_LIMIT))
+  else $error("window_proc: issued more than %0d cycles after the start pulse", PROC_ISSUE_LIMIT);
+  a_drain_latency :
+  assert property (@(posedge clk) disable iff (!checking)
+      (drain_owed_q != '0) && !proc_seq_status.drained |-> (drain_wait_q + 1 < PROC_DRAIN_LIMIT))
+  else
+    $error(
+        "window_proc: drained more than %0d cycles after issued or the last drained",
+        PROC_DRAIN_LIMIT
+    );
 
   // Fold-busy check round
   a_fold_idle_at_layer_start :
