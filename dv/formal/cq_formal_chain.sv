@@ -27,11 +27,12 @@ module cq_formal_chain
     input logic ff_ready
 );
 
-  // Processor latency bounds assumed by the flush proof
-  localparam int unsigned ISSUE_MAX = 32;
-  localparam int unsigned DRAIN_MAX = 16;
+  // Processor latency bounds assumed by the flush and clear proofs, as wait counts
+  localparam int unsigned ISSUE_MAX = PROC_ISSUE_LIMIT - 1;
+  localparam int unsigned DRAIN_MAX = PROC_DRAIN_LIMIT - 1;
   localparam int unsigned LATENCY_W = 8;
   localparam int unsigned EXPECT_COUNT_W = 4;
+  localparam int unsigned NEXT_SPREAD_CLEARED = 32;
 
   logic                            s_axis_tready;
   logic           [APB_DATA_W-1:0] apb_prdata;
@@ -101,14 +102,22 @@ module cq_formal_chain
   logic            [EXP_W-1:0] stream_experiment_q;
   logic            [EXP_W-1:0] stream_next_q;
   logic            [SEQ_W-1:0] stream_seq_q;
+  logic                        stream_cleared_q;
+  logic                        clear_active_q;
   cq_round_entry_t             head;
+  logic            [EXP_W-1:0] next_spread;
 
   assign head = u_top.ingest_seq_head;
+
+  // The round queue drops what it holds at a clear's flush, and the experiments it dropped
+  // leave a gap in the numbers
+  assign next_spread = stream_cleared_q ? EXP_W'(NEXT_SPREAD_CLEARED) : EXP_W'(1);
 
   always_ff @(posedge clk) begin
     head_valid_q <= u_top.ingest_seq_head_valid;
     head_q <= head;
     pop_q <= u_top.seq_ingest_pop;
+    clear_active_q <= started_q && u_top.seq_core_clear.active;
   end
 
   always_ff @(posedge clk) begin
@@ -117,10 +126,15 @@ module cq_formal_chain
       stream_experiment_q <= '1;
       stream_next_q <= '0;
       stream_seq_q <= '0;
+      stream_cleared_q <= 1'b0;
+    end else if (u_top.seq_core_clear.flush) begin
+      stream_open_q <= 1'b0;
+      stream_cleared_q <= 1'b1;
     end else if (u_top.seq_ingest_pop) begin
+      stream_cleared_q <= 1'b0;
       if (head.abort_marker) begin
         stream_open_q <= 1'b0;
-        if (head.experiment == stream_next_q) begin
+        if (!stream_open_q) begin
           stream_experiment_q <= head.experiment;
           stream_next_q <= head.experiment + 1'b1;
         end
@@ -136,19 +150,20 @@ module cq_formal_chain
   end
 
   always_comb begin
-    if (!u_top.rst_n_sync) begin
+    if (!u_top.rst_n_sync || u_top.seq_core_clear.active || clear_active_q) begin
       assume (!u_top.ingest_seq_head_valid);
     end
-    if (started_q && u_top.rst_n_sync && head_valid_q && !pop_q) begin
+    if (started_q && u_top.rst_n_sync && head_valid_q && !pop_q &&
+        !u_top.seq_core_clear.active) begin
       assume (u_top.ingest_seq_head_valid && (head == head_q));
     end
     if (u_top.ingest_seq_head_valid) begin
       if (head.abort_marker) begin
         assume ((head.cause != CAUSE_NONE) && ((stream_open_q &&
             (head.experiment == stream_experiment_q)) || (!stream_open_q &&
-            (head.experiment == stream_next_q))));
+            (head.experiment - stream_next_q < next_spread))));
       end else if (head.first_round) begin
-        assume (head.experiment == stream_next_q);
+        assume (head.experiment - stream_next_q < next_spread);
       end else begin
         assume (stream_open_q && (head.experiment == stream_experiment_q) &&
                 (head.seq == stream_seq_q + 1'b1));
@@ -156,10 +171,13 @@ module cq_formal_chain
     end
   end
 
-  // Registers: no soft clear
+  // Registers: a soft clear is a one-cycle pulse out of reset, never while a clear is active
   always_comb begin
-    assume (!u_top.regs_core_ctrl.soft_clear);
+    if (!started_q || !u_top.rst_n_sync || clear_active_q) begin
+      assume (!u_top.regs_core_ctrl.soft_clear);
+    end
 `ifdef CQ_FORMAL_FAIR
+    assume (!u_top.regs_core_ctrl.soft_clear);
     assume (u_top.regs_core_ctrl.enable);
 `endif
   end
@@ -233,7 +251,7 @@ module cq_formal_chain
                                                        !u_top.seq_proc_ctrl.start));
       assume (!u_top.proc_seq_status[proc].drained || (drain_owed_q[proc] != '0));
       assume (drain_owed_q[proc] != 2'd3);
-`ifdef CQ_FORMAL_FAIR
+`ifdef CQ_FORMAL_LATENCY
       assume (!issue_owed_q[proc] || u_top.proc_seq_status[proc].issued ||
               (issue_wait_q[proc] < LATENCY_W'(ISSUE_MAX)));
       assume ((drain_owed_q[proc] == '0) || u_top.proc_seq_status[proc].drained ||
@@ -373,6 +391,12 @@ module cq_formal_chain
     end else if (track[0].occupied) begin
       stream_agrees &= !stream_open_q;
     end
+    if (stream_cleared_q) begin
+      stream_agrees &= !stream_open_q;
+      for (int pos = 0; pos < WINDOW; pos++) begin
+        stream_agrees &= !track[pos].occupied;
+      end
+    end
     if (stream_open_q) begin
       stream_agrees &= !u_top.u_chain_seq.flushing_q && track[0].occupied && !track[0].abort_marker && track[0].valid;
     end
@@ -386,7 +410,7 @@ module cq_formal_chain
   // Marker comparison made a cycle early
   always_comb begin
     match_agrees = 1'b1;
-    if (u_top.u_chain_seq.head_match_fresh_q) begin
+    if (u_top.u_chain_seq.head_match_fresh_q && !u_top.seq_core_clear.active) begin
       match_agrees = u_top.ingest_seq_head_valid && head_valid_q && !pop_q;
       for (int pos = 0; pos < WINDOW; pos++) begin
         match_agrees &= (u_top.u_chain_seq.head_match_q[pos] ==
@@ -396,7 +420,6 @@ module cq_formal_chain
     if (u_top.u_chain_seq.retire_push_q) begin
       match_agrees &= (u_top.u_chain_seq.u_seq_phase.stage_q == 1'b0);
     end
-    match_agrees &= (u_top.u_chain_seq.clear_state_q == 2'd0);
   end
 
   // Commit queue: its round and marker descriptors are the results still owed
@@ -669,6 +692,45 @@ module cq_formal_chain
     end
   end
 
+  // Counts since the last flush against the owed results
+  logic clear_counts;
+
+  always_comb begin
+    int unsigned live;
+    live = 0;
+    for (int pos = 0; pos + 1 < WINDOW; pos++) begin
+      if (track[pos].valid || track[pos].abort_marker) begin
+        live += 1;
+      end
+    end
+    clear_counts = 1'b1;
+    if (stream_cleared_q) begin
+      clear_counts = (u_top.u_chain_props_checker.entered_since_q == '0) &&
+          (u_top.u_chain_props_checker.results_since_q == '0) &&
+          (u_top.u_chain_props_checker.records_since_q == '0) &&
+          (u_top.u_chain_props_checker.ff_since_q <=
+           4'(u_top.u_chain_props_checker.clear_kept_q));
+    end
+    if (u_top.u_chain_props_checker.since_counting) begin
+      clear_counts &= (4'(u_top.u_chain_props_checker.results_since_q -
+                         u_top.u_chain_props_checker.records_since_q) ==
+                      4'(commit_count - record_count)) &&
+          (4'(u_top.u_chain_props_checker.results_since_q +
+              4'(u_top.u_chain_props_checker.clear_kept_q) -
+              u_top.u_chain_props_checker.ff_since_q) == 4'(commit_count - ff_count)) &&
+          (u_top.u_chain_props_checker.results_since_q <=
+           u_top.u_chain_props_checker.entered_since_q) &&
+          (u_top.u_chain_props_checker.records_since_q <=
+           u_top.u_chain_props_checker.results_since_q) &&
+          (int'(u_top.u_chain_props_checker.ff_since_q) <=
+           int'(u_top.u_chain_props_checker.results_since_q) +
+           int'(u_top.u_chain_props_checker.clear_kept_q)) &&
+          (int'(u_top.u_chain_props_checker.entered_since_q -
+                u_top.u_chain_props_checker.results_since_q) >=
+           int'(4'(push_count - commit_count)) + int'(live));
+    end
+  end
+
   // Feed-forward credits and reservations
   logic [EXPECT_COUNT_W-1:0] ff_owed;
 
@@ -858,7 +920,8 @@ module cq_formal_chain
       end
     end
     local_phases = (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q ==
-                    u_top.u_chain_seq.u_seq_phase.stage_q);
+                    u_top.u_chain_seq.u_seq_phase.stage_q) &&
+        (u_top.u_chain_seq.clear_state_q == 2'd0);
     for (int proc = 0; proc < NUM_PROC; proc++) begin
       local_phases &= (3'(drain_owed_q[proc]) + 3'(u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc]) ==
                        3'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[0][proc]) +
@@ -992,12 +1055,92 @@ module cq_formal_chain
 `endif
 `endif
 
+`ifdef CQ_FORMAL_CLEAR
+  // Clear proof: no phase starts after the request, and every phase already started drains
+  // within the processors' latencies
+  localparam logic [1:0] CLEAR_STOP = 2'd1;
+  localparam logic [1:0] CLEAR_FLUSH = 2'd2;
+  localparam logic [1:0] CLEAR_BUS = 2'd3;
+
+  int          clear_left;
+  logic        clear_owed;
+  logic        clear_timed;
+  logic        clear_phases;
+
+  always_comb begin
+    clear_left = 0;
+    clear_owed = 1'b0;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      int left;
+      int drain_left;
+      clear_owed |= issue_owed_q[proc] || (drain_owed_q[proc] != '0);
+      drain_left = int'(DRAIN_MAX) - int'(drain_wait_q[proc]);
+      left = 0;
+      if (issue_owed_q[proc]) begin
+        left = int'(ISSUE_MAX) - int'(issue_wait_q[proc]);
+        if ((drain_owed_q[proc] != '0) && (drain_left > left)) begin
+          left = drain_left;
+        end
+        left = left + int'(DRAIN_MAX) + 1;
+      end else if (drain_owed_q[proc] == 2'd2) begin
+        left = drain_left + int'(DRAIN_MAX) + 1;
+      end else if (drain_owed_q[proc] == 2'd1) begin
+        left = drain_left;
+      end
+      if (left > clear_left) begin
+        clear_left = left;
+      end
+    end
+  end
+
+  always_comb begin
+    clear_phases = (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q ==
+                    u_top.u_chain_seq.u_seq_phase.stage_q);
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      clear_phases &= (3'(drain_owed_q[proc]) + 3'(u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc]) ==
+                       3'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[0][proc]) +
+                       3'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc])) &&
+          (u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ==
+           (issue_owed_q[proc] || u_top.seq_proc_ctrl.start)) &&
+          (!u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.stage_q][proc]) &&
+          (!u_top.u_chain_seq.u_seq_phase.drain_wait_q[!u_top.u_chain_seq.u_seq_phase.stage_q][proc] ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.stage_q][proc]) &&
+          (!issue_owed_q[proc] || (issue_wait_q[proc] <= LATENCY_W'(ISSUE_MAX))) &&
+          ((drain_owed_q[proc] == '0) || (drain_wait_q[proc] <= LATENCY_W'(DRAIN_MAX)));
+    end
+  end
+
+  always_comb begin
+    case (u_top.u_chain_seq.clear_state_q)
+      CLEAR_STOP: begin
+        clear_timed = !u_top.seq_proc_ctrl.start && !u_top.u_chain_props_checker.clear_flushed_q &&
+            (int'(u_top.u_chain_props_checker.clear_wait_q) + clear_left +
+             (clear_owed ? 2 : 1) <= int'(CLEAR_FLUSH_LIMIT));
+      end
+      CLEAR_FLUSH: begin
+        clear_timed = !u_top.seq_proc_ctrl.start && !u_top.u_chain_props_checker.clear_flushed_q &&
+            (int'(u_top.u_chain_props_checker.clear_wait_q) <= int'(CLEAR_FLUSH_LIMIT));
+      end
+      CLEAR_BUS: clear_timed = u_top.u_chain_props_checker.clear_flushed_q;
+      default: clear_timed = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    if (u_top.u_chain_props_checker.checking) begin
+      c_phases : assert (clear_phases);
+      c_timed : assert (clear_timed);
+    end
+  end
+`endif
+
   always_comb begin
     if (u_top.u_chain_props_checker.checking) begin
 `ifdef CQ_FORMAL_HELPERS_ASSUMED
       assume (window_agrees && window_formed && stream_agrees && match_agrees && queue_agrees &&
               queue_formed && walk_agrees && busy_agrees && frame_agrees && credit_agrees &&
-              entries_sane);
+              entries_sane && clear_counts);
 `else
       h_window_agrees : assert (window_agrees);
       h_window_formed : assert (window_formed);
@@ -1010,6 +1153,7 @@ module cq_formal_chain
       h_frame_agrees : assert (frame_agrees);
       h_credit_agrees : assert (credit_agrees);
       h_entries_sane : assert (entries_sane);
+      h_clear_counts : assert (clear_counts);
 `endif
     end
   end
