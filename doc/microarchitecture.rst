@@ -665,37 +665,58 @@ in a slot that no round holds after the flush, and the walk sends none after it.
 
 The time from the request to the flush is set by the longest phase of one processor,
 because no phase starts after the request and the wait ends two cycles after the last
-drained pulse. The bound below adds the stalls that the processor can meet in the shipped
-build at 48 circulants per side.
+drained pulse. The bound below adds the stalls that the processor can meet at the largest
+table of each build: 48 circulants per side and rows of ten in the shipped build, 8
+circulants per side and rows of four in the reduced one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 60 20 20
 
    * - Part
-     - Cycles
+     - Shipped
+     - Reduced
    * - Start pulse to the first read, for a start decided in the cycle before the request
      - 4
-   * - Reads of one phase, three check rounds of one side, one a cycle
+     - 4
+   * - Reads of one phase, the span's check rounds of one side, one a cycle
      - 144
-   * - Wait of each of the 14 later layers for the previous layer's last write-back (three
-       cycles plus ten write-backs)
+     - 16
+   * - Wait of each later layer for the previous layer's last write-back (three cycles plus
+       one write-back per entry), 14 layers shipped and 3 reduced
      - 182
+     - 21
    * - Wait of the first layer for the other side's write-back of the previous phase
      - 13
+     - 7
    * - Walk stalls, one cycle per layer at most
      - 15
+     - 4
    * - Commit unit, which the fold-busy flags and the capture interlock wait for: the rest of
-       the older round's Z walk (53), its X drain (15), its X capture (1) and its X walk (53)
-     - 122
+       the older round's Z walk, its X drain, its X capture and its X walk. A walk takes
+       N + 5 cycles (53 shipped, 13 reduced). The reduced build's X drain comes with its Z
+       drain.
+     - 122 (53 + 15 + 1 + 53)
+     - 27 (13 + 0 + 1 + 13)
    * - Last write-back and the drained pulse
      - 14
+     - 8
    * - Drained pulse to the flush cycle
      - 2
-   * - Total, request to flush
+     - 2
+   * - Total, request to flush (``CLEAR_FLUSH_LIMIT``)
      - 496
+     - 89
 
-The chain checker asserts this bound on every clear. The commit unit never waits for the
+``cq_pkg`` holds the total of each build, and the chain property checker asserts it on
+every clear. The processor checker asserts the processor's own share of the table on every
+phase, as the limits ``PROC_ISSUE_LIMIT`` (start pulse to ``issued``) and
+``PROC_DRAIN_LIMIT`` (``issued`` or the previous ``drained`` to ``drained``). In the shipped
+build these are 482 cycles, the rows up to the last read plus two, and 12 cycles, the last
+write-back less those two. In the reduced build they are the latencies that the chain
+proofs assume, 33 and 17 cycles (:doc:`formal`). The first is tighter than the reduced
+table, which allows 81 cycles to ``issued``, so a reduced-build phase that issues later
+fails its test. The commit unit never waits for the
 frame unit here, because a shift needs the Z capture of the newest round, so the round
 before it has already left the engine. After the flush the clear lasts as long as
 ``dma_seq_busy`` stays high, and with no burst in flight ``active`` falls two cycles after
@@ -1060,9 +1081,10 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        (no read of its pending word, no write without a read, no word
        twice in one layer). One write-back per read of a layer, the message written at
        the start of write-back. ``issued`` once per start and ``drained`` after
-       ``issued``. No layer opens on a fold-busy round. Edge slots written only when free
-       and read only when full. The r2 update and write-back never share an accumulator.
-       Every variable and check-row read names a bank claimed at the phase start.
+       ``issued``, each within the build's phase latency. No layer opens on a fold-busy
+       round. Edge slots written only when free and read only when full. The r2 update and
+       write-back never share an accumulator. Every variable and check-row read names a
+       bank claimed at the phase start.
    * - ``cq_chain_seq_checker``
      - ``cq_chain_seq``
      - An independent copy of the window matches the flags, and no empty round or marker
@@ -1074,8 +1096,8 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        and equal to the reservations, the copy and the reservations emptied by a soft
        clear flush apart from a kept transfer. During a clear no shift, no pop and no
        phase start after its first cycle. One flush per clear, only once every started
-       phase has issued and drained, at most 496 cycles after the request, and the clear
-       ends only after its flush with ``dma_seq_busy`` low.
+       phase has issued and drained, and the clear ends only after its flush with
+       ``dma_seq_busy`` low.
    * - ``cq_commit_checker``
      - ``cq_commit``
      - Drain pulses only for queued descriptors. Each capture after its drain and of the
@@ -1116,8 +1138,11 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        rounds cleared, folds, residual copies and captures on the committing round's own
        slots, empty rounds only behind the end of an experiment while the window holds a
        valid round or a marker, and a final round with idle input committed within
-       ``WINDOW * 320`` cycles. Every read that a processor issues joins rounds of one
-       experiment. All but the last are proven in :doc:`formal`.
+       ``WINDOW * 320`` cycles. A soft clear flushed within ``CLEAR_FLUSH_LIMIT`` cycles of
+       its request, the window, commit queue and frame unit empty after the flush apart from
+       a kept transfer, and no result, record or transfer after it without an entry after
+       it. Every read that a processor issues joins rounds of one experiment. All but the
+       last are proven in :doc:`formal`.
    * - ``cq_axi_master_checker``
      - ``cq_result_dma``
      - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
