@@ -295,9 +295,11 @@ of the cycles.
        experiments and idle input, every input error, 400 random rounds with errors
      - bit-exact outputs, invariants, abort transfers and error records
    * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
-       ``top_reduced_swap``, ``top_reduced_reset``
+       ``top_reduced_swap``, ``top_reduced_reset``, ``top_reduced_ring_clear``,
+       ``top_reduced_clear_swap``
      - the shipped tests of the same names on the reduced build. Its rows are full, so
-       ``top_reduced_swap`` has no table over the side limit.
+       ``top_reduced_swap`` has no table over the side limit. The two clear tests check the
+       reduced build's clear bound in simulation.
      - as for the shipped build
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
@@ -310,7 +312,8 @@ Formal proofs
 -------------
 
 ``make formal`` proves the chain's ordering, its abort handling, the isolation of
-experiments and the flush bound on the reduced build with SymbiYosys. :doc:`formal` gives
+experiments, the flush bound and the soft clear's bound and emptying on the reduced build
+with SymbiYosys. :doc:`formal` gives
 the proof model, its assumptions and the results. The same properties run in every
 top-level test through ``cq_chain_props_checker``.
 
