@@ -78,17 +78,68 @@ test holds the first round at the head with ``CTRL.enable`` cleared, so that the
 the table check and the round's entry follows from the ports. When one write sets
 ``CTRL.enable`` and requests a swap, the model lets the head in before it takes the
 request, because the check is still busy at the next STATUS read. Entries behind the head
-race with the check, so the test keeps one entry queued. For the same reason the model
+race with the check, so the test keeps one entry queued. ``top_swap_at_head_backpressure``
+and ``top_swap_at_head_slot`` hold the round at the head with the chain enabled, by
+feed-forward backpressure and by the slot that the previous round started. The testbench
+watches the window shifts to confirm that the round had not entered when the check ended,
+or that it entered between the request and the end of the check. For a round that the block
+holds in this way, the testbench keeps the model from letting it in
+(``hold_model_entries()``) until the swap request, because the model would otherwise take
+the round at once. For the same reason the model
 cannot tell whether a soft clear came before a pending swap took effect. ``top_clear_swap``
 reads ``STATUS.swap pending`` after each clear, checks that a shadow bank word holds the
 table of that outcome, and then sets the model's active bank and pending swap to match.
 
-The same testbench runs on the reduced build through ``dv/tb/cq_tb_reduced.f``, with the
+The same testbench runs on the reduced build, with the RTL list ``rtl/cq_rtl_reduced.f`` in
+place of ``rtl/cq_rtl.f`` on the test's line, and the
 code ``dv/tests/cases/reduced.apb`` (``python3 dv/scripts/cq_codes.py --reduced``). The
 model takes its window and span from ``cq_pkg`` and its phase offsets and sides from
 :doc:`decoder` (Layers), and it commits both sides after phase B in both builds. On the reduced
 build the latency limit of the scoreboard is still the shipped figure, so the bit-exact
 checks are what bind there.
+
+Port-level mode
+~~~~~~~~~~~~~~~
+
+When you compile the testbench with ``CQ_TB_PORT_LEVEL`` defined, which
+``dv/tb/cq_tb_ports.f`` does, it makes no hierarchical reference into ``cq_top`` and binds
+nothing into it. The test's line then names the RTL list and ``dv/tb/cq_tb_ports.f`` only,
+without ``rtl/cq_checkers.f``, so you can run the mode on any design that has the block's
+ports, a synthesized netlist included. ``top_reduced_smoke_ports`` runs it on the reduced
+build in every regression.
+
+In this mode the block is checked at its ports:
+
+* every feed-forward transfer bit for bit against the model, its latency, and the commit
+  order (each transfer stands for one commit, so a round transfer takes its round off the
+  accepted order and an aborted one counts an abort),
+* every record bit for bit against the model, taken from the W beats of each burst as the
+  burst completes, and the host's reads of the ring against the records written,
+* the burst rules of the host memory that need no record inside the block: the fixed
+  fields, ``wlast``, the strobes, the address against the issue pointer, the four limits,
+  at most four bursts in flight, no gap inside a burst and ``bready``,
+* ``RING_TAIL`` as the host reads it, against the tails that the answers gave,
+* the registers, the counters, the largest slot time, ``irq`` and the outputs in reset, as
+  in the full mode, and the port handshake assertions of ``cq_tb_port_checker``, which the
+  testbench instantiates beside the block.
+
+The following checks need a net inside the block, so the mode leaves them out:
+
+* the commit results against the model and the residual invariant, because the commit
+  port is internal. The commits still show in the transfers and the round records,
+* the records that the block holds but has not issued, so a burst that stops short of a
+  round's end is not caught, and a ring settings write with records owed may be taken or
+  refused,
+* the per-cycle comparison of the block's tail, which the host's ``RING_TAIL`` reads stand
+  in for,
+* the cover points of ``cq_cover.sv`` and the bound checkers.
+
+A test that relies on one of the following fails at once in this mode with a message that
+names what it cannot see: the window shift count (``swap_at_head``, ``flush_stop``,
+``boundary_costs``, ``clear_swap``), the soft clear's end, an error response on the record
+bus, the independent results of the ``stim`` tests, and every ring test. The mode runs
+``smoke``, ``continuous``, ``zero``, ``first_round``, ``shared_columns``,
+``back_to_back``, ``errors``, ``swap`` and ``reset``.
 
 The store, the window processor and the result DMA have unit testbenches of their own, each
 with a model of its unit written from the interface contract. The other units are covered by
@@ -174,7 +225,7 @@ of the cycles.
    * - ``top_random_01`` to ``top_random_20``
      - 40 rounds on each of 20 random legal codes at the largest limits (48 circulants a
        side, nonzero H2), drawn by ``dv/scripts/cq_codes.py --random``, the odd ones with
-       shuffled issue and write-back orders
+       shuffled issue orders
      - bit-exact outputs, and every slot time at most 320 cycles
    * - ``top_back_to_back``
      - back-to-back experiments at the nominal rate with jitter and after idle gaps
@@ -270,6 +321,20 @@ of the cycles.
      - no shift while held, the first swap bound to the held round and the others to the
        next first round, the round seen entering while the check is busy, bit-exact outputs
        with the right table
+   * - ``top_swap_at_head_backpressure``
+     - ``ff_ready`` held low until the chain stops behind an experiment of 8 rounds, then a
+       first round queued at the head and a swap request whose check ends while the round is
+       still held, then the same hold released in the cycle after the swap request
+     - no shift while held, the first swap bound to the held round, the second round seen
+       entering while the check is busy and the swap bound to the next first round,
+       bit-exact outputs with the right table
+   * - ``top_swap_at_head_slot``
+     - an experiment of 6 rounds queued at once on an empty window with a first round behind
+       it, which waits at the head while the final round's slot runs. The swap is requested
+       at the start of that slot, and again 40 cycles before its measured end
+     - no shift before the check ends in the first case, the round seen entering while the
+       check is busy in the second, the swaps bound to the held round and to the next first
+       round, bit-exact outputs with the right table
    * - ``top_boundary_costs``
      - first rounds after the flush has stopped, at the nominal rate after a final round,
        at eight points of flush slots 1 to 6, and back-to-back experiments sent as fast as
@@ -294,6 +359,10 @@ of the cycles.
      - the reduced build with its own code, 20 % event rate: two experiments, back-to-back
        experiments and idle input, every input error, 400 random rounds with errors
      - bit-exact outputs, invariants, abort transfers and error records
+   * - ``top_reduced_smoke_ports``
+     - ``top_reduced_smoke`` in the port-level mode, with no checker and no reference into
+       the block
+     - bit-exact feed-forward transfers and ring records, registers and counters
    * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
        ``top_reduced_swap``, ``top_reduced_reset``, ``top_reduced_ring_clear``,
        ``top_reduced_clear_swap``
@@ -304,7 +373,8 @@ of the cycles.
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
 with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
-by up to 300 cycles.
+by up to 300 cycles. It is the only run of use case 1 at full length, so CI runs it after
+the other targets, with a time-out of 1,800 seconds (``LONG_TIMEOUT``).
 ``make accuracy`` runs use case 3 of the requirements: the fixed-point and floating-point
 NumPy models on 2,000 experiments of 16 rounds.
 
@@ -417,10 +487,12 @@ test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in
 mutant is run against its own test with a wall-clock limit of four times that test's
 baseline run, and at least 120 seconds. A test failure or the testbench's cycle watchdog
 kills a mutant. A copy that does not build or runs past the wall-clock limit is not run,
-and the run then fails. A row whose line
-has gone from the RTL leaves the table, and a later draw adds a row in its place. Survivors
-that cannot change any output are proved equivalent with a proof file beside the table
-(``dv/mutants/<id>.eqy``), which the runner repeats on every run.
+and the run then fails. Before any mutant runs, the runner checks that the text of every row
+occurs exactly once in its file and fails the run otherwise, and
+``dv/scripts/run_mutants.sh --check`` makes only this check. A row whose line has gone from
+the RTL or is no longer unique leaves the table, and a later draw adds a row in its place, in
+the class that has fewer rows. Survivors that cannot change any output are proved equivalent with a proof file
+beside the table (``dv/mutants/<id>.eqy``), which the runner repeats on every run.
 
 Not covered yet
 ---------------
