@@ -24,6 +24,32 @@ module cq_ingest_checker
     input logic            [        1:0] stage_produced
 );
 
+  // Note a flush until its clear ends. The flag is still set in the first cycle after the
+  // clear, so that cycle is checked too.
+  logic flushed_q;
+  logic queue_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+    end else begin
+      flushed_q <= clear_flush || (flushed_q && clear_active);
+    end
+  end
+
+  assign queue_empty = (round_fifo_free == LEVEL_W'(ROUND_FIFO_DEPTH)) && (stage_count_q == '0);
+
+`ifdef FORMAL
+  // The proofs take the soft clear's properties as immediate assertions
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert_clear_holds_queue :
+      assert (!clear_active || (!round_fifo_push && !ingest_seq_head_valid));
+      assert_clear_empties : assert (!flushed_q || queue_empty);
+    end
+  end
+`else
+
   // Check the stream slave
   assert_tready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
@@ -82,8 +108,8 @@ module cq_ingest_checker
   else $error("round queue pushed or offered during a soft clear");
 
   assert_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      clear_flush |=> (round_fifo_free == LEVEL_W'(ROUND_FIFO_DEPTH)) && (stage_count_q == '0))
-  else $error("round queue or staging not empty after a soft clear flush");
+  assert property (@(posedge clk) disable iff (!rst_n) flushed_q |-> queue_empty)
+  else $error("round queue or staging not empty from a soft clear flush to the clear's end");
+`endif
 
 endmodule
