@@ -6,7 +6,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 formal=$root/dv/formal
 build=${FORMAL_BUILD:-$root/build/formal}
 task_timeout=${FORMAL_TIMEOUT:-540}
-tasks=(safety flush_local flush clear)
+tasks=(safety flush_local flush clear ingest)
 summary=$build/summary.txt
 
 if ! command -v sby > /dev/null; then
