@@ -692,7 +692,7 @@ module cq_formal_chain
     end
   end
 
-  // Counts since the last flush against the owed results
+  // Relate the counts since the last flush to the owed results
   logic clear_counts;
 
   always_comb begin
@@ -1056,8 +1056,7 @@ module cq_formal_chain
 `endif
 
 `ifdef CQ_FORMAL_CLEAR
-  // Clear proof: no phase starts after the request, and every phase already started drains
-  // within the processors' latencies
+  // Clear proof: bound the wait by the latencies of the phases started before the request
   localparam logic [1:0] CLEAR_STOP = 2'd1;
   localparam logic [1:0] CLEAR_FLUSH = 2'd2;
   localparam logic [1:0] CLEAR_BUS = 2'd3;
