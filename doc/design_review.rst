@@ -51,7 +51,8 @@ covers it. Test names are those of ``dv/tests.list``.
      - The clear finishes issued bursts and holds a presented feed-forward transfer.
      - ``top_ring_clear`` (soft clears with W beats and responses owed, with a stalled
        feed-forward transfer, during a flush and with a response error set),
-       ``result_dma``, and the bound AXI master checker
+       ``result_dma``, the bound AXI master checker, and the chain proofs of
+       :doc:`formal` (only the kept transfer left after the flush)
    * - R5
      - The ring-full test uses the tail, so bursts in flight overwrite unread records, and
        an error response followed by OKAY exposes unwritten records.

@@ -1,19 +1,19 @@
 Formal proofs
 =============
 
-The chain's ordering, its handling of aborts, the isolation of experiments and the flush
-are proven with SymbiYosys on the reduced build (``rtl/cq_rtl_reduced.f``: two processors, a
-span of two rounds, circulants of 4 and a window of 4 positions). The properties live in
-the bound checker ``cq_chain_props_checker``. In simulation it is bound into ``cq_top`` with
-every other checker, so every top-level test runs them as concurrent assertions on the
-shipped build. For the proofs the same file is read with the macro ``FORMAL``, which gives
+The chain's ordering, its handling of aborts, the isolation of experiments, the flush and
+the soft clear are proven with SymbiYosys on the reduced build (``rtl/cq_rtl_reduced.f``:
+two processors, a span of two rounds, circulants of 4 and a window of 4 positions). The
+properties live in the bound checker ``cq_chain_props_checker``. In simulation it is bound
+into ``cq_top`` with every other checker, so every top-level test runs them as concurrent
+assertions on the build that it tests. For the proofs the same file is read with the macro ``FORMAL``, which gives
 each property in the form that the proof front end accepts (an immediate assertion of one
 expression) over the same tracking registers.
 
 Running the proofs
 ------------------
 
-``make formal`` runs ``dv/formal/run_formal.sh``. It starts the three tasks of
+``make formal`` runs ``dv/formal/run_formal.sh``. It starts the five tasks of
 ``dv/formal/chain.sby`` side by side, each in ``build/formal/<task>/`` and each with a limit
 of 540 s (``FORMAL_TIMEOUT``), prints each task's result as it ends, and writes one line per
 assertion to ``build/formal/summary.txt`` with its task, engine, result, depth and the
@@ -31,10 +31,10 @@ A counterexample is left in the task's ``engine_0`` folder.
      - Depth
      - Run time
    * - ``safety``
-     - every property except the flush bound, and the invariants ``h_*``
+     - every property except the flush and clear bounds, and the invariants ``h_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 60 s
+     - 65 s
    * - ``flush_local``
      - the lemmas ``l_*``
      - smtbmc with bitwuzla
@@ -45,9 +45,20 @@ A counterexample is left in the task's ``engine_0`` folder.
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
      - 20 s
+   * - ``clear``
+     - the clear bound and the invariants ``c_*``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 2
+     - 15 s
+   * - ``ingest``
+     - the ingest checker's two soft-clear properties, on the ingest alone
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 2
+     - 5 s
 
-The run times are those of one ``make formal`` on this machine with the three tasks in
-parallel (about 60 s in all).
+The run times are those of one ``make formal`` on this machine with the five tasks in
+parallel and no other load (about 65 s in all). With other jobs sharing the machine
+``safety`` took up to 250 s. Every proof closes by k-induction, so none is bounded.
 
 The proof model
 ---------------
@@ -68,9 +79,10 @@ their outputs becomes a free input that may change in any cycle:
    * - ``cq_cfg_tables``
      - the active bank and the pending swap
    * - ``cq_regs``
-     - the control levels
+     - the control levels and the soft-clear pulse
    * - ``cq_result_dma``
-     - the record ready (flush tasks only)
+     - the record ready (flush tasks only). Its busy level is left free, so the end of a
+       clear is never assumed.
    * - ``cq_store``, ``cq_prior``
      - none
 
@@ -91,34 +103,51 @@ specification gives.
      - Reason
    * - Reset is asserted in the first cycle and never again.
      - Resets in mid-traffic are left to simulation (``top_reset``).
-   * - The head of the round queue stays valid and unchanged until popped, and no head is
-       offered in reset.
-     - The round queue is a FIFO behind the pop (:doc:`microarchitecture`, Syndrome ingest).
+   * - The head of the round queue stays valid and unchanged until popped or until a soft
+       clear becomes active. No head is offered in reset, during a clear or in the cycle
+       after it.
+     - The round queue is a FIFO behind the pop, hidden during a clear and emptied by its
+       flush (:doc:`microarchitecture`, Syndrome ingest). The ``ingest`` task proves the
+       last two on the ingest.
    * - A first round carries the next experiment number, a later round the open experiment
        and the previous sequence number plus 1. A marker carries the open experiment or,
-       with no experiment open, the next number, and a cause other than zero.
+       with no experiment open, the next number, and a cause other than zero. After a
+       clear's flush the next number may lie up to 31 higher.
      - The ingest rules of :doc:`decoder` (Ingest). A final round or a marker closes the
-       experiment.
+       experiment, and so does a clear. The ingest numbers an experiment at its first
+       header beat, so the rounds that a clear drops from the queue and the staging (at
+       most 19) leave a gap.
    * - Each processor gives one ``issued`` after each start pulse, never in the cycle of the
        pulse, and one ``drained`` after each ``issued``.
      - The phase protocol of the processor (:doc:`microarchitecture`, Window processor).
    * - The active bank changes only in the cycle after ``seq_cfg_swap``, a pending swap falls
        only then, and no row holds more than ``LAYER_MAX`` entries.
      - The swap rule and the table check of :doc:`interface` (Table swap).
-   * - ``CTRL.soft_clear`` is never written.
-     - The soft clear ends every experiment without outputs, so it is left to simulation.
+   * - The soft-clear pulse lasts one cycle and comes only out of reset and while no clear
+       is active.
+     - A write during a clear is ignored (:doc:`interface`, Reset and clear). The register
+       checker asserts the pulse rule.
 
-The two flush tasks add five more, which turn the flush into a bound in cycles:
+The flush and clear tasks assume the processors' phase latencies of the reduced build from
+``cq_pkg``, so that the bounds become bounds in cycles:
 
-* ``CTRL.enable`` stays set,
+* each processor gives ``issued`` at most ``PROC_ISSUE_LIMIT`` (33) cycles after its start
+  pulse,
+* each processor gives ``drained`` at most ``PROC_DRAIN_LIMIT`` (17) cycles after its
+  ``issued`` or its previous ``drained``, whichever is later.
+
+The window processor checker asserts both limits on every phase of every test
+(``a_issue_latency`` and ``a_drain_latency`` in ``cq_window_proc_checker``), on each build
+with its own values. For the reduced build the issue limit is tighter than the soft clear's
+budget in :doc:`microarchitecture` (Soft clear), which allows 81 cycles, so a phase between
+the two is outside the proofs. The reduced-build tests show whether any phase reaches it.
+
+The two flush tasks add three more:
+
+* ``CTRL.enable`` stays set and no soft clear is requested, because a clear ends the flush
+  check,
 * ``ff_ready`` and the record ready are always high,
-* no head is offered from the entry of the tracked final round until its commit,
-* each processor gives ``issued`` within 32 cycles of its start pulse,
-* each processor gives ``drained`` within 16 cycles of its ``issued`` or of its previous
-  ``drained``, whichever is later.
-
-A phase of the reduced build has at most 16 circulant reads, so these latencies are limits
-of the proof and not of the design.
+* no head is offered from the entry of the tracked final round until its commit.
 
 Properties
 ----------
@@ -176,6 +205,21 @@ entered it.
      - A final round that enters with idle input is committed (the frame unit takes its
        result) within ``WINDOW * 320`` cycles of its entry, 1,280 in the reduced build and
        3,840 in the shipped one.
+   * - ``a_clear_bound``
+     - A soft clear reaches its flush at most ``CLEAR_FLUSH_LIMIT`` cycles after its
+       request, 89 in the reduced build and 496 in the shipped one.
+   * - ``a_clear_empties``
+     - In the cycle after the flush no window position is occupied, the commit unit's
+       queue is empty and its engine idle, and the frame unit is idle with empty record
+       and tag queues and a feed-forward queue that holds only the transfer kept at the
+       flush, if any.
+   * - ``a_clear_no_stale``
+     - From the flush on, the frame unit takes a result only while more rounds and markers
+       have entered since the flush than it has taken results. A round or error record is
+       pushed only while more results have been taken than such records pushed, and a
+       feed-forward transfer is made only while the results taken and the kept transfer
+       outnumber the transfers made. The counts stop, and the check with them, once 15
+       entries have followed the flush.
 
 The checker holds one more property, ``a_edge_isolated``, which runs in simulation only
 because the proofs cut the processors. Every read that a processor issues must join a check
@@ -189,20 +233,46 @@ transfer follow its last committed round in the same order (``a_record_order``,
 ``a_ff_order``). The properties compare identities only, so the same checker runs unchanged
 on the shipped build in simulation.
 
+``a_clear_empties`` and ``a_clear_no_stale`` together say that no round that entered
+before a clear commits after it. The round queue is cut in the chain model, so its own
+emptiness is proven on the ingest alone. In the ``ingest`` task the harness
+``dv/formal/cq_formal_ingest.sv`` drives the stream, the pop and the clear freely (a pop
+only of a valid head, a flush only while the clear is active) and the ingest checker's two
+clear properties are proven:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``assert_clear_holds_queue``
+     - While a clear is active nothing is pushed into the round queue and no head is
+       offered.
+   * - ``assert_clear_empties``
+     - From the cycle after the flush to the first cycle after the clear, the round queue
+       and the staging in front of it are empty.
+
 The flush bound ends at the commit. The feed-forward transfer and the end record of that
 round follow it through the frame unit, in the order that ``a_ff_order`` and
 ``a_end_record`` prove, but their own delay is not bounded by a proof. In simulation the
 bound is checked only while nothing else enters and the outputs are not held back, since
 either lengthens the flush. A round that enters, a held ``ff_valid``, a held record,
-``CTRL.enable`` cleared or a soft clear ends the check for that round.
+``CTRL.enable`` cleared or a soft-clear request ends the check for that round.
+
+The clear bound rests on the processors' latencies. The phases that run on after the
+request are the only wait. Under the assumed limits they end at most 52 cycles after the
+request (``issued`` 33 cycles after a start in the request cycle, ``drained`` 17 cycles
+later, and two cycles to the flush), well inside the 89 that the proof asserts.
 
 Invariants
 ~~~~~~~~~~
 
 k-induction needs every reachable fact that its step relies on. The harness states these
 facts as assertions, and the tasks prove them. The flush task assumes the ``h_*`` and
-``l_*`` invariants, which the two other tasks prove in a model with the same assumptions or
-fewer, so no task assumes what it proves.
+``l_*`` invariants, and the clear task the ``h_*`` invariants. The ``safety`` and
+``flush_local`` tasks prove them in a model with the same assumptions or fewer, so no task
+assumes what it proves.
 
 .. list-table::
    :header-rows: 1
@@ -219,8 +289,8 @@ fewer, so no task assumes what it proves.
      - The stream state of the harness follows the newest entry, and every position's
        experiment is at most its position behind the newest.
    * - ``h_match_agrees``
-     - The marker comparison made a cycle early is current, a retire push happens only in
-       stage A, and no soft clear runs.
+     - The marker comparison made a cycle early is current outside a clear, and a retire
+       push happens only in stage A.
    * - ``h_queue_agrees``
      - The commit queue's rounds and markers are the owed results, in order.
    * - ``h_queue_formed``
@@ -239,6 +309,12 @@ fewer, so no task assumes what it proves.
    * - ``h_entries_sane``
      - Owed results and window positions are well formed (a marker is never valid, final
        or first, and has a cause).
+   * - ``h_clear_counts``
+     - Until the first entry after a flush the window is empty and nothing but the kept
+       transfer has been counted. Results less records, and results plus the kept transfer
+       less transfers, equal the distances between the checker's read pointers, and
+       entries exceed results by at least the results owed and the live positions before
+       the oldest.
    * - ``l_queues``
      - With the outputs always ready, the feed-forward and record queues hold at most one
        entry, and the record and tag queues move together.
@@ -249,7 +325,7 @@ fewer, so no task assumes what it proves.
      - The walk's steps follow its age: the row lengths of the table plus 4 cycles at most.
    * - ``l_phases``
      - The sequencer's issue and drain flags agree with the pulses still owed by each
-       processor.
+       processor, and no clear runs.
    * - ``l_records``
      - The record credits equal the queue depth less five for every result not yet out of
        the record queue.
@@ -265,6 +341,15 @@ fewer, so no task assumes what it proves.
    * - ``f_age_timed``, ``f_round_held``
      - The round's age is 320 times its position plus the timer less one, and the round
        stays in the window, then in the commit queue, until it is committed.
+   * - ``c_phases``
+     - As ``l_phases`` without the clause on the clear, and every wait count within its
+       assumed latency.
+   * - ``c_timed``
+     - While the clear waits for the phases, no phase starts and the cycles since the
+       request plus the cycles that the open phases can still take (an issue, then one
+       drain per open phase) plus two, or one once nothing is owed, stay within
+       ``CLEAR_FLUSH_LIMIT``. In the flush cycle the count is within the limit, and after
+       it the flush is noted.
 
 What is not proven
 ------------------
@@ -277,8 +362,11 @@ What is not proven
   (a write-back only to a pending word).
 * The store is cut, so the proofs show that the right bank is named at the right time, not
   that the bank still holds the committing round's signs.
-* Soft clears and resets after the first cycle are not in the proof model, and a table swap
-  is seen only as the sequencer sees it (the pending flag and the active bank). The checker
-  follows a soft clear in simulation.
+* Resets after the first cycle are not in the proof model, and a table swap is seen only as
+  the sequencer sees it (the pending flag and the active bank). The gap in experiment
+  numbers after a clear (at most 31) is a reading of the ingest, not a proof.
+* The clear bound holds under the assumed processor latencies, which the processor checker
+  asserts in simulation only. A reduced-build phase that issues between 34 and 81 cycles
+  after its start is allowed by the soft clear's budget but outside the proof.
 * The proofs run on the reduced build only. The shipped build runs the same properties in
   simulation.
