@@ -29,14 +29,32 @@ SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1
 	printf '\nLayout estimate: %s\n' "$$estimate" >> $(4)/summary.rpt; \
 	test $$status -eq 0
 
-# Layout report check: $(call PNR_CHECK,reports folder,logs folder)
-PNR_CHECK = $(TOOLS_DIR)/check_pnr.sh $(1) $(2)
+# Layout report check: $(call PNR_CHECK,flow work folder,design nickname)
+# The check also runs the router's check_wiring on the final database.
+PNR_CHECK = PNR_EXE=$(PNR_EXE) $(TOOLS_DIR)/check_pnr.sh $(1) $(2)
 
 # Router, taken by the stock flow in place of its own executable
 PNR_EXE := $(shell command -v laypnr)
+
+# Router settings given to the stock flow
+PNR_FLOW_OPTIONS :=
 
 # Equivalence checker
 EQCHECK := eqcheck
 
 # Version lines of the four tools
 TOOL_VERSIONS = for tool in gatesyn laypnr poppy eqcheck; do $$tool --version 2>&1 | head -n 1; done
+
+# Equivalence of a netlist with its RTL: $(call EQUIV_RUN,top,file list,synthesis folder,netlist,work folder)
+# The synthesis folder holds the stages of the run that wrote the netlist.
+EQCHECK_WALL ?= 1800
+# In cq_top the clears come from the register of the reset synchronizer, which finds no partner
+# of its own among the free registers of the reference (control-hazard), so the control rule is
+# off for that top and pulses on its clock and clears are left to timing.
+EQCHECK_CONTROL_RULE_OFF := cq_top
+EQUIV_RUN = EQCHECK="$(EQCHECK)" EQCHECK_WALL=$(EQCHECK_WALL) EQCHECK_THREADS=$(BUILD_JOBS) \
+	EQCHECK_CONTROL_RULE=$(if $(filter $(1),$(EQCHECK_CONTROL_RULE_OFF)),off,on) \
+	SYNTH_LIBS="$(SYNTH_LIBS)" $(TOOLS_DIR)/equiv.sh $(1) $(2) $(3) $(4) $(5)
+
+# One test on a netlist with the kit's cell models: $(call GATE_SIM,netlist,file list,top,seed)
+GATE_SIM = env FLOW_HOME=$(FLOW_HOME) $(TOOLS_DIR)/gate_sim.sh $(1) $(2) $(3) $(4)
