@@ -23,7 +23,7 @@ BUILD_JOBS ?= 3
 TESTS ?=
 TEST ?=
 TEST_TIMEOUT ?= 900
-LONG_TIMEOUT ?= 36000
+LONG_TIMEOUT ?= 1800
 MUTANT_UNITS ?= store window_proc result_dma
 
 # Modules that synthesis lint keeps as black boxes
@@ -43,7 +43,20 @@ SYNTH_MACRO_LIBS ?=
 SYNTH_BUILD ?= shipped
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SDC := syn/cq_top.sdc
+SYNTH_ENV = export CQ_PRE_PLACEMENT=1 SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(BUILD_JOBS)
+
+# Layout designs, each with its top module and file list
 PNR_CONFIG := syn/config.mk
+PNR_DESIGNS := reduced proc
+PNR_DESIGN ?= $(PNR_DESIGNS)
+PNR_TOP_reduced := $(TOP)
+PNR_LIST_reduced := $(RTL_REDUCED_LIST)
+PNR_TOP_proc := cq_window_proc
+PNR_LIST_proc := $(RTL_LIST)
+ifneq ($(filter-out $(PNR_DESIGNS),$(PNR_DESIGN)),)
+  $(error PNR_DESIGN takes $(PNR_DESIGNS), not '$(filter-out $(PNR_DESIGNS),$(PNR_DESIGN))')
+endif
 
 include tools/tools.mk
 
@@ -60,8 +73,9 @@ define step
 endef
 
 .PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab formal \
-	sim-verilator synth pnr tool-versions check-lists clean \
-	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
+	sim-verilator synth pnr equiv gate tool-versions check-lists clean \
+	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) $(PNR_DESIGNS:%=pnr-%) \
+	$(PNR_DESIGNS:%=equiv-%)
 
 all: lint test elab
 
@@ -72,10 +86,14 @@ help:
 	@echo "make sim-verilator TEST=name   one test under Verilator"
 	@echo "make coverage      line, branch and cover-point coverage under Verilator"
 	@echo "make synth         synthesis at the slow corner, reports in build/synth/"
-	@echo "make pnr           layout with the stock OpenROAD flow, in build/pnr/"
-	@echo "                   (SYNTH_BUILD=reduced takes the reduced build through both)"
+	@echo "make synth SYNTH_BUILD=reduced   the same for the reduced build"
+	@echo "make pnr           synthesis and layout of the reduced build and of one full-size"
+	@echo "                   window processor, in build/pnr/reduced/ and build/pnr/proc/"
+	@echo "make pnr PNR_DESIGN=proc   one of them (reduced or proc)"
+	@echo "make equiv         each routed netlist against its RTL in the equivalence checker"
+	@echo "make gate          the synthesized reduced build in one test, started from unknown flops"
 	@echo "make lint-verible  style lint of rtl/"
-	@echo "make test-long     the long regression of dv/tests_long.list (hours)"
+	@echo "make test-long     the long regression of dv/tests_long.list, run in CI as well"
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
 	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
 	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store, window_proc and result_dma)"
@@ -153,11 +171,12 @@ sim-verilator:
 	@test -n "$(TEST)" || { echo "sim-verilator: give TEST=name"; exit 1; }
 	@line=$$(sed -e 's/#.*$$//' dv/tests.list | awk -v name="$(TEST)" '$$1 == name'); \
 	test -n "$$line" || { echo "sim-verilator: $(TEST) is not in dv/tests.list"; exit 1; }; \
-	set -- $$line; list=$$2; top=$$3; seed=$$4; shift 4; \
+	set -- $$line; lists=$$2; top=$$3; seed=$$4; shift 4; \
 	dir=$(BUILD)/verilator/$(TEST); rm -rf $$dir; mkdir -p $$dir; ln -s $(ROOT)/dv $$dir/dv; \
+	files=""; for list in $${lists//,/ }; do files="$$files -F $(ROOT)/$$list"; done; \
 	echo "sim-verilator: build $(TEST)"; \
 	verilator --binary --timing --assert --build-jobs $(BUILD_JOBS) \
-	  --top-module $$top --Mdir $$dir/obj -o sim $(ROOT)/$(TB_WAIVERS) -F $(ROOT)/$$list > $$dir/build.log 2>&1 \
+	  --top-module $$top --Mdir $$dir/obj -o sim $(ROOT)/$(TB_WAIVERS) $$files > $$dir/build.log 2>&1 \
 	  || { tail -n 40 $$dir/build.log; echo "sim-verilator: build FAILED, log in $$dir/build.log"; exit 1; }; \
 	echo "sim-verilator: run $(TEST) with seed $$seed"; \
 	(cd $$dir && ./obj/sim +verilator+seed+$$seed "$$@") > $$dir/sim.log 2>&1; status=$$?; \
@@ -185,23 +204,74 @@ synth: check-lists
 	@rm -rf $(BUILD)/synth
 	@mkdir -p $(BUILD)/synth
 	$(call step,synth $(SYNTH_BUILD),$(BUILD)/synth/step.log,\
-	  export CQ_PRE_PLACEMENT=1 SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	    SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(BUILD_JOBS); \
-	  $(call SYNTH,$(TOP),$(RTL_LIST_$(SYNTH_BUILD)),$(SDC),$(BUILD)/synth))
+	  $(SYNTH_ENV); $(call SYNTH,$(TOP),$(RTL_LIST_$(SYNTH_BUILD)),$(SDC),$(BUILD)/synth))
 	@cat $(BUILD)/synth/summary.rpt
 
-# Layout
-pnr: synth
+# Layout: synthesis, the stock flow and the report check of each design, then the sign-off
+# runs on the new netlists. Both sign-off runs go ahead when one fails, and either fails the step.
+pnr: $(PNR_DESIGN:%=pnr-%)
+	@status=0; \
+	$(MAKE) --no-print-directory equiv PNR_DESIGN="$(PNR_DESIGN)" || status=1; \
+	$(if $(filter reduced,$(PNR_DESIGN)),$(MAKE) --no-print-directory gate || status=1, \
+	  echo "gate: not run because the reduced build was not laid out in this run"); \
+	if [[ $$status -ne 0 ]]; then echo "pnr: sign-off FAILED"; fi; \
+	exit $$status
+
+$(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
-	@rm -rf $(BUILD)/pnr
-	@mkdir -p $(BUILD)/pnr
-	$(call step,pnr,$(BUILD)/pnr/step.log,\
-	  $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(ROOT)/$(PNR_CONFIG) FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(BUILD)/pnr \
-	    OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(BUILD)/synth/$(TOP).v \
+	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do \
+	  [[ -f $$lib ]] || { echo "pnr: library $$lib not found"; exit 1; }; \
+	done
+	@rm -rf $(BUILD)/pnr/$*
+	@mkdir -p $(BUILD)/pnr/$*/synth
+	$(call step,pnr $* synth,$(BUILD)/pnr/$*/synth/step.log,\
+	  $(SYNTH_ENV) SYNTH_STAGES=1; $(call SYNTH,$(PNR_TOP_$*),$(PNR_LIST_$*),$(SDC),$(BUILD)/pnr/$*/synth))
+	@grep -E '^(Cell area|Setup slack|Layout estimate)' $(BUILD)/pnr/$*/synth/summary.rpt
+	$(call step,pnr $* layout,$(BUILD)/pnr/$*/flow.log,\
+	  $(MAKE) -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(ROOT)/$(PNR_CONFIG) PNR_DESIGN=$* FLOW_HOME=$(FLOW_HOME) \
+	    WORK_HOME=$(BUILD)/pnr/$* OPENROAD_EXE=$(PNR_EXE) $(PNR_FLOW_OPTIONS) \
+	    SYNTH_NETLIST_FILES=$(BUILD)/pnr/$*/synth/$(PNR_TOP_$*).v \
 	    DESIGN_HOME=$(ROOT) NUM_CORES=$(BUILD_JOBS))
-	$(call step,pnr reports,$(BUILD)/pnr/check.log,\
-	  $(call PNR_CHECK,$(BUILD)/pnr/reports/asap7/$(TOP)/base,$(BUILD)/pnr/logs/asap7/$(TOP)/base))
+	$(call step,pnr $* check,$(BUILD)/pnr/$*/check.log,\
+	  $(call PNR_CHECK,$(BUILD)/pnr/$*,$*))
+	@cat $(BUILD)/pnr/$*/check.log
+
+# Sign-off of the layouts: each routed netlist against its RTL in the equivalence checker
+PNR_NETLIST = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+
+equiv: $(PNR_DESIGN:%=equiv-%)
+	@test -n "$(PNR_DESIGN)" || { echo "equiv: no layout design is selected"; exit 1; }
+
+$(PNR_DESIGNS:%=equiv-%): equiv-%: check-lists
+	$(call step,equiv $*,$(BUILD)/equiv/$*.log,\
+	  $(call EQUIV_RUN,$(PNR_TOP_$*),$(PNR_LIST_$*),$(BUILD)/pnr/$*/synth,$(call PNR_NETLIST,$*),$(BUILD)/equiv/$*))
+	@grep -E '^equiv: (exit status|finding)' $(BUILD)/equiv/$*.log
+
+# Sign-off of the layouts: the synthesized netlist of the reduced build in one port-level test,
+# started with every flop unknown, with the reset checker of dv/gate/ bound to it
+GATE_TEST ?= top_reduced_smoke_ports
+GATE_LIST := dv/gate/cq_gate_reduced.f
+GATE_NETLIST ?= $(BUILD)/pnr/reduced/synth/$(TOP).v
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, so the test cannot run"; exit 1; }
+	@line=$$(sed -e 's/#.*$$//' dv/tests.list | awk -v name="$(GATE_TEST)" '$$1 == name'); \
+	test -n "$$line" || { echo "gate: $(GATE_TEST) is not in dv/tests.list"; exit 1; }; \
+	set -- $$line; top=$$3; seed=$$4; shift 4; \
+	dir=$(BUILD)/gate/$(GATE_TEST); rm -rf $$dir; mkdir -p $$dir; ln -s $(ROOT)/dv $$dir/dv; \
+	echo "gate: $(GATE_TEST) on $(GATE_NETLIST:$(ROOT)/%=%) with seed $$seed"; \
+	start=$$SECONDS; \
+	(cd $$dir && timeout --kill-after=10 $(TEST_TIMEOUT) \
+	  $(call GATE_SIM,$(GATE_NETLIST),$(ROOT)/$(GATE_LIST),$$top,$$seed) "$$@") > $$dir/sim.log 2>&1; \
+	status=$$?; \
+	tail -n 20 $$dir/sim.log; \
+	if [[ $$status -eq 0 ]] && grep -q 'TEST PASSED' $$dir/sim.log && ! grep -q 'TEST FAILED' $$dir/sim.log \
+	  && grep -q 'gate reset checker: control outputs known' $$dir/sim.log; then \
+	  echo "gate: $(GATE_TEST) passed ($$((SECONDS - start)) s)"; \
+	else \
+	  echo "gate: $(GATE_TEST) FAILED (exit status $$status), log in $$dir/sim.log"; exit 1; \
+	fi
 
 tool-versions:
 	@$(TOOL_VERSIONS)

@@ -51,7 +51,8 @@ covers it. Test names are those of ``dv/tests.list``.
      - The clear finishes issued bursts and holds a presented feed-forward transfer.
      - ``top_ring_clear`` (soft clears with W beats and responses owed, with a stalled
        feed-forward transfer, during a flush and with a response error set),
-       ``result_dma``, and the bound AXI master checker
+       ``result_dma``, the bound AXI master checker, and the chain proofs of
+       :doc:`formal` (only the kept transfer left after the flush)
    * - R5
      - The ring-full test uses the tail, so bursts in flight overwrite unread records, and
        an error response followed by OKAY exposes unwritten records.
@@ -137,7 +138,8 @@ covers it. Test names are those of ``dv/tests.list``.
      - A table with two entries on one column in one row, or a write-back order that is not
        a permutation, hangs the scoreboard.
      - High
-     - The table check refuses both.
+     - The table check refuses two entries on one column. The table no longer holds a
+       write-back order, because the processors rank the write-backs themselves.
      - ``top_swap`` (six kinds of refused table)
    * - S6
      - In the reduced build side Z is committed before its last update, because the span

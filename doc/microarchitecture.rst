@@ -179,8 +179,8 @@ a clear is busy, and STATUS shows the clear busy from that pulse on. A ring sett
 tested against ``STATUS.ring idle`` in its completing cycle, because a record can reach the
 DMA between the decode and the completion. The counters add increments of up to 17 (the
 DMA's dropped count) to their low half. The table check walks the shadow bank one entry a cycle, 100
-cycles for both sides, and also builds each row's count and write-back permutation
-(``check_order_q``), which become active at the swap.
+cycles for both sides, and also counts the entries of each row (``check_count_q``), which
+become active at the swap.
 
 .. list-table::
    :header-rows: 1
@@ -191,12 +191,12 @@ cycles for both sides, and also builds each row's count and write-back permutati
      - Bits
      - Reset
    * - Circulant tables, shadow and active
-     - 2 x 100 x 15
-     - 3,000
+     - 2 x 100 x 11
+     - 2,200
      - yes
-   * - Row counts and write-back orders, checked and active
-     - 2 x 10 x 44
-     - 880
+   * - Row counts, checked and active
+     - 2 x 10 x 4
+     - 80
      - yes
    * - Scalar settings (dimensions, norm, classes, priors, strengths), two banks
      - 2 x 161
@@ -518,12 +518,11 @@ unshared entries (``u`` below four) stalls ``4 - u`` cycles before its first sha
 A read of the word that a layer of ten writes back last can follow 14 cycles after that
 layer's last read.
 
-The processor chooses the write-back order itself, so the table's write-back positions
-change neither the result nor the slot time. Write-back rank puts first the words that the
-next layer in walk order reads (the same row at the next offset, or the next row at the
-first offset), whether or not that layer turns out live. Within each group the rank is by
-coupling index and then column block. The coupling order is ascending, and descending when
-the next layer of the walk sits at a higher position (offset 0 of either phase in the
+The processor chooses the write-back order itself. Write-back rank puts first the words
+that the next layer in walk order reads (the same row at the next offset, or the next row at
+the first offset), whether or not that layer turns out live. Within each group the rank is
+by coupling index and then column block. The coupling order is ascending, and descending
+when the next layer of the walk sits at a higher position (offset 0 of either phase in the
 shipped build). Issue takes the lowest entry whose word is written back, so the entry order
 of a row still moves the slot time by a few cycles.
 
@@ -542,7 +541,7 @@ figures below were measured with the r3 stage and the write-back order above:
    * - ten random codes at the largest limits, reference order
      - ``top_random_02`` to ``top_random_20``, even numbers
      - 306 to 307 cycles
-   * - ten random codes at the largest limits, shuffled rows and write-back positions
+   * - ten random codes at the largest limits, shuffled rows
      - ``top_random_01`` to ``top_random_19``, odd numbers
      - 307 to 319 cycles
 
@@ -560,6 +559,96 @@ read follows four cycles after the start pulse. ``issued`` comes two cycles afte
 read of the phase, later if a layer at position 11 has not yet written its message.
 Between the last read of one phase and the first read of the next on the slowest
 processor there are therefore at least six idle cycles.
+
+Worst-case slot time
+~~~~~~~~~~~~~~~~~~~~
+
+The slot time that the counter reports runs from a shift to the first cycle that the
+barriers allow the next one. Each phase lasts as long as its slowest processor, and
+processors 0 to 2 walk every entry of their layers. Below, ``R`` is the read-to-write
+latency of Schedule as built (a layer's first write-back lands ``R`` cycles after its last
+read, 4 in the shipped build), and a row holds ``a``, ``b`` and ``g`` entries of couplings
+0, 1 and 2.
+
+A layer issues its unshared entries first and each shared entry in the cycle after its
+word is written. If the previous layer writes ``q`` more words after its latest shared
+word, the layer's last read comes ``R - q`` cycles late, and not late at all when ``q`` is
+``R`` or more. The write-back rank fixes ``q`` from the rows alone:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Next layer of the walk
+     - Words shared with the previous layer
+     - Wait at most
+   * - one position lower, same row (phase A offset 1 to 0, phase B 2 to 1 and 1 to 0)
+     - coupling ``k`` on the block of the next layer's coupling ``k + 1``, written before
+       the row's coupling-2 entries, or before the coupling-1 entry of its own block
+     - ``R - 1``
+   * - two positions higher, same row (phase A offset 0 to 2)
+     - coupling 2 on the block of a coupling-0 entry, written ahead of the ``a + b`` others
+     - ``R - a - b``, and ``R - 1`` with the wait above it
+   * - one position lower, next row (phase A offset 2 to 1)
+     - as in the first row, but the next row can hold coupling 2 on the block of the
+       previous row's last coupling-1 entry
+     - ``R`` behind a row without coupling 2, ``R - 1`` otherwise
+   * - two positions higher, next row (phase B offset 0 to 2)
+     - coupling 2 of the previous row, ahead of its ``a + b`` others
+     - ``R - a - b``, above 0 only when ``a + b`` is below ``R``, which leaves ``R``
+       coupling-2 entries in a row of ``2R - 1`` or more and clears the row's own waits
+
+In phase A a row and the first layer of the next row wait at most ``2R - 1`` cycles
+together when the row has no coupling-2 entry, which needs coupling 2 in the next row,
+``2R - 2`` when both rows have coupling 2, and ``2R - 3`` when only the first has it. The
+last row waits at most ``R - 1``, so phase A waits at most ``9R - 8`` cycles. In phase B a
+row waits at most ``2R - 2``, ``10 (R - 1)`` in all. A row shorter than the row before it
+also waits for the longer write-back, one cycle for each entry less, once a phase. Fewer
+entries lower the figure, because an entry removes three reads from each phase and
+lengthens its waits by one cycle at most. The table below adds the parts for 48 circulants
+a side in rows of 10, 10, 10, 10 and 8 entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Cycles
+   * - Start pulse, first read and ``issued`` of the two phases (1 + 4 + 2 each)
+     - 14
+   * - Reads, three check rounds of 48 circulants, two phases
+     - 288
+   * - Waits of the 8-entry row behind the write-back of row 3, two a phase
+     - 4
+   * - Phase A, the layer at offset 0 of each of the 5 rows
+     - ``5 (R - 1)``
+   * - Phase A, the first layer of rows 1 to 4, one of them behind a row without coupling 2
+     - ``4R - 3``
+   * - Phase B, the layers at offsets 1 and 0 of each of the 5 rows
+     - ``10 (R - 1)``
+   * - Total
+     - ``288 + 19R``, 364 for ``R = 4``
+
+The figure covers processors 0 to 2. Processor 3 drops the entries that reach past
+position 11, ``2g + b`` a row, and its waits are not bounded separately here. The start of
+a phase adds no wait in the worst table, because a neighbour's write-backs of the previous
+phase, and the capture of the retired round, land before the layers that read their words.
+With a first row shorter than ``R + 3`` entries they could, but such a row removes more
+reads than it adds waits.
+Both sides can reach the figure in the same slot, because the even processors walk one
+side in phase A and the other in phase B.
+
+``dv/scripts/cq_codes.py --worst`` writes the table that reaches the figure
+(``dv/tests/cases/slot_worst.apb``). Side X has a row of coupling 0 on blocks 1 to 9 and
+coupling 1 on block 9, then rows of coupling 0 with couplings 1 and 2 on block 9, and side
+Z has the second kind of row throughout. ``top_slot_worst`` runs it at the top level and
+requires the slot counter to stay at or below the figure, because the figure is a bound
+rather than a prediction for one table. It reads 364 cycles, exactly the figure.
+
+The figure is over the 320-cycle flush interval, and the table check does not refuse such
+tables. With one, the slots of a flush take longer than the timer, and the final round of
+an experiment commits after the flush bound that the chain checker asserts, so
+``top_slot_worst`` fails on that assertion and is listed in ``dv/known_issues.list``.
 
 Chain and termination sequencer
 -------------------------------
@@ -695,37 +784,58 @@ in a slot that no round holds after the flush, and the walk sends none after it.
 
 The time from the request to the flush is set by the longest phase of one processor,
 because no phase starts after the request and the wait ends two cycles after the last
-drained pulse. The bound below adds the stalls that the processor can meet in the shipped
-build at 48 circulants per side.
+drained pulse. The bound below adds the stalls that the processor can meet at the largest
+table of each build: 48 circulants per side and rows of ten in the shipped build, 8
+circulants per side and rows of four in the reduced one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 60 20 20
 
    * - Part
-     - Cycles
+     - Shipped
+     - Reduced
    * - Start pulse to the first read, for a start decided in the cycle before the request
      - 4
-   * - Reads of one phase, three check rounds of one side, one a cycle
+     - 4
+   * - Reads of one phase, the span's check rounds of one side, one a cycle
      - 144
-   * - Wait of each of the 14 later layers for the previous layer's last write-back (three
-       cycles plus ten write-backs)
+     - 16
+   * - Wait of each later layer for the previous layer's last write-back (three cycles plus
+       one write-back per entry), 14 layers shipped and 3 reduced
      - 182
+     - 21
    * - Wait of the first layer for the other side's write-back of the previous phase
      - 13
+     - 7
    * - Walk stalls, one cycle per layer at most
      - 15
+     - 4
    * - Commit unit, which the fold-busy flags and the capture interlock wait for: the rest of
-       the older round's Z walk (53), its X drain (15), its X capture (1) and its X walk (53)
-     - 122
+       the older round's Z walk, its X drain, its X capture and its X walk. A walk takes
+       N + 5 cycles (53 shipped, 13 reduced). The reduced build's X drain comes with its Z
+       drain.
+     - 122 (53 + 15 + 1 + 53)
+     - 27 (13 + 0 + 1 + 13)
    * - Last write-back and the drained pulse
      - 14
+     - 8
    * - Drained pulse to the flush cycle
      - 2
-   * - Total, request to flush
+     - 2
+   * - Total, request to flush (``CLEAR_FLUSH_LIMIT``)
      - 496
+     - 89
 
-The chain checker asserts this bound on every clear. The commit unit never waits for the
+``cq_pkg`` holds the total of each build, and the chain property checker asserts it on
+every clear. The processor checker asserts the processor's own share of the table on every
+phase, as the limits ``PROC_ISSUE_LIMIT`` (start pulse to ``issued``) and
+``PROC_DRAIN_LIMIT`` (``issued`` or the previous ``drained`` to ``drained``). In the shipped
+build these are 482 cycles, the rows up to the last read plus two, and 12 cycles, the last
+write-back less those two. In the reduced build they are the latencies that the chain
+proofs assume, 33 and 17 cycles (:doc:`formal`). The first is tighter than the reduced
+table, which allows 81 cycles to ``issued``, so a reduced-build phase that issues later
+fails its test. The commit unit never waits for the
 frame unit here, because a shift needs the Z capture of the newest round, so the round
 before it has already left the engine. After the flush the clear lasts as long as
 ``dma_seq_busy`` stays high, and with no burst in flight ``active`` falls two cycles after
@@ -1096,9 +1206,10 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        (no read of its pending word, no write without a read, no word
        twice in one layer). One write-back per read of a layer, the message written at
        the start of write-back. ``issued`` once per start and ``drained`` after
-       ``issued``. No layer opens on a fold-busy round. Edge slots written only when free
-       and read only when full. The r3 update and write-back never share an accumulator.
-       Every variable and check-row read names a bank claimed at the phase start.
+       ``issued``, each within the build's phase latency. No layer opens on a fold-busy
+       round. Edge slots written only when free and read only when full. The r3 update and
+       write-back never share an accumulator. Every variable and check-row read names a
+       bank claimed at the phase start.
    * - ``cq_chain_seq_checker``
      - ``cq_chain_seq``
      - An independent copy of the window matches the flags, and no empty round or marker
@@ -1110,8 +1221,8 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        and equal to the reservations, the copy and the reservations emptied by a soft
        clear flush apart from a kept transfer. During a clear no shift, no pop and no
        phase start after its first cycle. One flush per clear, only once every started
-       phase has issued and drained, at most 496 cycles after the request, and the clear
-       ends only after its flush with ``dma_seq_busy`` low.
+       phase has issued and drained, and the clear ends only after its flush with
+       ``dma_seq_busy`` low.
    * - ``cq_commit_checker``
      - ``cq_commit``
      - Drain pulses only for queued descriptors. Each capture after its drain and of the
@@ -1152,8 +1263,11 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        rounds cleared, folds, residual copies and captures on the committing round's own
        slots, empty rounds only behind the end of an experiment while the window holds a
        valid round or a marker, and a final round with idle input committed within
-       ``WINDOW * 320`` cycles. Every read that a processor issues joins rounds of one
-       experiment. All but the last are proven in :doc:`formal`.
+       ``WINDOW * 320`` cycles. A soft clear flushed within ``CLEAR_FLUSH_LIMIT`` cycles of
+       its request, the window, commit queue and frame unit empty after the flush apart from
+       a kept transfer, and no result, record or transfer after it without an entry after
+       it. Every read that a processor issues joins rounds of one experiment. All but the
+       last are proven in :doc:`formal`.
    * - ``cq_axi_master_checker``
      - ``cq_result_dma``
      - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
