@@ -207,7 +207,7 @@ entered it.
        3,840 in the shipped one.
    * - ``a_clear_bound``
      - A soft clear reaches its flush at most ``CLEAR_FLUSH_LIMIT`` cycles after its
-       request, 89 in the reduced build and 496 in the shipped one.
+       request, 94 in the reduced build and 512 in the shipped one.
    * - ``a_clear_empties``
      - In the cycle after the flush no window position is occupied, the commit unit's
        queue is empty and its engine idle, and the frame unit is idle with empty record
@@ -263,7 +263,7 @@ either lengthens the flush. A round that enters, a held ``ff_valid``, a held rec
 The clear bound rests on the processors' latencies. The phases that run on after the
 request are the only wait. Under the assumed limits they end at most 52 cycles after the
 request (``issued`` 33 cycles after a start in the request cycle, ``drained`` 17 cycles
-later, and two cycles to the flush), well inside the 89 that the proof asserts.
+later, and two cycles to the flush), well inside the 94 that the proof asserts.
 
 Invariants
 ~~~~~~~~~~

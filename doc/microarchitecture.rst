@@ -801,13 +801,13 @@ circulants per side and rows of four in the reduced one.
    * - Reads of one phase, the span's check rounds of one side, one a cycle
      - 144
      - 16
-   * - Wait of each later layer for the previous layer's last write-back (three cycles plus
+   * - Wait of each later layer for the previous layer's last write-back (four cycles plus
        one write-back per entry), 14 layers shipped and 3 reduced
-     - 182
-     - 21
+     - 196
+     - 24
    * - Wait of the first layer for the other side's write-back of the previous phase
-     - 13
-     - 7
+     - 14
+     - 8
    * - Walk stalls, one cycle per layer at most
      - 15
      - 4
@@ -818,23 +818,23 @@ circulants per side and rows of four in the reduced one.
      - 122 (53 + 15 + 1 + 53)
      - 27 (13 + 0 + 1 + 13)
    * - Last write-back and the drained pulse
-     - 14
-     - 8
+     - 15
+     - 9
    * - Drained pulse to the flush cycle
      - 2
      - 2
    * - Total, request to flush (``CLEAR_FLUSH_LIMIT``)
-     - 496
-     - 89
+     - 512
+     - 94
 
 ``cq_pkg`` holds the total of each build, and the chain property checker asserts it on
 every clear. The processor checker asserts the processor's own share of the table on every
 phase, as the limits ``PROC_ISSUE_LIMIT`` (start pulse to ``issued``) and
 ``PROC_DRAIN_LIMIT`` (``issued`` or the previous ``drained`` to ``drained``). In the shipped
-build these are 482 cycles, the rows up to the last read plus two, and 12 cycles, the last
+build these are 497 cycles, the rows up to the last read plus two, and 13 cycles, the last
 write-back less those two. In the reduced build they are the latencies that the chain
 proofs assume, 33 and 17 cycles (:doc:`formal`). The first is tighter than the reduced
-table, which allows 81 cycles to ``issued``, so a reduced-build phase that issues later
+table, which allows 85 cycles to ``issued``, so a reduced-build phase that issues later
 fails its test. The commit unit never waits for the
 frame unit here, because a shift needs the Z capture of the newest round, so the round
 before it has already left the engine. After the flush the clear lasts as long as

@@ -93,11 +93,11 @@ package cq_pkg;
 `ifdef CQ_REDUCED
   localparam int unsigned PROC_ISSUE_LIMIT = 33;
   localparam int unsigned PROC_DRAIN_LIMIT = 17;
-  localparam int unsigned CLEAR_FLUSH_LIMIT = 89;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 94;
 `else
-  localparam int unsigned PROC_ISSUE_LIMIT = 482;
-  localparam int unsigned PROC_DRAIN_LIMIT = 12;
-  localparam int unsigned CLEAR_FLUSH_LIMIT = 496;
+  localparam int unsigned PROC_ISSUE_LIMIT = 497;
+  localparam int unsigned PROC_DRAIN_LIMIT = 13;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 512;
 `endif
 
   // Bus widths
