@@ -111,23 +111,26 @@ module cq_proc_issue
   logic                                            accept;
 
   // Look up the circulant, bank slot and strength of every entry of a layer ahead of the choice,
-  // so that the chosen entry only selects among them
+  // so that the chosen entry only selects among them. The tables and the window are arguments,
+  // because a continuous assignment is evaluated again only when an argument of the call changes.
   // verilator lint_off UNUSEDSIGNAL
   // Only the side, row and position of the layer and the entries of the row are needed
-  function automatic cq_layer_info_t layer_info(input cq_layer_t layer);
+  function automatic cq_layer_info_t layer_info(
+      input cq_layer_t layer, input cq_row_table_t [NUM_SIDES-1:0][BLOCK_ROWS-1:0] rows,
+      input logic [STRENGTH_ENTRIES-1:0][STRENGTH_W-1:0] strengths, input cq_window_t window);
     cq_layer_info_t result;
     cq_row_table_t  row;
-    row = table_row(cfg_issue_row[layer.side], layer.row);
+    row = table_row(rows[layer.side], layer.row);
     for (int j = 0; j < LAYER_MAX; j++) begin
       int unsigned target;
       target = int'(layer.position) + int'(row.entry[j].coupling);
       if (target > WINDOW - 1) begin
         target = WINDOW - 1;
       end
-      result[j].slot = seq_issue_window[target].slot;
+      result[j].slot = window[target].slot;
       result[j].col_block = row.entry[j].col_block;
       result[j].shift = row.entry[j].shift;
-      result[j].strength = cq_strength_t'(cfg_issue_strength[target]);
+      result[j].strength = cq_strength_t'(strengths[target]);
     end
     return result;
   endfunction
@@ -187,7 +190,9 @@ module cq_proc_issue
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar q = 0; q < 2; q++) begin : g_info
-    assign info_queue[q] = layer_info(walk_issue_queue[q]);
+    assign info_queue[q] = layer_info(
+        walk_issue_queue[q], cfg_issue_row, cfg_issue_strength, seq_issue_window
+    );
   end
 
   // Mark the entries whose word the previous layer has written back by the end of the next cycle,
