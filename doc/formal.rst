@@ -207,7 +207,7 @@ entered it.
        3,840 in the shipped one.
    * - ``a_clear_bound``
      - A soft clear reaches its flush at most ``CLEAR_FLUSH_LIMIT`` cycles after its
-       request, 94 in the reduced build and 512 in the shipped one.
+       request, 94 in the reduced build and 513 in the shipped one.
    * - ``a_clear_empties``
      - In the cycle after the flush no window position is occupied, the commit unit's
        queue is empty and its engine idle, and the frame unit is idle with empty record

@@ -396,7 +396,9 @@ Pipeline
        with both minima of both accumulators, and the entry and the accumulator select
        pick among them last.
 
-The r3 stage makes no store access, so the issue barrier waits only for r1 and r2.
+The r3 stage makes no store access, so the issue barrier waits for r1 and r2 of every read.
+For the layers on the check round at position 11 it also waits for the message-row write,
+which comes with the layer's first write-back (see Hazards).
 
 Issue chooses the lowest entry not yet issued, preferring entries with no dependency or
 whose dependency is already written back. The circulant, bank slot and
@@ -486,7 +488,9 @@ Hazards
        word can follow in cycle I + 5.
    * - Accumulator reuse
      - A layer uses the accumulator of the layer two before it. Its first read waits
-       until that layer has at most three write-backs left (``ACC_REUSE_LEFT``), so the
+       until the write-back of that layer has started and has at most three write-backs
+       left (``ACC_REUSE_LEFT``). A layer whose write-back is still queued behind another
+       layer's does not release its accumulator, however few entries it has. The
        r3 update, three cycles after the read, lands after the last write-back has read
        the accumulator. The checker asserts that an update and a write-back never meet on
        one accumulator.
@@ -514,7 +518,9 @@ previous layer's write-back ends, so the reads of one layer overlap the write-ba
 one before. A layer runs without a stall when at least four of its entries are unshared
 with the previous layer, so that they fill the cycles before the first shared word is
 written, and the previous layer writes the shared words back first. A layer with ``u``
-unshared entries (``u`` below four) stalls ``4 - u`` cycles before its first shared read.
+unshared entries (``u`` below four) stalls ``4 - u`` cycles before its first shared read
+when the previous layer's write-back starts four cycles after its last read, and longer
+when that write-back waits behind a longer layer before it.
 A read of the word that a layer of ten writes back last can follow 14 cycles after that
 layer's last read.
 
@@ -549,7 +555,7 @@ The shuffled code of ``top_random_19`` comes within one cycle of the limit.
 
 The issue stalls in these cases:
 
-* the store refuses the read (pending word without a write this cycle, or a blocked bank),
+* the store refuses the read (pending word, also in the cycle of its write-back, or a blocked bank),
 * no edge slot is free,
 * at the first read of a layer, the accumulator is not free or its check round is fold-busy,
 * the walk has not yet queued a live layer.
@@ -813,9 +819,10 @@ circulants per side and rows of four in the reduced one.
      - 4
    * - Commit unit, which the fold-busy flags and the capture interlock wait for: the rest of
        the older round's Z walk, its X drain, its X capture and its X walk. A walk takes
-       N + 5 cycles (53 shipped, 13 reduced). The reduced build's X drain comes with its Z
-       drain.
-     - 122 (53 + 15 + 1 + 53)
+       N + 5 cycles (53 shipped, 13 reduced), and the X drain is processor 3's last
+       write-back and drained pulse plus the registered drain pulse (16 shipped). The
+       reduced build's X drain comes with its Z drain.
+     - 123 (53 + 16 + 1 + 53)
      - 27 (13 + 0 + 1 + 13)
    * - Last write-back and the drained pulse
      - 15
@@ -824,14 +831,14 @@ circulants per side and rows of four in the reduced one.
      - 2
      - 2
    * - Total, request to flush (``CLEAR_FLUSH_LIMIT``)
-     - 512
+     - 513
      - 94
 
 ``cq_pkg`` holds the total of each build, and the chain property checker asserts it on
 every clear. The processor checker asserts the processor's own share of the table on every
 phase, as the limits ``PROC_ISSUE_LIMIT`` (start pulse to ``issued``) and
 ``PROC_DRAIN_LIMIT`` (``issued`` or the previous ``drained`` to ``drained``). In the shipped
-build these are 497 cycles, the rows up to the last read plus two, and 13 cycles, the last
+build these are 498 cycles, the rows up to the last read plus two, and 13 cycles, the last
 write-back less those two. In the reduced build they are the latencies that the chain
 proofs assume, 33 and 17 cycles (:doc:`formal`). The first is tighter than the reduced
 table, which allows 85 cycles to ``issued``, so a reduced-build phase that issues later

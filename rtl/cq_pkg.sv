@@ -95,9 +95,9 @@ package cq_pkg;
   localparam int unsigned PROC_DRAIN_LIMIT = 17;
   localparam int unsigned CLEAR_FLUSH_LIMIT = 94;
 `else
-  localparam int unsigned PROC_ISSUE_LIMIT = 497;
+  localparam int unsigned PROC_ISSUE_LIMIT = 498;
   localparam int unsigned PROC_DRAIN_LIMIT = 13;
-  localparam int unsigned CLEAR_FLUSH_LIMIT = 512;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 513;
 `endif
 
   // Bus widths
