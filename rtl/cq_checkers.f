@@ -12,6 +12,7 @@ checkers/cq_result_dma_checker.sv
 checkers/cq_fifo_checker.sv
 checkers/cq_axi_master_checker.sv
 checkers/cq_chain_props_checker.sv
+checkers/cq_boundary_props_checker.sv
 
 // Binds
 checkers/cq_binds_common.sv
@@ -22,3 +23,4 @@ checkers/cq_binds_chain.sv
 checkers/cq_binds_dma.sv
 checkers/cq_binds_axi.sv
 checkers/cq_binds_props.sv
+checkers/cq_binds_boundary.sv

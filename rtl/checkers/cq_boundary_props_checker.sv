@@ -1,0 +1,411 @@
+// Processor, store and commit boundary checker
+
+module cq_boundary_props_checker
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Sequencer window
+    input logic                     clear_flush,
+    input logic                     shift_fire,
+    input logic        [SLOT_W-1:0] next_slot,
+    input cq_seq_pos_t [WINDOW-1:0] window,
+
+    // Processor accesses
+    input cq_var_read_req_t [NUM_PROC-1:0] proc_store_var_req,
+    input logic             [NUM_PROC-1:0] store_proc_var_ready,
+    input cq_chan_write_t   [NUM_PROC-1:0] proc_store_chan_write,
+    input cq_post_write_t   [NUM_PROC-1:0] proc_store_post_write,
+    input cq_row_req_t      [NUM_PROC-1:0] proc_store_cmsg_req,
+    input cq_cmsg_write_t   [NUM_PROC-1:0] proc_store_cmsg_write,
+    input cq_row_req_t      [NUM_PROC-1:0] proc_store_syn_req,
+
+    // Store scoreboard
+    input logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending,
+
+    // Commit unit
+    input logic                             capture_z,
+    input logic                             capture_x,
+    input cq_bank_t                         commit_store_capture_bank,
+    input logic                             commit_round_valid,
+    input logic         [        EXP_W-1:0] commit_experiment,
+    input logic         [        SEQ_W-1:0] commit_seq,
+    input cq_syn_fold_t                     commit_store_fold
+);
+
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
+
+  // Round held by one physical slot
+  typedef struct packed {
+    logic             round;
+    logic             valid;
+    logic [POS_W-1:0] position;
+    logic [EXP_W-1:0] experiment;
+    logic [SEQ_W-1:0] seq;
+  } cq_slot_round_t;
+
+  // Check only once a first reset has cleared the design. The flag starts at zero before
+  // any reset, so it carries an initial value on purpose.
+  /* verilator lint_off PROCASSINIT */
+  logic                                       reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic                                       checking;
+
+  // Slot generations, flipped by every round that enters the slot
+  logic           [   SLOT_SPAN-1:0]          generation_q;
+  cq_slot_round_t [   SLOT_SPAN-1:0]          slot_round;
+
+  // Reads not yet written back, and check rows whose layer has read its syndrome
+  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0][1:0] read_count_q;
+  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0]      read_generation_q;
+  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0][1:0] row_count_q;
+  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0]      row_generation_q;
+  logic           [   NUM_BANKS-1:0]                      captured_q;
+  logic           [   NUM_BANKS-1:0]                      owed_q;
+
+  // Accepted reads, checked against their check row a cycle later
+  logic           [    NUM_PROC-1:0]          accepted_q;
+  cq_bank_t       [    NUM_PROC-1:0]          accepted_bank_q;
+
+  logic           [    NUM_PROC-1:0]          read_accept;
+  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0] read_hit;
+  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0] write_hit;
+  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0] syn_hit;
+  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_write_hit;
+
+  // Property terms
+  logic                                       read_isolated;
+  logic                                       row_isolated;
+  logic                                       read_not_pending;
+  logic                                       write_isolated;
+  logic                                       row_write_isolated;
+  logic                                       capture_complete;
+  logic                                       committed_untouched;
+  logic                                       fold_isolated;
+  logic                                       pending_agrees;
+
+  function automatic int unsigned bank_index(input cq_bank_t bank);
+    return int'(bank.side) * WINDOW + int'(bank.slot);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen_q;
+
+  // Find the round in each slot, positions not yet filled holding none
+  always_comb begin
+    slot_round = '0;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (window[pos].occupied && !window[pos].abort_marker) begin
+        slot_round[window[pos].slot].round = 1'b1;
+        slot_round[window[pos].slot].valid = window[pos].valid;
+        slot_round[window[pos].slot].position = POS_W'(pos);
+        slot_round[window[pos].slot].experiment = window[pos].experiment;
+        slot_round[window[pos].slot].seq = window[pos].seq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      generation_q <= '0;
+    end else if (shift_fire) begin
+      generation_q[next_slot] <= !generation_q[next_slot];
+    end
+  end
+
+  // Decode accesses per bank
+  always_comb begin
+    read_hit = '0;
+    write_hit = '0;
+    syn_hit = '0;
+    row_write_hit = '0;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      read_accept[proc] = proc_store_var_req[proc].valid && store_proc_var_ready[proc];
+      if (read_accept[proc]) begin
+        read_hit[bank_index(proc_store_var_req[proc].bank)][proc_store_var_req[proc].col_block]
+            = 1'b1;
+      end
+      if (proc_store_post_write[proc].valid) begin
+        write_hit[bank_index(
+            proc_store_post_write[proc].bank
+        )][proc_store_post_write[proc].col_block] = 1'b1;
+      end
+      if (proc_store_syn_req[proc].valid) begin
+        syn_hit[bank_index(proc_store_syn_req[proc].bank)][proc_store_syn_req[proc].row] = 1'b1;
+      end
+      if (proc_store_cmsg_write[proc].valid) begin
+        row_write_hit[bank_index(
+            proc_store_cmsg_write[proc].bank
+        )][proc_store_cmsg_write[proc].row] = 1'b1;
+      end
+    end
+  end
+
+  // Count reads less write-backs per block, and layers open per check row
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      read_count_q <= '0;
+      row_count_q  <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int block = 0; block < COL_BLOCKS; block++) begin
+          if (read_hit[bank][block] && !write_hit[bank][block]) begin
+            read_count_q[bank][block] <= read_count_q[bank][block] + 2'd1;
+          end else if (!read_hit[bank][block] && write_hit[bank][block]) begin
+            read_count_q[bank][block] <= read_count_q[bank][block] - 2'd1;
+          end
+          if (read_hit[bank][block]) begin
+            read_generation_q[bank][block] <= generation_q[bank%WINDOW];
+          end
+        end
+        for (int row = 0; row < BLOCK_ROWS; row++) begin
+          if (syn_hit[bank][row] && !row_write_hit[bank][row]) begin
+            row_count_q[bank][row] <= row_count_q[bank][row] + 2'd1;
+          end else if (!syn_hit[bank][row] && row_write_hit[bank][row]) begin
+            row_count_q[bank][row] <= row_count_q[bank][row] - 2'd1;
+          end
+          if (syn_hit[bank][row]) begin
+            row_generation_q[bank][row] <= generation_q[bank%WINDOW];
+          end
+        end
+      end
+    end
+  end
+
+  // Mark a bank captured while its round still holds the slot. A valid round that leaves its
+  // slot before a capture keeps that bank until the capture.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      captured_q <= '0;
+      owed_q <= '0;
+    end else begin
+      if ((capture_z || capture_x) && commit_round_valid &&
+          slot_round[commit_store_capture_bank.slot].round &&
+          (slot_round[commit_store_capture_bank.slot].experiment == commit_experiment) &&
+          (slot_round[commit_store_capture_bank.slot].seq == commit_seq)) begin
+        captured_q[bank_index(commit_store_capture_bank)] <= 1'b1;
+      end
+      if (capture_z || capture_x) begin
+        owed_q[bank_index(commit_store_capture_bank)] <= 1'b0;
+      end
+      if (shift_fire) begin
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          captured_q[side*WINDOW+int'(next_slot)] <= 1'b0;
+          owed_q[side*WINDOW+int'(next_slot)] <= slot_round[next_slot].valid &&
+              !captured_q[side*WINDOW+int'(next_slot)] && !((capture_z || capture_x) &&
+              (bank_index(commit_store_capture_bank) == side * WINDOW + int'(next_slot)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_q <= '0;
+      accepted_bank_q <= '0;
+    end else begin
+      accepted_q <= read_accept;
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        if (read_accept[proc]) begin
+          accepted_bank_q[proc] <= proc_store_var_req[proc].bank;
+        end
+      end
+    end
+  end
+
+  // A read joins a valid check round and a valid variable round of its experiment, at most
+  // the coupling memory older, neither of them captured
+  always_comb begin
+    read_isolated = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (accepted_q[proc]) begin
+        cq_slot_round_t check_round;
+        cq_slot_round_t var_round;
+        check_round = slot_round[proc_store_cmsg_req[proc].bank.slot];
+        var_round = slot_round[accepted_bank_q[proc].slot];
+        read_isolated &= proc_store_cmsg_req[proc].valid &&
+            (proc_store_cmsg_req[proc].bank.side == accepted_bank_q[proc].side) &&
+            check_round.valid && var_round.valid &&
+            (check_round.experiment == var_round.experiment) &&
+            (var_round.position >= check_round.position) &&
+            (var_round.position - check_round.position <= POS_W'(COUPLING)) &&
+            !captured_q[bank_index(accepted_bank_q[proc])] &&
+            !captured_q[bank_index(proc_store_cmsg_req[proc].bank)];
+      end
+    end
+  end
+
+  // Check-row and syndrome reads name a valid round not yet captured
+  always_comb begin
+    row_isolated = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_store_cmsg_req[proc].valid) begin
+        row_isolated &= slot_round[proc_store_cmsg_req[proc].bank.slot].valid &&
+            !captured_q[bank_index(proc_store_cmsg_req[proc].bank)];
+      end
+      if (proc_store_syn_req[proc].valid) begin
+        row_isolated &= slot_round[proc_store_syn_req[proc].bank.slot].valid &&
+            !captured_q[bank_index(proc_store_syn_req[proc].bank)];
+      end
+    end
+  end
+
+  // No read passes a read of the same block whose write-back is still to come
+  always_comb begin
+    read_not_pending = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (read_accept[proc]) begin
+        read_not_pending &= (read_count_q[bank_index(
+            proc_store_var_req[proc].bank
+        )][proc_store_var_req[proc].col_block] == 2'd0);
+        for (int other = 0; other < proc; other++) begin
+          read_not_pending &= !read_accept[other] ||
+              (proc_store_var_req[other].bank != proc_store_var_req[proc].bank) ||
+              (proc_store_var_req[other].col_block != proc_store_var_req[proc].col_block);
+        end
+      end
+    end
+  end
+
+  // Writes follow a read of the same round, which is not yet captured. A write-back may land
+  // in a reused slot only while the round that left it still owes that bank its capture.
+  always_comb begin
+    write_isolated = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_store_post_write[proc].valid) begin
+        cq_bank_t bank;
+        int unsigned index;
+        bank = proc_store_post_write[proc].bank;
+        index = bank_index(bank);
+        write_isolated &=
+            (read_count_q[index][proc_store_post_write[proc].col_block] == 2'd1) &&
+            ((read_generation_q[index][proc_store_post_write[proc].col_block] ==
+              generation_q[bank.slot]) ? !captured_q[index] : owed_q[index]);
+      end
+      if (proc_store_chan_write[proc].valid) begin
+        cq_bank_t bank;
+        int unsigned index;
+        bank = proc_store_chan_write[proc].bank;
+        index = bank_index(bank);
+        write_isolated &=
+            (read_count_q[index][proc_store_chan_write[proc].col_block] == 2'd1) &&
+            (read_generation_q[index][proc_store_chan_write[proc].col_block] ==
+             generation_q[bank.slot]) && !captured_q[index];
+      end
+    end
+  end
+
+  // Check messages land in the round whose syndrome their layer read
+  always_comb begin
+    row_write_isolated = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_store_cmsg_write[proc].valid) begin
+        cq_bank_t bank;
+        int unsigned index;
+        bank = proc_store_cmsg_write[proc].bank;
+        index = bank_index(bank);
+        row_write_isolated &= (row_count_q[index][proc_store_cmsg_write[proc].row] != 2'd0) &&
+            (row_generation_q[index][proc_store_cmsg_write[proc].row] ==
+             generation_q[bank.slot]) && !captured_q[index];
+      end
+    end
+  end
+
+  // A capture finds every read of its bank written back
+  assign capture_complete =
+      (read_count_q[bank_index(commit_store_capture_bank)] == '0) &&
+      (read_hit[bank_index(commit_store_capture_bank)] == '0);
+
+  // No read reaches a captured round, or a bank that the round before still keeps
+  always_comb begin
+    committed_untouched = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (read_accept[proc]) begin
+        committed_untouched &= !captured_q[bank_index(proc_store_var_req[proc].bank)] &&
+            !owed_q[bank_index(proc_store_var_req[proc].bank)];
+      end
+    end
+  end
+
+  // A fold lands in a round of the committing round's experiment one or two rounds younger,
+  // before that round is captured
+  always_comb begin
+    cq_slot_round_t target;
+    target = slot_round[commit_store_fold.bank.slot];
+    fold_isolated = commit_round_valid && target.round &&
+        (target.experiment == commit_experiment) &&
+        ((target.seq == commit_seq + SEQ_W'(1)) || (target.seq == commit_seq + SEQ_W'(2))) &&
+        !captured_q[bank_index(commit_store_fold.bank)];
+  end
+
+  // The store's scoreboard holds exactly the reads still owed a write-back
+  always_comb begin
+    pending_agrees = 1'b1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int block = 0; block < COL_BLOCKS; block++) begin
+        pending_agrees &= (read_count_q[bank][block] <= 2'd1) &&
+            (pending[bank][block] == (read_count_q[bank][block] != 2'd0));
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (checking) begin
+      a_read_isolated : assert (read_isolated);
+      a_row_isolated : assert (row_isolated);
+      a_read_not_pending : assert (read_not_pending);
+      a_write_isolated : assert (write_isolated);
+      a_row_write_isolated : assert (row_write_isolated);
+      a_capture_complete : assert (!(capture_z || capture_x) || capture_complete);
+      a_committed_untouched : assert (committed_untouched);
+      a_fold_isolated : assert (!commit_store_fold.valid || fold_isolated);
+      a_pending_agrees : assert (pending_agrees);
+    end
+  end
+`else
+  a_read_isolated :
+  assert property (@(posedge clk) disable iff (!checking) read_isolated)
+  else $error("boundary props: read joins rounds that are invalid, captured or of two experiments");
+
+  a_row_isolated :
+  assert property (@(posedge clk) disable iff (!checking) row_isolated)
+  else $error("boundary props: check row read of an invalid or captured round");
+
+  a_read_not_pending :
+  assert property (@(posedge clk) disable iff (!checking) read_not_pending)
+  else $error("boundary props: read passes a pending write-back of its block");
+
+  a_write_isolated :
+  assert property (@(posedge clk) disable iff (!checking) write_isolated)
+  else $error("boundary props: write without a read of the same round");
+
+  a_row_write_isolated :
+  assert property (@(posedge clk) disable iff (!checking) row_write_isolated)
+  else $error("boundary props: check message written to a round its layer did not read");
+
+  a_capture_complete :
+  assert property (@(posedge clk) disable iff (!checking)
+      (capture_z || capture_x) |-> capture_complete)
+  else $error("boundary props: capture before every write-back of its bank");
+
+  a_committed_untouched :
+  assert property (@(posedge clk) disable iff (!checking) committed_untouched)
+  else $error("boundary props: access to a captured round");
+
+  a_fold_isolated :
+  assert property (@(posedge clk) disable iff (!checking) commit_store_fold.valid |-> fold_isolated)
+  else $error("boundary props: fold outside the committing round's experiment");
+
+  a_pending_agrees :
+  assert property (@(posedge clk) disable iff (!checking) pending_agrees)
+  else $error("boundary props: scoreboard differs from the reads owed a write-back");
+`endif
+
+endmodule
