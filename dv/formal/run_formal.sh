@@ -6,7 +6,8 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 formal=$root/dv/formal
 build=${FORMAL_BUILD:-$root/build/formal}
 task_timeout=${FORMAL_TIMEOUT:-540}
-tasks=(safety flush_local flush)
+# Proof file and task of each run, the task name naming its folder
+tasks=(chain:safety chain:flush_local chain:flush proc:reads proc:scoreboard proc:commit)
 summary=$build/summary.txt
 
 if ! command -v sby > /dev/null; then
@@ -19,12 +20,14 @@ mkdir -p "$build"
 
 # Start every task with its own time limit
 declare -A started=()
-for task in "${tasks[@]}"; do
+for run in "${tasks[@]}"; do
+  file=${run%%:*}
+  task=${run#*:}
   echo "formal: start $task"
   started[$task]=$SECONDS
   (
     cd "$formal" &&
-      timeout --kill-after=30 "$task_timeout" sby -f chain.sby -d "$build/$task" "$task" \
+      timeout --kill-after=30 "$task_timeout" sby -f "$file.sby" -d "$build/$task" "$task" \
         > "$build/$task.log" 2>&1
     echo $? > "$build/$task.rc"
   ) &
@@ -35,7 +38,8 @@ declare -A seconds=()
 remaining=${#tasks[@]}
 while ((remaining > 0)); do
   sleep 5
-  for task in "${tasks[@]}"; do
+  for run in "${tasks[@]}"; do
+    task=${run#*:}
     if [[ -z ${seconds[$task]+set} && -f $build/$task.rc ]]; then
       seconds[$task]=$((SECONDS - started[$task]))
       status=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
@@ -47,23 +51,30 @@ done
 wait
 
 engine_of() {
-  sed -n '/^\[engines\]/,/^\[/p' "$formal/chain.sby" | awk -v task="$1:" '$1 == task {$1 = ""; sub(/^ /, ""); print}'
+  sed -n '/^\[engines\]/,/^\[/p' "$formal/$1.sby" | awk -v task="$2:" '$1 == task {$1 = ""; sub(/^ /, ""); print}'
 }
 
 depth_of() {
-  sed -n '/^\[options\]/,/^\[/p' "$formal/chain.sby" | awk -v task="$1:" '$1 == task && $2 == "depth" {print $3}'
+  sed -n '/^\[options\]/,/^\[/p' "$formal/$1.sby" | awk -v task="$2:" '$1 == task && $2 == "depth" {print $3}'
+}
+
+mode_of() {
+  sed -n '/^\[options\]/,/^\[/p' "$formal/$1.sby" | awk -v task="$2:" '$1 == task && $2 == "mode" {print $3}'
 }
 
 status=0
 {
   printf '%-22s %-11s %-18s %-8s %-34s %s\n' property task engine result depth seconds
-  for task in "${tasks[@]}"; do
+  for run in "${tasks[@]}"; do
+    file=${run%%:*}
+    task=${run#*:}
     log=$build/$task.log
     result=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
-    engine=$(engine_of "$task")
-    case $engine in
-      smtbmc*) depth="unbounded, k-induction k = $(depth_of "$task")" ;;
-      abc\ pdr) depth="unbounded, property directed" ;;
+    engine=$(engine_of "$file" "$task")
+    case $(mode_of "$file" "$task"):$engine in
+      bmc:*) depth="bounded, $(depth_of "$file" "$task") cycles" ;;
+      *:smtbmc*) depth="unbounded, k-induction k = $(depth_of "$file" "$task")" ;;
+      *:abc\ pdr) depth="unbounded, property directed" ;;
       *) depth="unknown engine" ;;
     esac
     if [[ ! -r $log || -z $result ]]; then

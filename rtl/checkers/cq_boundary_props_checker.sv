@@ -78,6 +78,7 @@ module cq_boundary_props_checker
   logic                                       read_isolated;
   logic                                       row_isolated;
   logic                                       read_not_pending;
+  logic                                       write_after_read;
   logic                                       write_isolated;
   logic                                       row_write_isolated;
   logic                                       capture_complete;
@@ -220,7 +221,7 @@ module cq_boundary_props_checker
   end
 
   // A read joins a valid check round and a valid variable round of its experiment, at most
-  // the coupling memory older, neither of them captured
+  // the coupling memory older
   always_comb begin
     read_isolated = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
@@ -234,24 +235,20 @@ module cq_boundary_props_checker
             check_round.valid && var_round.valid &&
             (check_round.experiment == var_round.experiment) &&
             (var_round.position >= check_round.position) &&
-            (var_round.position - check_round.position <= POS_W'(COUPLING)) &&
-            !captured_q[bank_index(accepted_bank_q[proc])] &&
-            !captured_q[bank_index(proc_store_cmsg_req[proc].bank)];
+            (var_round.position - check_round.position <= POS_W'(COUPLING));
       end
     end
   end
 
-  // Check-row and syndrome reads name a valid round not yet captured
+  // Check-row and syndrome reads name a valid round
   always_comb begin
     row_isolated = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
       if (proc_store_cmsg_req[proc].valid) begin
-        row_isolated &= slot_round[proc_store_cmsg_req[proc].bank.slot].valid &&
-            !captured_q[bank_index(proc_store_cmsg_req[proc].bank)];
+        row_isolated &= slot_round[proc_store_cmsg_req[proc].bank.slot].valid;
       end
       if (proc_store_syn_req[proc].valid) begin
-        row_isolated &= slot_round[proc_store_syn_req[proc].bank.slot].valid &&
-            !captured_q[bank_index(proc_store_syn_req[proc].bank)];
+        row_isolated &= slot_round[proc_store_syn_req[proc].bank.slot].valid;
       end
     end
   end
@@ -273,7 +270,24 @@ module cq_boundary_props_checker
     end
   end
 
-  // Writes follow a read of the same round, which is not yet captured. A write-back may land
+  // Posterior and channel writes follow a read of their block that is still owed them
+  always_comb begin
+    write_after_read = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_store_post_write[proc].valid) begin
+        write_after_read &= (read_count_q[bank_index(
+            proc_store_post_write[proc].bank
+        )][proc_store_post_write[proc].col_block] == 2'd1);
+      end
+      if (proc_store_chan_write[proc].valid) begin
+        write_after_read &= (read_count_q[bank_index(
+            proc_store_chan_write[proc].bank
+        )][proc_store_chan_write[proc].col_block] == 2'd1);
+      end
+    end
+  end
+
+  // Writes land in the round that was read, which is not yet captured. A write-back may land
   // in a reused slot only while the round that left it still owes that bank its capture.
   always_comb begin
     write_isolated = 1'b1;
@@ -283,20 +297,16 @@ module cq_boundary_props_checker
         int unsigned index;
         bank = proc_store_post_write[proc].bank;
         index = bank_index(bank);
-        write_isolated &=
-            (read_count_q[index][proc_store_post_write[proc].col_block] == 2'd1) &&
-            ((read_generation_q[index][proc_store_post_write[proc].col_block] ==
-              generation_q[bank.slot]) ? !captured_q[index] : owed_q[index]);
+        write_isolated &= (read_generation_q[index][proc_store_post_write[proc].col_block] ==
+                           generation_q[bank.slot]) ? !captured_q[index] : owed_q[index];
       end
       if (proc_store_chan_write[proc].valid) begin
         cq_bank_t bank;
         int unsigned index;
         bank = proc_store_chan_write[proc].bank;
         index = bank_index(bank);
-        write_isolated &=
-            (read_count_q[index][proc_store_chan_write[proc].col_block] == 2'd1) &&
-            (read_generation_q[index][proc_store_chan_write[proc].col_block] ==
-             generation_q[bank.slot]) && !captured_q[index];
+        write_isolated &= (read_generation_q[index][proc_store_chan_write[proc].col_block] ==
+                           generation_q[bank.slot]) && !captured_q[index];
       end
     end
   end
@@ -312,7 +322,7 @@ module cq_boundary_props_checker
         index = bank_index(bank);
         row_write_isolated &= (row_count_q[index][proc_store_cmsg_write[proc].row] != 2'd0) &&
             (row_generation_q[index][proc_store_cmsg_write[proc].row] ==
-             generation_q[bank.slot]) && !captured_q[index];
+             generation_q[bank.slot]);
       end
     end
   end
@@ -322,13 +332,23 @@ module cq_boundary_props_checker
       (read_count_q[bank_index(commit_store_capture_bank)] == '0) &&
       (read_hit[bank_index(commit_store_capture_bank)] == '0);
 
-  // No read reaches a captured round, or a bank that the round before still keeps
+  // No read reaches a captured round, or a bank that the round before still keeps, and no
+  // check message lands in a captured round
   always_comb begin
     committed_untouched = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
       if (read_accept[proc]) begin
         committed_untouched &= !captured_q[bank_index(proc_store_var_req[proc].bank)] &&
             !owed_q[bank_index(proc_store_var_req[proc].bank)];
+      end
+      if (proc_store_cmsg_req[proc].valid) begin
+        committed_untouched &= !captured_q[bank_index(proc_store_cmsg_req[proc].bank)];
+      end
+      if (proc_store_syn_req[proc].valid) begin
+        committed_untouched &= !captured_q[bank_index(proc_store_syn_req[proc].bank)];
+      end
+      if (proc_store_cmsg_write[proc].valid) begin
+        committed_untouched &= !captured_q[bank_index(proc_store_cmsg_write[proc].bank)];
       end
     end
   end
@@ -361,6 +381,7 @@ module cq_boundary_props_checker
       a_read_isolated : assert (read_isolated);
       a_row_isolated : assert (row_isolated);
       a_read_not_pending : assert (read_not_pending);
+      a_write_after_read : assert (write_after_read);
       a_write_isolated : assert (write_isolated);
       a_row_write_isolated : assert (row_write_isolated);
       a_capture_complete : assert (!(capture_z || capture_x) || capture_complete);
@@ -382,9 +403,13 @@ module cq_boundary_props_checker
   assert property (@(posedge clk) disable iff (!checking) read_not_pending)
   else $error("boundary props: read passes a pending write-back of its block");
 
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!checking) write_after_read)
+  else $error("boundary props: write without a read owed a write-back");
+
   a_write_isolated :
   assert property (@(posedge clk) disable iff (!checking) write_isolated)
-  else $error("boundary props: write without a read of the same round");
+  else $error("boundary props: write into a captured round or a reused slot");
 
   a_row_write_isolated :
   assert property (@(posedge clk) disable iff (!checking) row_write_isolated)

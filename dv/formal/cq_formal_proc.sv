@@ -1,0 +1,401 @@
+// Processor and store proof harness
+
+module cq_formal_proc
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXIS_W-1:0] s_axis_tdata,
+    input logic              s_axis_tvalid,
+    input logic              s_axis_tlast,
+
+    input logic                    apb_psel,
+    input logic                    apb_penable,
+    input logic                    apb_pwrite,
+    input logic [  APB_ADDR_W-1:0] apb_paddr,
+    input logic [  APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input logic [             2:0] apb_pprot,
+
+    input logic                m_axi_awready,
+    input logic                m_axi_wready,
+    input logic [AXI_ID_W-1:0] m_axi_bid,
+    input logic [         1:0] m_axi_bresp,
+    input logic                m_axi_bvalid,
+
+    input logic ff_ready
+);
+
+  logic                            s_axis_tready;
+  logic           [APB_DATA_W-1:0] apb_prdata;
+  logic                            apb_pready;
+  logic                            apb_pslverr;
+  logic                            ff_valid;
+  cq_ff_payload_t                  ff_payload;
+  logic                            irq;
+
+  cq_top u_top (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast (s_axis_tlast),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
+      .apb_pprot    (apb_pprot),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .m_axi_awid   (),
+      .m_axi_awaddr (),
+      .m_axi_awlen  (),
+      .m_axi_awsize (),
+      .m_axi_awburst(),
+      .m_axi_awcache(),
+      .m_axi_awprot (),
+      .m_axi_awvalid(),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (),
+      .m_axi_wstrb  (),
+      .m_axi_wlast  (),
+      .m_axi_wvalid (),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (),
+      .ff_valid     (ff_valid),
+      .ff_ready     (ff_ready),
+      .ff_payload   (ff_payload),
+      .irq          (irq)
+  );
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // Ingest head: a round queue that holds its head until popped
+  logic                        head_valid_q;
+  cq_round_entry_t             head_q;
+  logic                        pop_q;
+  logic                        stream_open_q;
+  logic            [EXP_W-1:0] stream_experiment_q;
+  logic            [EXP_W-1:0] stream_next_q;
+  logic            [SEQ_W-1:0] stream_seq_q;
+  cq_round_entry_t             head;
+
+  assign head = u_top.ingest_seq_head;
+
+  always_ff @(posedge clk) begin
+    head_valid_q <= u_top.ingest_seq_head_valid;
+    head_q <= head;
+    pop_q <= u_top.seq_ingest_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!u_top.rst_n_sync) begin
+      stream_open_q <= 1'b0;
+      stream_experiment_q <= '1;
+      stream_next_q <= '0;
+      stream_seq_q <= '0;
+    end else if (u_top.seq_ingest_pop) begin
+      if (head.abort_marker) begin
+        stream_open_q <= 1'b0;
+        if (head.experiment == stream_next_q) begin
+          stream_experiment_q <= head.experiment;
+          stream_next_q <= head.experiment + 1'b1;
+        end
+      end else begin
+        stream_open_q <= !head.final_round;
+        stream_seq_q  <= head.seq;
+        if (head.first_round) begin
+          stream_experiment_q <= head.experiment;
+          stream_next_q <= head.experiment + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!u_top.rst_n_sync) begin
+      assume (!u_top.ingest_seq_head_valid);
+    end
+    if (started_q && u_top.rst_n_sync && head_valid_q && !pop_q) begin
+      assume (u_top.ingest_seq_head_valid && (head == head_q));
+    end
+    if (u_top.ingest_seq_head_valid) begin
+      if (head.abort_marker) begin
+        assume ((head.cause != CAUSE_NONE) && ((stream_open_q &&
+            (head.experiment == stream_experiment_q)) || (!stream_open_q &&
+            (head.experiment == stream_next_q))));
+      end else if (head.first_round) begin
+        assume (head.experiment == stream_next_q);
+      end else begin
+        assume (stream_open_q && (head.experiment == stream_experiment_q) &&
+                (head.seq == stream_seq_q + 1'b1));
+      end
+    end
+  end
+
+  // Registers: no soft clear
+  always_comb begin
+    assume (!u_top.regs_core_ctrl.soft_clear);
+  end
+
+  // Tables: the active bank changes only with a swap, and holds rows that the table check
+  // accepts
+  cq_cfg_active_t active_q;
+  logic           swap_q;
+  logic           pending_q;
+
+  always_ff @(posedge clk) begin
+    active_q <= u_top.cfg_core_active;
+    swap_q <= u_top.seq_cfg_swap;
+    pending_q <= u_top.cfg_seq_swap_pending;
+  end
+
+  always_comb begin
+    if (started_q && !swap_q) begin
+      assume (u_top.cfg_core_active == active_q);
+      assume (!pending_q || u_top.cfg_seq_swap_pending);
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        assume (u_top.cfg_core_active.row[side][row].count <= COUNT_W'(LAYER_MAX));
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          if (COUNT_W'(entry) < u_top.cfg_core_active.row[side][row].count) begin
+            assume (u_top.cfg_core_active.row[side][row].entry[entry].coupling <=
+                    COUPLING_W'(COUPLING));
+            assume (int'(u_top.cfg_core_active.row[side][row].entry[entry].col_block) <
+                    COL_BLOCKS);
+            for (int other = 0; other < entry; other++) begin
+              assume ((u_top.cfg_core_active.row[side][row].entry[other].coupling !=
+                       u_top.cfg_core_active.row[side][row].entry[entry].coupling) ||
+                      (u_top.cfg_core_active.row[side][row].entry[other].col_block !=
+                       u_top.cfg_core_active.row[side][row].entry[entry].col_block));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Induction strengthening for the read proofs
+  cq_seq_pos_t [WINDOW-1:0] window;
+  logic        [SLOT_W-1:0] next_slot;
+  logic                     window_formed;
+  logic                     stream_agrees;
+  logic                     match_agrees;
+  logic [NUM_PROC-1:0]      phase_agrees;
+  logic [NUM_PROC-1:0]      found_live;
+  logic [NUM_PROC-1:0]      queue_live;
+  logic [NUM_PROC-1:0]      choice_live;
+  logic [NUM_PROC-1:0]      tags_live;
+
+  assign window = u_top.u_chain_seq.window_q;
+  assign next_slot = u_top.u_chain_seq.next_slot_q;
+
+  function automatic logic [SLOT_W-1:0] slot_back(input logic [SLOT_W-1:0] slot,
+                                                  input int unsigned distance);
+    return SLOT_W'((int'(slot) + WINDOW - distance) % WINDOW);
+  endfunction
+
+  // Two positions hold valid rounds of one experiment, the second at most the coupling
+  // memory older
+  function automatic logic pair_live(input int unsigned check_pos, input int unsigned var_pos);
+    return (var_pos >= check_pos) && (var_pos - check_pos <= COUPLING) && (var_pos < WINDOW) &&
+        window[check_pos].valid && window[var_pos].valid &&
+        (window[check_pos].experiment == window[var_pos].experiment);
+  endfunction
+
+  // The same for two banks, found by their slots
+  function automatic logic banks_live(input cq_bank_t check_bank, input cq_bank_t var_bank);
+    logic found;
+    found = 1'b0;
+    for (int check_pos = 0; check_pos < WINDOW; check_pos++) begin
+      for (int var_pos = 0; var_pos < WINDOW; var_pos++) begin
+        if (window[check_pos].occupied && (window[check_pos].slot == check_bank.slot) &&
+            window[var_pos].occupied && (window[var_pos].slot == var_bank.slot) &&
+            pair_live(check_pos, var_pos)) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found && (check_bank.side == var_bank.side);
+  endfunction
+
+  function automatic logic bank_live(input cq_bank_t bank);
+    logic found;
+    found = 1'b0;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (window[pos].occupied && (window[pos].slot == bank.slot) && window[pos].valid) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Every live entry of a layer joins rounds of one experiment
+  function automatic logic layer_live(input cq_proc_pkg::cq_layer_t layer);
+    logic result;
+    cq_row_table_t row;
+    row = cq_proc_pkg::table_row(u_top.cfg_core_active.row[layer.side], layer.row);
+    result = (int'(layer.position) < WINDOW) && (layer.live != '0) &&
+        (layer.slot == window[layer.position].slot);
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      if (layer.live[j]) begin
+        result &= (COUNT_W'(j) < row.count) &&
+            pair_live(int'(layer.position), int'(layer.position) + int'(row.entry[j].coupling));
+      end
+    end
+    return result;
+  endfunction
+
+  // Slots follow the shifts, a table swap meets no valid round, and a later round of an
+  // experiment sits right behind its predecessor
+  always_comb begin
+    window_formed = 1'b1;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (window[pos].occupied) begin
+        window_formed &= (window[pos].slot == slot_back(next_slot, pos + 1));
+      end
+      if (window[pos].abort_marker) begin
+        window_formed &= window[pos].occupied && !window[pos].valid &&
+            !window[pos].first_round && !window[pos].final_round;
+      end
+      if (window[pos].valid) begin
+        window_formed &= window[pos].occupied && !u_top.u_chain_seq.seq_cfg_swap_q;
+      end
+      if (!window[pos].occupied) begin
+        window_formed &= !window[pos].valid && !window[pos].first_round &&
+            !window[pos].final_round && !window[pos].abort_marker;
+      end
+      if ((pos + 1 < WINDOW) && window[pos].occupied && !window[pos].abort_marker &&
+          !window[pos].first_round) begin
+        window_formed &= window[pos+1].occupied && !window[pos+1].abort_marker &&
+            !window[pos+1].final_round && (window[pos+1].experiment == window[pos].experiment) &&
+            (window[pos+1].seq + 1'b1 == window[pos].seq) &&
+            (window[pos+1].valid || !window[pos].valid);
+      end
+    end
+  end
+
+  // The stream state follows the newest entry
+  always_comb begin
+    stream_agrees = (stream_next_q == stream_experiment_q + 1'b1);
+    if (window[0].occupied && !window[0].abort_marker) begin
+      stream_agrees &= (stream_experiment_q == window[0].experiment) &&
+          (stream_seq_q == window[0].seq) && (stream_open_q == !window[0].final_round);
+    end else if (window[0].occupied) begin
+      stream_agrees &= !stream_open_q;
+    end
+    if (stream_open_q) begin
+      stream_agrees &= !u_top.u_chain_seq.flushing_q && window[0].occupied &&
+          !window[0].abort_marker && window[0].valid;
+    end
+  end
+
+  // The marker comparison made a cycle early is current, and no soft clear runs
+  always_comb begin
+    match_agrees = 1'b1;
+    if (u_top.u_chain_seq.head_match_fresh_q) begin
+      match_agrees = u_top.ingest_seq_head_valid && head_valid_q && !pop_q;
+      for (int pos = 0; pos < WINDOW; pos++) begin
+        match_agrees &= (u_top.u_chain_seq.head_match_q[pos] ==
+                         (window[pos].experiment == head.experiment));
+      end
+    end
+    match_agrees &= (u_top.u_chain_seq.clear_state_q == 2'd0);
+  end
+
+  // Each processor holds layers and reads only inside an open phase, and every one of them
+  // joins live rounds
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc_helpers
+    always_comb begin
+      logic busy;
+      busy = u_top.g_proc[proc].u_window_proc.u_walk.walk_active_q ||
+          u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q ||
+          (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd0) ||
+          u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid ||
+          u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid ||
+          u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
+          u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q;
+      phase_agrees[proc] = (u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ==
+                            (u_top.g_proc[proc].u_window_proc.phase_open_q ||
+                             u_top.seq_proc_ctrl.start)) &&
+          (!busy || u_top.g_proc[proc].u_window_proc.phase_open_q) &&
+          (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd3) &&
+          (u_top.g_proc[proc].u_window_proc.u_walk.write_ptr_q ==
+           (u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q ^
+            u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q[0])) &&
+          (u_top.u_boundary_props_checker.accepted_q[proc] ==
+           u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) &&
+          (!u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
+           (u_top.u_boundary_props_checker.accepted_bank_q[proc] ==
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank));
+    end
+
+    always_comb begin
+      cq_proc_pkg::cq_layer_t [1:0] queue;
+      logic read_ptr;
+      queue = u_top.g_proc[proc].u_window_proc.u_walk.queue_q;
+      read_ptr = u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q;
+      found_live[proc] = !u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q ||
+          layer_live(u_top.g_proc[proc].u_window_proc.u_walk.found_q);
+      queue_live[proc] = 1'b1;
+      if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd0) begin
+        queue_live[proc] &= layer_live(queue[read_ptr]);
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) begin
+        queue_live[proc] &= layer_live(queue[!read_ptr]);
+      end
+      choice_live[proc] = 1'b1;
+      if (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid) begin
+        choice_live[proc] &= banks_live(
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.check_bank,
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank);
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid) begin
+        choice_live[proc] &= banks_live(
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.check_bank,
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank);
+      end
+      tags_live[proc] = 1'b1;
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) begin
+        tags_live[proc] &= banks_live(
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.check_bank,
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank);
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q) begin
+        tags_live[proc] &= bank_live(u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.check_bank);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && u_top.rst_n_sync) begin
+      h_window_formed : assert (window_formed);
+      h_stream_agrees : assert (stream_agrees);
+      h_match_agrees : assert (match_agrees);
+      h_phase_agrees : assert (phase_agrees == '1);
+      h_found_live : assert (found_live == '1);
+      h_queue_live : assert (queue_live == '1);
+      h_choice_live : assert (choice_live == '1);
+      h_tags_live : assert (tags_live == '1);
+    end
+  end
+
+endmodule
