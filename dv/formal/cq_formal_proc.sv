@@ -249,11 +249,11 @@ module cq_formal_proc
   endfunction
 
   // Every live entry of a layer joins rounds of one experiment
-  function automatic logic layer_live(input cq_proc_pkg::cq_layer_t layer);
+  function automatic logic layer_live(input cq_proc_pkg::cq_layer_t layer, input logic side);
     logic result;
     cq_row_table_t row;
     row = cq_proc_pkg::table_row(u_top.cfg_core_active.row[layer.side], layer.row);
-    result = (int'(layer.position) < WINDOW) && (layer.live != '0) &&
+    result = (layer.side == side) && (int'(layer.position) < WINDOW) && (layer.live != '0) &&
         (layer.slot == window[layer.position].slot);
     for (int j = 0; j < LAYER_MAX; j++) begin
       if (layer.live[j]) begin
@@ -338,6 +338,8 @@ module cq_formal_proc
                              u_top.seq_proc_ctrl.start)) &&
           (!busy || u_top.g_proc[proc].u_window_proc.phase_open_q) &&
           (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd3) &&
+          (!u_top.g_proc[proc].u_window_proc.phase_open_q ||
+           (u_top.g_proc[proc].u_window_proc.u_walk.phase_q == u_top.seq_proc_ctrl.phase)) &&
           (u_top.g_proc[proc].u_window_proc.u_walk.write_ptr_q ==
            (u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q ^
             u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q[0])) &&
@@ -351,33 +353,38 @@ module cq_formal_proc
     always_comb begin
       cq_proc_pkg::cq_layer_t [1:0] queue;
       logic read_ptr;
+      logic side;
+      side = proc_side(proc, u_top.seq_proc_ctrl.phase);
       queue = u_top.g_proc[proc].u_window_proc.u_walk.queue_q;
       read_ptr = u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q;
       found_live[proc] = !u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q ||
-          layer_live(u_top.g_proc[proc].u_window_proc.u_walk.found_q);
+          layer_live(u_top.g_proc[proc].u_window_proc.u_walk.found_q, side);
       queue_live[proc] = 1'b1;
       if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd0) begin
-        queue_live[proc] &= layer_live(queue[read_ptr]);
+        queue_live[proc] &= layer_live(queue[read_ptr], side);
       end
       if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) begin
-        queue_live[proc] &= layer_live(queue[!read_ptr]);
+        queue_live[proc] &= layer_live(queue[!read_ptr], side);
       end
       choice_live[proc] = 1'b1;
       if (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid) begin
         choice_live[proc] &= banks_live(
             u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.check_bank,
-            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank);
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank.side == side);
       end
       if (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid) begin
         choice_live[proc] &= banks_live(
             u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.check_bank,
-            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank);
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank.side == side);
       end
       tags_live[proc] = 1'b1;
       if (u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) begin
         tags_live[proc] &= banks_live(
             u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.check_bank,
-            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank);
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank) &&
+            (u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank.side == side);
       end
       if (u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q) begin
         tags_live[proc] &= bank_live(u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.check_bank);
@@ -397,5 +404,7 @@ module cq_formal_proc
       h_tags_live : assert (tags_live == '1);
     end
   end
+
+
 
 endmodule
