@@ -25,13 +25,13 @@ module cq_boundary_props_checker
     input logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending,
 
     // Commit unit
-    input logic                             capture_z,
-    input logic                             capture_x,
-    input cq_bank_t                         commit_store_capture_bank,
-    input logic                             commit_round_valid,
-    input logic         [        EXP_W-1:0] commit_experiment,
-    input logic         [        SEQ_W-1:0] commit_seq,
-    input cq_syn_fold_t                     commit_store_fold
+    input logic                     capture_z,
+    input logic                     capture_x,
+    input cq_bank_t                 commit_store_capture_bank,
+    input logic                     commit_round_valid,
+    input logic         [EXP_W-1:0] commit_experiment,
+    input logic         [SEQ_W-1:0] commit_seq,
+    input cq_syn_fold_t             commit_store_fold
 );
 
   localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
@@ -48,43 +48,43 @@ module cq_boundary_props_checker
   // Check only once a first reset has cleared the design. The flag starts at zero before
   // any reset, so it carries an initial value on purpose.
   /* verilator lint_off PROCASSINIT */
-  logic                                       reset_seen_q = 1'b0;
+  logic                                                reset_seen_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic                                       checking;
+  logic                                                checking;
 
   // Slot generations, flipped by every round that enters the slot
-  logic           [   SLOT_SPAN-1:0]          generation_q;
-  cq_slot_round_t [   SLOT_SPAN-1:0]          slot_round;
+  logic           [SLOT_SPAN-1:0]                      generation_q;
+  cq_slot_round_t [SLOT_SPAN-1:0]                      slot_round;
 
   // Reads not yet written back, and check rows whose layer has read its syndrome
-  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0][1:0] read_count_q;
-  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0]      read_generation_q;
-  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0][1:0] row_count_q;
-  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0]      row_generation_q;
-  logic           [   NUM_BANKS-1:0]                      captured_q;
-  logic           [   NUM_BANKS-1:0]                      owed_q;
+  logic           [NUM_BANKS-1:0][COL_BLOCKS-1:0][1:0] read_count_q;
+  logic           [NUM_BANKS-1:0][COL_BLOCKS-1:0]      read_generation_q;
+  logic           [NUM_BANKS-1:0][BLOCK_ROWS-1:0][1:0] row_count_q;
+  logic           [NUM_BANKS-1:0][BLOCK_ROWS-1:0]      row_generation_q;
+  logic           [NUM_BANKS-1:0]                      captured_q;
+  logic           [NUM_BANKS-1:0]                      owed_q;
 
   // Accepted reads, checked against their check row a cycle later
-  logic           [    NUM_PROC-1:0]          accepted_q;
-  cq_bank_t       [    NUM_PROC-1:0]          accepted_bank_q;
+  logic           [ NUM_PROC-1:0]                      accepted_q;
+  cq_bank_t       [ NUM_PROC-1:0]                      accepted_bank_q;
 
-  logic           [    NUM_PROC-1:0]          read_accept;
-  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0] read_hit;
-  logic           [   NUM_BANKS-1:0][COL_BLOCKS-1:0] write_hit;
-  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0] syn_hit;
-  logic           [   NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_write_hit;
+  logic           [ NUM_PROC-1:0]                      read_accept;
+  logic           [NUM_BANKS-1:0][COL_BLOCKS-1:0]      read_hit;
+  logic           [NUM_BANKS-1:0][COL_BLOCKS-1:0]      write_hit;
+  logic           [NUM_BANKS-1:0][BLOCK_ROWS-1:0]      syn_hit;
+  logic           [NUM_BANKS-1:0][BLOCK_ROWS-1:0]      row_write_hit;
 
   // Property terms
-  logic                                       read_isolated;
-  logic                                       row_isolated;
-  logic                                       read_not_pending;
-  logic                                       write_after_read;
-  logic                                       write_isolated;
-  logic                                       row_write_isolated;
-  logic                                       capture_complete;
-  logic                                       committed_untouched;
-  logic                                       fold_isolated;
-  logic                                       pending_agrees;
+  logic                                                read_isolated;
+  logic                                                row_isolated;
+  logic                                                read_not_pending;
+  logic                                                write_after_read;
+  logic                                                write_isolated;
+  logic                                                row_write_isolated;
+  logic                                                capture_complete;
+  logic                                                committed_untouched;
+  logic                                                fold_isolated;
+  logic                                                pending_agrees;
 
   function automatic int unsigned bank_index(input cq_bank_t bank);
     return int'(bank.side) * WINDOW + int'(bank.slot);
@@ -129,21 +129,19 @@ module cq_boundary_props_checker
     for (int proc = 0; proc < NUM_PROC; proc++) begin
       read_accept[proc] = proc_store_var_req[proc].valid && store_proc_var_ready[proc];
       if (read_accept[proc]) begin
-        read_hit[bank_index(proc_store_var_req[proc].bank)][proc_store_var_req[proc].col_block]
-            = 1'b1;
+        read_hit[bank_index(proc_store_var_req[proc].bank)][proc_store_var_req[proc].col_block] =
+            1'b1;
       end
       if (proc_store_post_write[proc].valid) begin
-        write_hit[bank_index(
-            proc_store_post_write[proc].bank
-        )][proc_store_post_write[proc].col_block] = 1'b1;
+        write_hit[bank_index(proc_store_post_write[proc].bank)][
+            proc_store_post_write[proc].col_block] = 1'b1;
       end
       if (proc_store_syn_req[proc].valid) begin
         syn_hit[bank_index(proc_store_syn_req[proc].bank)][proc_store_syn_req[proc].row] = 1'b1;
       end
       if (proc_store_cmsg_write[proc].valid) begin
-        row_write_hit[bank_index(
-            proc_store_cmsg_write[proc].bank
-        )][proc_store_cmsg_write[proc].row] = 1'b1;
+        row_write_hit[bank_index(proc_store_cmsg_write[proc].bank)][
+            proc_store_cmsg_write[proc].row] = 1'b1;
       end
     end
   end
@@ -200,7 +198,9 @@ module cq_boundary_props_checker
           captured_q[side*WINDOW+int'(next_slot)] <= 1'b0;
           owed_q[side*WINDOW+int'(next_slot)] <= slot_round[next_slot].valid &&
               !captured_q[side*WINDOW+int'(next_slot)] && !((capture_z || capture_x) &&
-              (bank_index(commit_store_capture_bank) == side * WINDOW + int'(next_slot)));
+              (bank_index(
+              commit_store_capture_bank
+          ) == side * WINDOW + int'(next_slot)));
         end
       end
     end
@@ -229,7 +229,7 @@ module cq_boundary_props_checker
         cq_slot_round_t check_round;
         cq_slot_round_t var_round;
         check_round = slot_round[proc_store_cmsg_req[proc].bank.slot];
-        var_round = slot_round[accepted_bank_q[proc].slot];
+        var_round   = slot_round[accepted_bank_q[proc].slot];
         read_isolated &= proc_store_cmsg_req[proc].valid &&
             (proc_store_cmsg_req[proc].bank.side == accepted_bank_q[proc].side) &&
             check_round.valid && var_round.valid &&
@@ -275,14 +275,12 @@ module cq_boundary_props_checker
     write_after_read = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
       if (proc_store_post_write[proc].valid) begin
-        write_after_read &= (read_count_q[bank_index(
-            proc_store_post_write[proc].bank
-        )][proc_store_post_write[proc].col_block] == 2'd1);
+        write_after_read &= (read_count_q[bank_index(proc_store_post_write[proc].bank)][
+                             proc_store_post_write[proc].col_block] == 2'd1);
       end
       if (proc_store_chan_write[proc].valid) begin
-        write_after_read &= (read_count_q[bank_index(
-            proc_store_chan_write[proc].bank
-        )][proc_store_chan_write[proc].col_block] == 2'd1);
+        write_after_read &= (read_count_q[bank_index(proc_store_chan_write[proc].bank)][
+                             proc_store_chan_write[proc].col_block] == 2'd1);
       end
     end
   end
@@ -295,7 +293,7 @@ module cq_boundary_props_checker
       if (proc_store_post_write[proc].valid) begin
         cq_bank_t bank;
         int unsigned index;
-        bank = proc_store_post_write[proc].bank;
+        bank  = proc_store_post_write[proc].bank;
         index = bank_index(bank);
         write_isolated &= (read_generation_q[index][proc_store_post_write[proc].col_block] ==
                            generation_q[bank.slot]) ? !captured_q[index] : owed_q[index];
@@ -303,7 +301,7 @@ module cq_boundary_props_checker
       if (proc_store_chan_write[proc].valid) begin
         cq_bank_t bank;
         int unsigned index;
-        bank = proc_store_chan_write[proc].bank;
+        bank  = proc_store_chan_write[proc].bank;
         index = bank_index(bank);
         write_isolated &= (read_generation_q[index][proc_store_chan_write[proc].col_block] ==
                            generation_q[bank.slot]) && !captured_q[index];
@@ -318,7 +316,7 @@ module cq_boundary_props_checker
       if (proc_store_cmsg_write[proc].valid) begin
         cq_bank_t bank;
         int unsigned index;
-        bank = proc_store_cmsg_write[proc].bank;
+        bank  = proc_store_cmsg_write[proc].bank;
         index = bank_index(bank);
         row_write_isolated &= (row_count_q[index][proc_store_cmsg_write[proc].row] != 2'd0) &&
             (row_generation_q[index][proc_store_cmsg_write[proc].row] ==
@@ -328,9 +326,11 @@ module cq_boundary_props_checker
   end
 
   // A capture finds every read of its bank written back
-  assign capture_complete =
-      (read_count_q[bank_index(commit_store_capture_bank)] == '0) &&
-      (read_hit[bank_index(commit_store_capture_bank)] == '0);
+  assign capture_complete = (read_count_q[bank_index(
+      commit_store_capture_bank
+  )] == '0) && (read_hit[bank_index(
+      commit_store_capture_bank
+  )] == '0);
 
   // No read reaches a captured round, or a bank that the round before still keeps, and no
   // check message lands in a captured round
