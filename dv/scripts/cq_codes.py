@@ -56,10 +56,21 @@ column. Every side then has 38 data and 10 measurement circulants, 48 in
 all, with 8 data and 2 measurement circulants in at least one block row. A
 draw is taken again from the same seed when H2 stays empty or k falls
 outside 1 to 16. Codes with an even seed keep the reference order. Codes
-with an odd seed shuffle the issue order and the write-back order of every
-row, which the table check also accepts.
+with an odd seed shuffle the issue order of every row, which the table check
+also accepts.
 
-Usage: cq_codes.py [--output DIR] [--reduced | --random]
+With --worst the script writes only slot_worst.apb, the table that reaches the
+worst-case slot time of the microarchitecture specification (Window processor,
+Worst-case slot time). It is a timing table, not a code: H_X H_Z^T is not zero
+and it has no observables. Side X, which the even processors walk in phase A,
+has rows of 10, 10, 10, 10 and 8 entries. Row 0 holds coupling 0 on column
+blocks 1 to 9 and coupling 1 on block 9. Rows 1 to 4 hold coupling 0 on blocks
+0 up to their size minus 3, and couplings 1 and 2 on block 9. Side Z, which the
+even processors walk in phase B, has the second pattern in every row. Block 9
+is the word that each layer writes back last but one, or last, and that the
+next layer of the walk reads.
+
+Usage: cq_codes.py [--output DIR] [--reduced | --random | --worst]
 """
 
 import argparse
@@ -240,13 +251,13 @@ def build_code(name, builder, strength, title, shuffle=None, strict=True):
     print("code {}: {} block rows, {} data and {} measurement column blocks".format(
         name, block_rows, data_blocks, meas_blocks))
 
-    # Shuffle the issue order and draw a write-back order when asked
-    writeback = [[list(range(len(entries))) for entries in rows] for rows in (rows_x, rows_z)]
+    # Shuffle the issue order when asked. Each row also draws one unused permutation, so that
+    # the shuffled random codes keep the draws that they were first written with.
     if shuffle is not None:
-        for side, rows in enumerate((rows_x, rows_z)):
-            for row, entries in enumerate(rows):
+        for rows in (rows_x, rows_z):
+            for entries in rows:
                 shuffle.shuffle(entries)
-                writeback[side][row] = [int(position) for position in shuffle.permutation(len(entries))]
+                shuffle.permutation(len(entries))
 
     # Check the table limits
     totals = [check_limits(name, rows, data_blocks, meas_blocks, shuffle is None) for rows in (rows_x, rows_z)]
@@ -311,9 +322,6 @@ def build_code(name, builder, strength, title, shuffle=None, strict=True):
         "obs_x": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_x],
         "obs_z": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_z],
     }
-    if shuffle is not None:
-        code["writeback_x"] = writeback[0]
-        code["writeback_z"] = writeback[1]
     return code
 
 
@@ -346,13 +354,11 @@ def register_writes(code):
     for side, key in enumerate(("rows_x", "rows_z")):
         for row in range(common.BLOCK_ROWS):
             entries = code[key][row] if row < code["block_rows"] else []
-            orders = code.get("writeback_" + key[-1])
             for index in range(common.LAYER_MAX):
                 word_index = (side * 8 + row) * 16 + index
                 if index < len(entries):
                     coupling, block, shift = entries[index]
-                    position = orders[row][index] if orders else index
-                    data = shift | (block << 4) | (coupling << 8) | (position << 16) | (1 << 31)
+                    data = shift | (block << 4) | (coupling << 8) | (1 << 31)
                 else:
                     data = 0
                 note = "{} block row {}".format(common.SIDE_NAMES[side], row)
@@ -400,7 +406,7 @@ def random_codes(output):
     for seed in RANDOM_SEEDS:
         name = "random_{:02d}".format(seed)
         rng = np.random.default_rng(seed)
-        order = "reference order" if seed % 2 == 0 else "shuffled issue and write-back order"
+        order = "reference order" if seed % 2 == 0 else "shuffled issue order"
         for attempt in range(100):
             blocks = random_blocks(rng)
             if blocks is None or not any(term[1] == 2 for terms in blocks[2].values() for term in terms):
@@ -415,6 +421,57 @@ def random_codes(output):
         check_largest(code)
         write_table(code, output, "python3 dv/scripts/cq_codes.py --random")
     print("all random codes pass")
+
+
+# Row sizes of the worst-case slot table, 48 circulants a side
+WORST_ROW_SIZES = [10, 10, 10, 10, 8]
+WORST_BLOCK = 9
+
+
+def worst_row(size, first_row_x):
+    """One row of the worst-case slot table as (coupling, column block, shift) entries."""
+    if first_row_x:
+        entries = [(0, block, 0) for block in range(WORST_BLOCK - size + 2, WORST_BLOCK + 1)]
+        return entries + [(1, WORST_BLOCK, 0)]
+    entries = [(0, block, 0) for block in range(size - 2)]
+    return entries + [(1, WORST_BLOCK, 0), (2, WORST_BLOCK, 0)]
+
+
+def worst_table(output):
+    """Write slot_worst.apb, the accepted table with the largest slot time."""
+    rows_x = [worst_row(size, row == 0) for row, size in enumerate(WORST_ROW_SIZES)]
+    rows_z = [worst_row(size, False) for size in WORST_ROW_SIZES]
+
+    # Give every entry a shift of its own, so that the syndromes mix
+    for rows in (rows_x, rows_z):
+        for row, entries in enumerate(rows):
+            for index, (coupling, block, _) in enumerate(entries):
+                entries[index] = (coupling, block, (3 * row + 5 * index + coupling) % CIRC)
+    data_blocks = common.DATA_BLOCKS
+    meas_blocks = common.MEAS_BLOCKS
+    totals = [check_limits("slot_worst", rows, data_blocks, meas_blocks) for rows in (rows_x, rows_z)]
+    if totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
+        sys.exit("slot_worst: {} circulants a side, not {}".format(totals, common.SIDE_CIRC_MAX))
+    prior = common.quantized_prior(DESIGN_RATE)
+    code = {
+        "name": "slot_worst",
+        "title": "worst-case slot time table, rows {} on both sides, not a code".format(WORST_ROW_SIZES),
+        "block_rows": common.BLOCK_ROWS,
+        "data_blocks": data_blocks,
+        "meas_blocks": meas_blocks,
+        "norm": NORM,
+        "strength": STRENGTH_ON,
+        "prior_class": [0] * data_blocks + [1] * meas_blocks,
+        "prior_x": [prior, prior, 0, 0],
+        "prior_z": [prior, prior, 0, 0],
+        "observables": 0,
+        "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
+        "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
+        "obs_x": [],
+        "obs_z": [],
+    }
+    print("table slot_worst: circulants per side {}".format(totals))
+    write_table(code, output, "python3 dv/scripts/cq_codes.py --worst")
 
 
 def write_files(code, output):
@@ -572,6 +629,7 @@ def main():
     parser.add_argument("--output", default=str(common.CASES))
     parser.add_argument("--reduced", action="store_true", help="write only the reduced build's code")
     parser.add_argument("--random", action="store_true", help="write the random codes at the largest limits")
+    parser.add_argument("--worst", action="store_true", help="write the worst-case slot time table")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
@@ -580,6 +638,9 @@ def main():
         return
     if args.random:
         random_codes(output)
+        return
+    if args.worst:
+        worst_table(output)
         return
 
     # Build, check and write every code
