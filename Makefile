@@ -94,7 +94,7 @@ help:
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
 	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
 	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store, window_proc and result_dma)"
-	@echo "make formal        the chain proofs on the reduced build, summary in build/formal/summary.txt"
+	@echo "make formal        the chain and processor proofs on the reduced build, summary in build/formal/summary.txt"
 	@echo "make tool-versions versions of the tools in use"
 
 # File lists must name only files that exist

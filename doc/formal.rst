@@ -10,11 +10,17 @@ shipped build. For the proofs the same file is read with the macro ``FORMAL``, w
 each property in the form that the proof front end accepts (an immediate assertion of one
 expression) over the same tracking registers.
 
+A second set of proofs keeps the window processors, the store's block states and
+scoreboard, and the commit unit, and proves that the processors' reads stay with valid
+rounds of one experiment and that no read passes a pending write-back. Its properties live
+in the bound checker ``cq_boundary_props_checker`` and follow the same pattern (see
+`Processor and store proofs`_).
+
 Running the proofs
 ------------------
 
-``make formal`` runs ``dv/formal/run_formal.sh``. It starts the three tasks of
-``dv/formal/chain.sby`` side by side, each in ``build/formal/<task>/`` and each with a limit
+``make formal`` runs ``dv/formal/run_formal.sh``. It starts the tasks of
+``dv/formal/chain.sby`` and ``dv/formal/proc.sby`` side by side, each in ``build/formal/<task>/`` and each with a limit
 of 540 s (``FORMAL_TIMEOUT``), prints each task's result as it ends, and writes one line per
 assertion to ``build/formal/summary.txt`` with its task, engine, result, depth and the
 task's run time. The list of assertions comes from each task's own model, so a property
@@ -45,9 +51,26 @@ A counterexample is left in the task's ``engine_0`` folder.
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
      - 20 s
+   * - ``reads``
+     - ``a_read_isolated``, ``a_row_isolated`` and the invariants ``h_*`` of
+       ``cq_formal_proc``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 3
+     - 76 s
+   * - ``scoreboard``
+     - ``a_read_not_pending``, ``a_pending_agrees``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 2
+     - 51 s
+   * - ``writes``
+     - ``a_write_after_read``, ``a_write_isolated``, ``a_row_write_isolated``
+     - abc bmc3
+     - bounded, 20 cycles from reset
+     - 101 s
 
-The run times are those of one ``make formal`` on this machine with the three tasks in
-parallel (about 60 s in all).
+The run times are those of one ``make formal`` on this machine with the six tasks in
+parallel (about 2 minutes in all). A bounded task reports its depth in the summary, and what
+that depth reaches is given under `What these tasks leave open`_.
 
 The proof model
 ---------------
@@ -266,15 +289,219 @@ fewer, so no task assumes what it proves.
      - The round's age is 320 times its position plus the timer less one, and the round
        stays in the window, then in the commit queue, until it is committed.
 
+Processor and store proofs
+--------------------------
+
+The harness ``dv/formal/cq_formal_proc.sv`` instantiates ``cq_top`` of the reduced build and
+binds ``cq_boundary_props_checker`` into it with ``rtl/checkers/cq_binds_boundary.sv``. The
+proofs keep the control of the units that decide where a processor reads and writes, and
+cut only the units that hold or compute values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Unit cut
+     - Why it can be cut
+   * - ``cq_store_bank``, ``cq_store_syndrome``
+     - They hold the posterior, channel, check-message and syndrome values. Their outputs
+       become free inputs, so every value that a real bank could return is admitted.
+   * - ``cq_proc_check``
+     - The check node's minima, signs and parity are values. The write-back takes its
+       addresses from the edge buffer's sideband and its own counters, not from the
+       messages.
+   * - ``cq_prior``
+     - The prior is a value.
+   * - ``cq_ingest``, ``cq_regs``, ``cq_cfg_tables``, ``cq_obs_frame``, ``cq_result_dma``
+     - As in the chain proofs, their outputs are free and constrained below. The frame unit's
+       ready and idle outputs only hold back the commit unit and the sequencer.
+
+The units kept are the sequencer with its phase control, both window processors with their
+walk, issue, read stages, edge buffers and write-back, the store's block states and
+scoreboard, and the commit unit with its walk. The value half of each edge buffer and the
+arithmetic of the read stages drive only cut units, so the proof front end removes them.
+
+The harness takes from the chain proofs the reset, the round queue, the ingest rules and
+the absence of a soft clear. Two assumptions differ:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Assumption
+     - Reason
+   * - The active bank changes only in the cycle after ``seq_cfg_swap``. Every row holds at
+       most ``LAYER_MAX`` entries, each of its first ``count`` entries has a coupling of at
+       most 2 and a column block below ``COL_BLOCKS``, and no two of them share a coupling
+       and a column block.
+     - These follow from the rules of the table check (:doc:`interface`, Table swap), whose
+       column block limit from ``CODE_DIM`` is tighter. The processors never read an entry
+       past ``count``.
+   * - The processors are not constrained.
+     - They are in the model.
+
+No latency bound is assumed, because no task of this set proves a bound in cycles.
+
+Properties
+~~~~~~~~~~
+
+The checker names each physical slot by the round that the sequencer's window holds in it,
+and counts a generation per slot that changes with every round that enters it. It counts,
+for every column block of every bank, the reads accepted less the posterior write-backs,
+and, for every check row, the syndrome reads less the check-message writes, each with the
+generation of its slot at the read. A bank is marked captured from the commit unit's
+capture of the round that still holds the slot until the slot is refilled. A valid round
+that leaves its slot before one of its captures keeps that bank owed until the capture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``a_read_isolated``
+     - Every accepted variable read joins the check round of its layer and a variable round
+       on the same side, both valid, of one experiment, the variable round at most two rounds
+       older. No read reaches a round of another experiment, an empty round, a marker or a
+       round that has left the window.
+   * - ``a_row_isolated``
+     - Every check-message and syndrome read names a slot that holds a valid round.
+   * - ``a_read_not_pending``
+     - No read is accepted for a block that has a read still owed its write-back, and no two
+       processors are accepted for one block in one cycle. No read passes a pending write.
+   * - ``a_pending_agrees``
+     - The store's pending bits equal the reads still owed a write-back, and no block owes
+       more than one.
+   * - ``a_write_after_read``
+     - Every posterior and channel write names a block whose read is still owed it.
+   * - ``a_write_isolated``
+     - A write lands in the round whose read it follows, which is not captured. It may land
+       in a refilled slot only while the round that left it still owes that bank its
+       capture.
+   * - ``a_row_write_isolated``
+     - Every check-message write names a row whose syndrome its layer read, in the same
+       round.
+   * - ``a_committed_untouched``
+     - No read, check-row read or check-message write reaches a captured round, and no read
+       reaches a bank still owed to the round that left the slot.
+   * - ``a_capture_complete``
+     - A capture finds every read of its bank written back.
+   * - ``a_fold_isolated``
+     - Every fold lands in a round of the committing round's experiment, one or two rounds
+       younger, before that round is captured.
+
+The same properties run as concurrent assertions in every top-level test, on the shipped
+build as well, where a phase B write-back can land after the shift that refills its slot
+while the bank waits for its X capture.
+
+Invariants
+~~~~~~~~~~
+
+The ``reads`` task proves these invariants of ``cq_formal_proc`` together with its two
+properties. The ``scoreboard`` task assumes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Invariant
+     - Statement
+   * - ``h_window_formed``
+     - Occupied positions carry the slots that the shift count gives, a marker is never
+       valid, first or final, a table swap meets no valid round, and a later round of an
+       experiment sits right behind its predecessor with the sequence number one higher.
+   * - ``h_stream_agrees``
+     - The stream state of the harness follows the newest entry, and an open experiment has
+       a valid newest round and no flush.
+   * - ``h_match_agrees``
+     - The marker comparison made a cycle early is current, and no soft clear runs.
+   * - ``h_phase_agrees``
+     - Each processor's open phase matches the sequencer's issue flag, its walk, issue and
+       read stages hold work only inside an open phase of the sequencer's current phase,
+       its layer queue pointers agree with the count, and the checker's note of the last
+       accepted read matches the first read stage.
+   * - ``h_found_live``, ``h_queue_live``
+     - Every layer that the walk holds or queues is on the phase's side, sits at the window
+       position of its slot, and has only live entries whose variable round is valid, of
+       the check round's experiment and at most two rounds older.
+   * - ``h_choice_live``, ``h_tags_live``
+     - The same for both prepared choices of the issue stage and for the edges in the two
+       read stages.
+
+What these tasks leave open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``scoreboard`` task assumes ``a_write_after_read``. Its unbounded result therefore
+holds for every trace in which each write-back follows its own read, and that rule is
+checked only by the ``writes`` task and in simulation.
+
+The write-back and commit properties would need invariants that tie the edge buffer, the
+read stages, the two accumulators and the commit queue to the checker's counts. These are
+not written, so k-induction does not close for them, and a bounded run from reset is all
+that ends within the time limit:
+
+* The ``writes`` task checks every trace of 20 cycles from reset. The first read is
+  accepted in cycle 9 and the first write-back lands in cycle 12, so the depth covers the
+  first layers of the first round after reset, whose edges all join that round with
+  itself. It reaches no second round, no overlap of two phases and no refilled slot. A
+  fault planted in a copy that wrote the posterior to the check bank passed this task,
+  because on those edges the check bank is the variable bank, and was caught at once by
+  ``a_write_after_read`` in ``top_reduced_smoke``.
+* ``a_committed_untouched``, ``a_capture_complete`` and ``a_fold_isolated`` are not in any
+  task. A capture needs the first round at the oldest position, which no bounded run that
+  ends within the limit reaches, so such a task would pass without checking anything.
+  They run in every top-level test. The fold rule of the issue is also proven, without the
+  processors, by the chain proofs' ``a_fold_isolated``.
+
+Every property of this section was seen to fail once with a fault planted in a copy of the
+RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Fault planted in a copy
+     - Run
+     - Failed assertion
+   * - The walk ignores first rounds between the check and variable rounds
+     - ``reads`` task; ``top_reduced_back_to_back``
+     - ``h_found_live``; ``a_read_isolated``
+   * - The walk ignores the check round's valid flag
+     - ``reads`` task; ``top_reduced_smoke``
+     - ``h_found_live``; ``a_row_isolated``
+   * - The store's ready ignores the pending bit
+     - ``scoreboard`` task
+     - ``a_read_not_pending``
+   * - The scoreboard never sets a pending bit
+     - ``scoreboard`` task
+     - ``a_pending_agrees``
+   * - Write-back names the check bank for the posterior
+     - ``top_reduced_smoke``
+     - ``a_write_after_read``, ``a_pending_agrees``
+   * - Write-back names the variable bank for the check message
+     - ``top_reduced_smoke``
+     - ``a_row_write_isolated``
+   * - The Z capture does not wait for its drain pulse
+     - ``top_reduced_smoke``
+     - ``a_committed_untouched``, ``a_write_isolated``
+   * - The Z drain pulse follows the first processor instead of the last
+     - ``top_smoke``
+     - ``a_capture_complete``
+   * - The fold lands in the committing round's own slot
+     - ``top_reduced_smoke``
+     - ``a_fold_isolated``
+
 What is not proven
 ------------------
 
-* The processors are cut, so their own use of the window flags (the live-edge rule in the
-  walk, and their reads and writes of the store) is not proven. ``a_window_flags`` and
-  ``a_window_isolated`` prove what the processors are given. Their use of it is checked in
-  simulation by ``a_edge_isolated`` on every issued read, by the window processor checker
-  (no write without a read, one write-back per read of a layer) and by the store checker
-  (a write-back only to a pending word).
+* The chain proofs cut the processors. Their reads are proven to stay with live rounds of
+  one experiment by the ``reads`` task, and the scoreboard rule by the ``scoreboard`` task,
+  which assumes that every write-back follows its own read. That rule and the rounds that
+  writes land in are checked to a bounded depth only, and the capture and fold rules of
+  ``cq_boundary_props_checker`` in simulation only (`What these tasks leave open`_).
+  In simulation they are also checked by ``a_edge_isolated``, the window processor checker
+  (no write without a read, one write-back per read of a layer) and the store checker (a
+  write-back only to a pending word).
 * The store is cut, so the proofs show that the right bank is named at the right time, not
   that the bank still holds the committing round's signs.
 * Soft clears and resets after the first cycle are not in the proof model, and a table swap

@@ -385,9 +385,12 @@ Formal proofs
 -------------
 
 ``make formal`` proves the chain's ordering, its abort handling, the isolation of
-experiments and the flush bound on the reduced build with SymbiYosys. :doc:`formal` gives
-the proof model, its assumptions and the results. The same properties run in every
-top-level test through ``cq_chain_props_checker``.
+experiments and the flush bound on the reduced build with SymbiYosys, and with the
+processors, the store's states and the commit unit kept, that processor reads stay with
+valid rounds of one experiment and that no read passes a pending write-back. :doc:`formal`
+gives the proof models, their assumptions, the results and the write and capture rules
+that are checked only to a bounded depth or in simulation. The same properties run in
+every top-level test through ``cq_chain_props_checker`` and ``cq_boundary_props_checker``.
 
 Cover points
 ------------
@@ -509,5 +512,6 @@ with one held by feed-forward backpressure or by a slot still running, because t
 cannot tell when such a round enters. The reduced build has no comparison with the NumPy
 model, which knows only the shipped sizes. When a bound assertion fails, the testbench still
 prints its own verdict, and only the simulator's exit status marks the failure, which the
-test runner reads. The chain proofs of :doc:`formal` cut the processors and the store, so
-what they leave out is listed there.
+test runner reads. The chain proofs of :doc:`formal` cut the processors and the store, and
+the processor proofs leave the write-back and capture rules to a bounded run and to
+simulation, so what they leave out is listed there.
