@@ -440,18 +440,20 @@ read stages, the two accumulators and the commit queue to the checker's counts. 
 not written, so k-induction does not close for them, and a bounded run from reset is all
 that ends within the time limit:
 
-* The ``writes`` task checks every trace of 20 cycles from reset. The first read is
-  accepted in cycle 9 and the first write-back lands in cycle 12, so the depth covers the
-  first layers of the first round after reset, whose edges all join that round with
-  itself. It reaches no second round, no overlap of two phases and no refilled slot. A
-  fault planted in a copy that wrote the posterior to the check bank passed this task,
-  because on those edges the check bank is the variable bank, and was caught at once by
-  ``a_write_after_read`` in ``top_reduced_smoke``.
+* The ``writes`` task checks every trace of 20 cycles from reset. A cover run of the same
+  model, which is not part of ``make formal``, put the first accepted read in cycle 9 and
+  the first write-back in cycle 13. The depth therefore covers the first layers of the
+  first round after reset, whose edges all join that round with itself. It reaches no
+  second round, no overlap of two phases and no refilled slot. A fault planted in a copy
+  that wrote the posterior to the check bank passed this task, because on those edges the
+  check bank is the variable bank, and was caught at once by ``a_write_after_read`` in
+  ``top_reduced_smoke``.
 * ``a_committed_untouched``, ``a_capture_complete`` and ``a_fold_isolated`` are not in any
-  task. A capture needs the first round at the oldest position, which no bounded run that
-  ends within the limit reaches, so such a task would pass without checking anything.
-  They run in every top-level test. The fold rule of the issue is also proven, without the
-  processors, by the chain proofs' ``a_fold_isolated``.
+  task. A capture needs the first round at the oldest position, three shifts after it
+  enters. A cover run found no capture in 22 cycles, and deeper runs did not end within the
+  time limit, so a bounded task would pass without reaching a capture or a fold.
+  They run in every top-level test. That a fold stays in its own experiment is also
+  proven, with the processors cut, by the chain proofs' ``a_fold_isolated``.
 
 Every property of this section was seen to fail once with a fault planted in a copy of the
 RTL:

@@ -179,8 +179,7 @@ module cq_formal_proc
           if (COUNT_W'(entry) < u_top.cfg_core_active.row[side][row].count) begin
             assume (u_top.cfg_core_active.row[side][row].entry[entry].coupling <=
                     COUPLING_W'(COUPLING));
-            assume (int'(u_top.cfg_core_active.row[side][row].entry[entry].col_block) <
-                    COL_BLOCKS);
+            assume (int'(u_top.cfg_core_active.row[side][row].entry[entry].col_block) < COL_BLOCKS);
             for (int other = 0; other < entry; other++) begin
               assume ((u_top.cfg_core_active.row[side][row].entry[other].coupling !=
                        u_top.cfg_core_active.row[side][row].entry[entry].coupling) ||
@@ -194,16 +193,16 @@ module cq_formal_proc
   end
 
   // Induction strengthening for the read proofs
-  cq_seq_pos_t [WINDOW-1:0] window;
-  logic        [SLOT_W-1:0] next_slot;
-  logic                     window_formed;
-  logic                     stream_agrees;
-  logic                     match_agrees;
-  logic [NUM_PROC-1:0]      phase_agrees;
-  logic [NUM_PROC-1:0]      found_live;
-  logic [NUM_PROC-1:0]      queue_live;
-  logic [NUM_PROC-1:0]      choice_live;
-  logic [NUM_PROC-1:0]      tags_live;
+  cq_seq_pos_t [  WINDOW-1:0] window;
+  logic        [  SLOT_W-1:0] next_slot;
+  logic                       window_formed;
+  logic                       stream_agrees;
+  logic                       match_agrees;
+  logic        [NUM_PROC-1:0] phase_agrees;
+  logic        [NUM_PROC-1:0] found_live;
+  logic        [NUM_PROC-1:0] queue_live;
+  logic        [NUM_PROC-1:0] choice_live;
+  logic        [NUM_PROC-1:0] tags_live;
 
   assign window = u_top.u_chain_seq.window_q;
   assign next_slot = u_top.u_chain_seq.next_slot_q;
@@ -229,7 +228,9 @@ module cq_formal_proc
       for (int var_pos = 0; var_pos < WINDOW; var_pos++) begin
         if (window[check_pos].occupied && (window[check_pos].slot == check_bank.slot) &&
             window[var_pos].occupied && (window[var_pos].slot == var_bank.slot) &&
-            pair_live(check_pos, var_pos)) begin
+            pair_live(
+                check_pos, var_pos
+            )) begin
           found = 1'b1;
         end
       end
@@ -237,6 +238,7 @@ module cq_formal_proc
     return found && (check_bank.side == var_bank.side);
   endfunction
 
+  // A bank's slot holds a valid round
   function automatic logic bank_live(input cq_bank_t bank);
     logic found;
     found = 1'b0;
@@ -370,21 +372,21 @@ module cq_formal_proc
       if (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid) begin
         choice_live[proc] &= banks_live(
             u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.check_bank,
-            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank) &&
-            (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank.side == side);
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank
+        ) && (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank.side == side);
       end
       if (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid) begin
         choice_live[proc] &= banks_live(
             u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.check_bank,
-            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank) &&
-            (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank.side == side);
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank
+        ) && (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank.side == side);
       end
       tags_live[proc] = 1'b1;
       if (u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) begin
         tags_live[proc] &= banks_live(
             u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.check_bank,
-            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank) &&
-            (u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank.side == side);
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank
+        ) && (u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank.side == side);
       end
       if (u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q) begin
         tags_live[proc] &= bank_live(u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.check_bank);
@@ -404,7 +406,5 @@ module cq_formal_proc
       h_tags_live : assert (tags_live == '1);
     end
   end
-
-
 
 endmodule
