@@ -325,7 +325,7 @@ module cq_formal_proc
 
   // Each processor holds layers and reads only inside an open phase, and every one of them
   // joins live rounds
-  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc_helpers
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc_invariants
     always_comb begin
       logic busy;
       busy = u_top.g_proc[proc].u_window_proc.u_walk.walk_active_q ||
