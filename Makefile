@@ -73,8 +73,9 @@ define step
 endef
 
 .PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab formal \
-	sim-verilator synth pnr tool-versions check-lists clean \
-	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) $(PNR_DESIGNS:%=pnr-%)
+	sim-verilator synth pnr equiv gate tool-versions check-lists clean \
+	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) $(PNR_DESIGNS:%=pnr-%) \
+	$(PNR_DESIGNS:%=equiv-%)
 
 all: lint test elab
 
@@ -89,6 +90,8 @@ help:
 	@echo "make pnr           synthesis and layout of the reduced build and of one full-size"
 	@echo "                   window processor, in build/pnr/reduced/ and build/pnr/proc/"
 	@echo "make pnr PNR_DESIGN=proc   one of them (reduced or proc)"
+	@echo "make equiv         each routed netlist against its RTL in the equivalence checker"
+	@echo "make gate          the synthesized reduced build in one test, started from unknown flops"
 	@echo "make lint-verible  style lint of rtl/"
 	@echo "make test-long     the long regression of dv/tests_long.list, run in CI as well"
 	@echo "make accuracy      fixed-point against floating-point failure rate, 2,000 experiments"
@@ -204,8 +207,15 @@ synth: check-lists
 	  $(SYNTH_ENV); $(call SYNTH,$(TOP),$(RTL_LIST_$(SYNTH_BUILD)),$(SDC),$(BUILD)/synth))
 	@cat $(BUILD)/synth/summary.rpt
 
-# Layout: synthesis, the stock flow and the report check of each design
+# Layout: synthesis, the stock flow and the report check of each design, then the sign-off
+# runs on the new netlists. Both sign-off runs go ahead when one fails, and either fails the step.
 pnr: $(PNR_DESIGN:%=pnr-%)
+	@status=0; \
+	$(MAKE) --no-print-directory equiv PNR_DESIGN="$(PNR_DESIGN)" || status=1; \
+	$(if $(filter reduced,$(PNR_DESIGN)),$(MAKE) --no-print-directory gate || status=1, \
+	  echo "gate: not run because the reduced build was not laid out in this run"); \
+	if [[ $$status -ne 0 ]]; then echo "pnr: sign-off FAILED"; fi; \
+	exit $$status
 
 $(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 	@test -n "$(PNR_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
@@ -215,7 +225,7 @@ $(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 	@rm -rf $(BUILD)/pnr/$*
 	@mkdir -p $(BUILD)/pnr/$*/synth
 	$(call step,pnr $* synth,$(BUILD)/pnr/$*/synth/step.log,\
-	  $(SYNTH_ENV); $(call SYNTH,$(PNR_TOP_$*),$(PNR_LIST_$*),$(SDC),$(BUILD)/pnr/$*/synth))
+	  $(SYNTH_ENV) SYNTH_STAGES=1; $(call SYNTH,$(PNR_TOP_$*),$(PNR_LIST_$*),$(SDC),$(BUILD)/pnr/$*/synth))
 	@grep -E '^(Cell area|Setup slack|Layout estimate)' $(BUILD)/pnr/$*/synth/summary.rpt
 	$(call step,pnr $* layout,$(BUILD)/pnr/$*/flow.log,\
 	  $(MAKE) -C $(BUILD)/pnr/$* -f $(FLOW_HOME)/Makefile \
@@ -226,6 +236,42 @@ $(PNR_DESIGNS:%=pnr-%): pnr-%: check-lists
 	$(call step,pnr $* check,$(BUILD)/pnr/$*/check.log,\
 	  $(call PNR_CHECK,$(BUILD)/pnr/$*,$*))
 	@cat $(BUILD)/pnr/$*/check.log
+
+# Sign-off of the layouts: each routed netlist against its RTL in the equivalence checker
+PNR_NETLIST = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
+
+equiv: $(PNR_DESIGN:%=equiv-%)
+	@test -n "$(PNR_DESIGN)" || { echo "equiv: no layout design is selected"; exit 1; }
+
+$(PNR_DESIGNS:%=equiv-%): equiv-%: check-lists
+	$(call step,equiv $*,$(BUILD)/equiv/$*.log,\
+	  $(call EQUIV_RUN,$(PNR_TOP_$*),$(PNR_LIST_$*),$(BUILD)/pnr/$*/synth,$(call PNR_NETLIST,$*),$(BUILD)/equiv/$*))
+	@grep -E '^equiv: (exit status|finding)' $(BUILD)/equiv/$*.log
+
+# Sign-off of the layouts: the synthesized netlist of the reduced build in one port-level test,
+# started with every flop unknown, with the reset checker of dv/gate/ bound to it
+GATE_TEST ?= top_reduced_smoke_ports
+GATE_LIST := dv/gate/cq_gate_reduced.f
+GATE_NETLIST ?= $(BUILD)/pnr/reduced/synth/$(TOP).v
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: $(GATE_NETLIST) is missing, so the test cannot run"; exit 1; }
+	@line=$$(sed -e 's/#.*$$//' dv/tests.list | awk -v name="$(GATE_TEST)" '$$1 == name'); \
+	test -n "$$line" || { echo "gate: $(GATE_TEST) is not in dv/tests.list"; exit 1; }; \
+	set -- $$line; top=$$3; seed=$$4; shift 4; \
+	dir=$(BUILD)/gate/$(GATE_TEST); rm -rf $$dir; mkdir -p $$dir; ln -s $(ROOT)/dv $$dir/dv; \
+	echo "gate: $(GATE_TEST) on $(GATE_NETLIST:$(ROOT)/%=%) with seed $$seed"; \
+	start=$$SECONDS; \
+	(cd $$dir && timeout --kill-after=10 $(TEST_TIMEOUT) \
+	  $(call GATE_SIM,$(GATE_NETLIST),$(ROOT)/$(GATE_LIST),$$top,$$seed) "$$@") > $$dir/sim.log 2>&1; \
+	status=$$?; \
+	tail -n 20 $$dir/sim.log; \
+	if [[ $$status -eq 0 ]] && grep -q 'TEST PASSED' $$dir/sim.log && ! grep -q 'TEST FAILED' $$dir/sim.log \
+	  && grep -q 'gate reset checker: control outputs known' $$dir/sim.log; then \
+	  echo "gate: $(GATE_TEST) passed ($$((SECONDS - start)) s)"; \
+	else \
+	  echo "gate: $(GATE_TEST) FAILED (exit status $$status), log in $$dir/sim.log"; exit 1; \
+	fi
 
 tool-versions:
 	@$(TOOL_VERSIONS)

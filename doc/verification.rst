@@ -369,9 +369,11 @@ of the cycles.
        the block
      - bit-exact feed-forward transfers and ring records, registers and counters
    * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
-       ``top_reduced_swap``, ``top_reduced_reset``
+       ``top_reduced_swap``, ``top_reduced_reset``, ``top_reduced_ring_clear``,
+       ``top_reduced_clear_swap``
      - the shipped tests of the same names on the reduced build. Its rows are full, so
-       ``top_reduced_swap`` has no table over the side limit.
+       ``top_reduced_swap`` has no table over the side limit. The two clear tests check the
+       reduced build's clear bound in simulation.
      - as for the shipped build
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
@@ -385,12 +387,13 @@ Formal proofs
 -------------
 
 ``make formal`` proves the chain's ordering, its abort handling, the isolation of
-experiments and the flush bound on the reduced build with SymbiYosys, and with the
-processors, the store's states and the commit unit kept, that processor reads stay with
-valid rounds of one experiment and that no read passes a pending write-back. :doc:`formal`
-gives the proof models, their assumptions, the results and the write and capture rules
-that are checked only to a bounded depth or in simulation. The same properties run in
-every top-level test through ``cq_chain_props_checker`` and ``cq_boundary_props_checker``.
+experiments, the flush bound and the soft clear's bound and emptying on the reduced build
+with SymbiYosys, and with the processors, the store's states and the commit unit kept,
+that processor reads stay with valid rounds of one experiment and that no read passes a
+pending write-back. :doc:`formal` gives the proof models, their assumptions, the results
+and the write and capture rules that are checked only to a bounded depth or in
+simulation. The same properties run in every top-level test through
+``cq_chain_props_checker`` and ``cq_boundary_props_checker``.
 
 Cover points
 ------------
