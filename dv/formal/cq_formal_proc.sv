@@ -407,4 +407,366 @@ module cq_formal_proc
     end
   end
 
+  // Induction strengthening for the write proofs: the harness notes the accumulator, rank,
+  // block and layer parity of every edge when its read is accepted
+  localparam int unsigned EDGES = cq_proc_pkg::EDGE_DEPTH;
+  localparam int unsigned EDGE_ADDR_W = cq_proc_pkg::EDGE_ADDR_W;
+  localparam int unsigned ACCS = cq_proc_pkg::NUM_ACC;
+
+  typedef struct packed {
+    cq_bank_t        bank;
+    logic [CB_W-1:0] col_block;
+  } cq_block_ref_t;
+
+  logic          [NUM_PROC-1:0][EDGES-1:0]              edge_free;
+  logic          [NUM_PROC-1:0][EDGES-1:0]              edge_acc_q;
+  logic          [NUM_PROC-1:0][EDGES-1:0][ENTRY_W-1:0] edge_rank_q;
+  cq_block_ref_t [NUM_PROC-1:0][EDGES-1:0]              edge_block_q;
+  logic          [NUM_PROC-1:0][EDGES-1:0]              edge_parity_q;
+  cq_block_ref_t [NUM_PROC-1:0][EDGES-1:0]              edge_ram;
+  logic          [NUM_PROC-1:0][ ACCS-1:0]              open_parity_q;
+  logic          [NUM_PROC-1:0][ ACCS-1:0]              inflight_q;
+  logic          [NUM_PROC-1:0][ ACCS-1:0][COUNT_W-1:0] issued_count_q;
+  logic          [NUM_PROC-1:0][ ACCS-1:0][COUNT_W-1:0] new_count_q;
+  logic          [NUM_PROC-1:0]                         stages_held;
+  logic          [NUM_PROC-1:0]                         layers_held;
+  logic          [NUM_PROC-1:0]                         choice_held;
+  logic                                                 blocks_held;
+
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_edge_notes
+    logic                   accept;
+    logic [EDGE_ADDR_W-1:0] slot;
+    logic                   acc;
+
+    assign edge_free[proc] = u_top.g_proc[proc].u_window_proc.u_issue.edge_free_q;
+    assign accept = u_top.g_proc[proc].u_window_proc.u_issue.accept;
+    assign slot = u_top.g_proc[proc].u_window_proc.u_issue.edge_slot;
+    assign acc = u_top.g_proc[proc].u_window_proc.u_issue.acc_q;
+
+    for (genvar entry_slot = 0; entry_slot < EDGES; entry_slot++) begin : g_ram
+      cq_proc_pkg::cq_edge_side_t side_word;
+      assign side_word = u_top.g_proc[proc].u_window_proc.u_edge_side.mem_q[entry_slot];
+      assign edge_ram[proc][entry_slot].bank = side_word.var_bank;
+      assign edge_ram[proc][entry_slot].col_block = side_word.col_block;
+    end
+
+    // Note each accepted edge and the layers open on each accumulator
+    always_ff @(posedge clk) begin
+      if (!u_top.rst_n_sync) begin
+        open_parity_q[proc] <= '0;
+        inflight_q[proc] <= '0;
+        issued_count_q[proc] <= '0;
+        new_count_q[proc] <= '0;
+      end else begin
+        if (accept) begin
+          edge_acc_q[proc][slot] <= acc;
+          edge_rank_q[proc][slot] <= u_top.g_proc[proc].u_window_proc.u_issue.choice_q.rank;
+          edge_block_q[proc][slot].bank <= u_top.proc_store_var_req[proc].bank;
+          edge_block_q[proc][slot].col_block <= u_top.proc_store_var_req[proc].col_block;
+          if (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.first) begin
+            open_parity_q[proc][acc] <= !open_parity_q[proc][acc];
+            edge_parity_q[proc][slot] <= !open_parity_q[proc][acc];
+            inflight_q[proc][acc] <= 1'b1;
+            issued_count_q[proc][acc] <= COUNT_W'(1);
+            new_count_q[proc][acc] <= u_top.g_proc[proc].u_window_proc.u_issue.choice_q.live_count;
+          end else begin
+            edge_parity_q[proc][slot] <= open_parity_q[proc][acc];
+            issued_count_q[proc][acc] <= issued_count_q[proc][acc] + 1'b1;
+          end
+        end
+        if (u_top.g_proc[proc].u_window_proc.u_read.read_writeback_ready.valid) begin
+          inflight_q[proc][u_top.g_proc[proc].u_window_proc.u_read.read_writeback_ready.acc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every block's read count equals the edges held for it
+  always_comb begin
+    blocks_held = u_top.u_boundary_props_checker.reset_seen_q;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        for (int block = 0; block < COL_BLOCKS; block++) begin
+          logic [5:0] held;
+          held = '0;
+          for (int proc = 0; proc < NUM_PROC; proc++) begin
+            for (int e = 0; e < EDGES; e++) begin
+              held += 6'(!edge_free[proc][e] &&
+                         (edge_block_q[proc][e].bank.side == 1'(side)) &&
+                         (edge_block_q[proc][e].bank.slot == SLOT_W'(slot)) &&
+                         (edge_block_q[proc][e].col_block == CB_W'(block)));
+            end
+          end
+          blocks_held &= (6'(u_top.u_boundary_props_checker.read_count_q[side*WINDOW+slot][block])
+                          == held);
+        end
+      end
+    end
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      for (int e = 0; e < EDGES; e++) begin
+        if (!edge_free[proc][e]) begin
+          blocks_held &= (int'(edge_block_q[proc][e].bank.slot) < WINDOW) &&
+              (int'(edge_block_q[proc][e].col_block) < COL_BLOCKS);
+        end
+      end
+    end
+  end
+
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_edge_invariants
+    // Read stages hold allocated edges of the layer open on their accumulator
+    always_comb begin
+      logic r1_valid;
+      logic r2_valid;
+      logic r3_valid;
+      cq_proc_pkg::cq_edge_tag_t r1_tag;
+      cq_proc_pkg::cq_edge_tag_t r2_tag;
+      cq_proc_pkg::cq_edge_tag_t r3_tag;
+      r1_valid = u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q;
+      r2_valid = u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q;
+      r3_valid = u_top.g_proc[proc].u_window_proc.u_read.valid_r3_q;
+      r1_tag = u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q;
+      r2_tag = u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q;
+      r3_tag = u_top.g_proc[proc].u_window_proc.u_read.tag_r3_q;
+      stages_held[proc] = 1'b1;
+      if (r1_valid) begin
+        stages_held[proc] &= !edge_free[proc][r1_tag.edge_slot] &&
+            (edge_acc_q[proc][r1_tag.edge_slot] == r1_tag.acc) &&
+            (edge_rank_q[proc][r1_tag.edge_slot] == r1_tag.rank) &&
+            (edge_block_q[proc][r1_tag.edge_slot].bank == r1_tag.var_bank) &&
+            (edge_block_q[proc][r1_tag.edge_slot].col_block == r1_tag.col_block) &&
+            inflight_q[proc][r1_tag.acc] &&
+            (edge_parity_q[proc][r1_tag.edge_slot] == open_parity_q[proc][r1_tag.acc]) &&
+            (r1_tag.live_count == new_count_q[proc][r1_tag.acc]);
+      end
+      if (r2_valid) begin
+        stages_held[proc] &= !edge_free[proc][r2_tag.edge_slot] &&
+            (edge_acc_q[proc][r2_tag.edge_slot] == r2_tag.acc) &&
+            (edge_rank_q[proc][r2_tag.edge_slot] == r2_tag.rank) &&
+            (edge_block_q[proc][r2_tag.edge_slot].bank == r2_tag.var_bank) &&
+            (edge_block_q[proc][r2_tag.edge_slot].col_block == r2_tag.col_block) &&
+            inflight_q[proc][r2_tag.acc] &&
+            (edge_parity_q[proc][r2_tag.edge_slot] == open_parity_q[proc][r2_tag.acc]) &&
+            (r2_tag.live_count == new_count_q[proc][r2_tag.acc]);
+      end
+      if (r3_valid) begin
+        stages_held[proc] &= !edge_free[proc][r3_tag.edge_slot] &&
+            (edge_acc_q[proc][r3_tag.edge_slot] == r3_tag.acc) &&
+            (edge_rank_q[proc][r3_tag.edge_slot] == r3_tag.rank) &&
+            inflight_q[proc][r3_tag.acc] &&
+            (edge_parity_q[proc][r3_tag.edge_slot] == open_parity_q[proc][r3_tag.acc]) &&
+            (r3_tag.live_count == new_count_q[proc][r3_tag.acc]) &&
+            !u_top.g_proc[proc].u_window_proc.u_writeback.ready_q[r3_tag.acc];
+      end
+      if (r1_valid && r1_tag.last) begin
+        stages_held[proc] &= (issued_count_q[proc][r1_tag.acc] == new_count_q[proc][r1_tag.acc]);
+      end
+      if (r2_valid && r2_tag.last) begin
+        stages_held[proc] &= (issued_count_q[proc][r2_tag.acc] == new_count_q[proc][r2_tag.acc]) &&
+            !(r1_valid && (r1_tag.acc == r2_tag.acc));
+      end
+      if (r3_valid && r3_tag.last) begin
+        stages_held[proc] &= (issued_count_q[proc][r3_tag.acc] == new_count_q[proc][r3_tag.acc]) &&
+            !(r1_valid && (r1_tag.acc == r3_tag.acc)) && !(r2_valid && (r2_tag.acc == r3_tag.acc));
+      end
+      for (int a = 0; a < ACCS; a++) begin
+        if (inflight_q[proc][a] && (issued_count_q[proc][a] == new_count_q[proc][a])) begin
+          stages_held[proc] &= (r1_valid && r1_tag.last && (r1_tag.acc == 1'(a))) ||
+              (r2_valid && r2_tag.last && (r2_tag.acc == 1'(a))) || (r3_valid && r3_tag.last && (r3_tag.acc == 1'(a)));
+        end
+      end
+      if (r1_valid && r2_valid) begin
+        stages_held[proc] &= (r1_tag.edge_slot != r2_tag.edge_slot);
+      end
+      if (r1_valid && r3_valid) begin
+        stages_held[proc] &= (r1_tag.edge_slot != r3_tag.edge_slot);
+      end
+      if (r2_valid && r3_valid) begin
+        stages_held[proc] &= (r2_tag.edge_slot != r3_tag.edge_slot);
+      end
+      // Edges past the second stage are in the buffer
+      for (int e = 0; e < EDGES; e++) begin
+        if (!edge_free[proc][e] && !(r1_valid && (r1_tag.edge_slot == EDGE_ADDR_W'(e))) &&
+            !(r2_valid && (r2_tag.edge_slot == EDGE_ADDR_W'(e)))) begin
+          stages_held[proc] &= (edge_ram[proc][e] == edge_block_q[proc][e]);
+        end
+      end
+    end
+
+    // Layers on each accumulator: the one open and the one written back
+    always_comb begin
+      logic [ACCS-1:0] ready;
+      logic select;
+      logic [COUNT_W-1:0] index;
+      logic active;
+      ready = u_top.g_proc[proc].u_window_proc.u_writeback.ready_q;
+      select = u_top.g_proc[proc].u_window_proc.u_writeback.select_q;
+      index = u_top.g_proc[proc].u_window_proc.u_writeback.index_q;
+      active = ready[select];
+      layers_held[proc] = 1'b1;
+      if (!active) begin
+        layers_held[proc] &= (index == '0);
+      end
+      for (int a = 0; a < ACCS; a++) begin
+        logic [COUNT_W-1:0] old_count;
+        logic [COUNT_W-1:0] start;
+        logic old_parity;
+        logic [3:0] new_edges;
+        logic [3:0] old_edges;
+        logic [LAYER_MAX-1:0] new_ranks;
+        logic [LAYER_MAX-1:0] old_ranks;
+        logic new_passed;
+        logic new_in_r1;
+        logic new_in_r2;
+        old_count = u_top.g_proc[proc].u_window_proc.u_writeback.layer_q[a].live_count;
+        start = (select == 1'(a)) ? index : '0;
+        old_parity = inflight_q[proc][a] ? !open_parity_q[proc][a] : open_parity_q[proc][a];
+        new_edges = '0;
+        old_edges = '0;
+        new_ranks = '0;
+        old_ranks = '0;
+        new_passed = 1'b0;
+        new_in_r1 = 1'b0;
+        new_in_r2 = 1'b0;
+        layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.busy_q[a] ==
+                              2'(ready[a]) + 2'(inflight_q[proc][a]));
+        for (int e = 0; e < EDGES; e++) begin
+          if (!edge_free[proc][e] && (edge_acc_q[proc][e] == 1'(a))) begin
+            logic in_r1;
+            logic in_r2;
+            in_r1 = u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q &&
+                (u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.edge_slot == EDGE_ADDR_W'(e));
+            in_r2 = u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q &&
+                (u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.edge_slot == EDGE_ADDR_W'(e));
+            if (inflight_q[proc][a] && (edge_parity_q[proc][e] == open_parity_q[proc][a])) begin
+              new_edges += 4'd1;
+              layers_held[proc] &= (COUNT_W'(edge_rank_q[proc][e]) < new_count_q[proc][a]) &&
+                  !new_ranks[edge_rank_q[proc][e]];
+              new_ranks[edge_rank_q[proc][e]] = 1'b1;
+              new_passed |= !in_r1 && !in_r2;
+              new_in_r1 |= in_r1;
+              new_in_r2 |= in_r2;
+              if (!in_r1 && !in_r2) begin
+                layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.slot_q[a][
+                    edge_rank_q[proc][e]] == EDGE_ADDR_W'(e));
+              end
+            end else begin
+              old_edges += 4'd1;
+              layers_held[proc] &= ready[a] && (edge_parity_q[proc][e] == old_parity) &&
+                  !in_r1 && !in_r2 && (COUNT_W'(edge_rank_q[proc][e]) >= start) &&
+                  (COUNT_W'(edge_rank_q[proc][e]) < old_count) && !old_ranks[edge_rank_q[proc][e]];
+              old_ranks[edge_rank_q[proc][e]] = 1'b1;
+              if ((select == 1'(a)) && (COUNT_W'(edge_rank_q[proc][e]) == index)) begin
+                layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q ==
+                                      EDGE_ADDR_W'(e));
+              end else begin
+                layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.slot_q[a][
+                    edge_rank_q[proc][e]] == EDGE_ADDR_W'(e));
+              end
+            end
+          end
+        end
+        if (inflight_q[proc][a]) begin
+          layers_held[proc] &= (4'(issued_count_q[proc][a]) == new_edges) &&
+              (new_count_q[proc][a] != '0) && (issued_count_q[proc][a] <= new_count_q[proc][a]);
+        end
+        if (ready[a]) begin
+          layers_held[proc] &= (old_count != '0) && (old_count <= COUNT_W'(LAYER_MAX)) &&
+              (4'(old_count) == 4'(start) + old_edges);
+          if (inflight_q[proc][a]) begin
+            layers_held[proc] &= (select == 1'(a)) && !new_passed &&
+                (!new_in_r1 || (old_count - index <= COUNT_W'(2))) &&
+                (!new_in_r2 || (old_count - index <= COUNT_W'(1)));
+          end
+        end else begin
+          layers_held[proc] &= (old_edges == '0);
+        end
+      end
+      if (active) begin
+        layers_held[proc] &= !edge_free[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q] &&
+            (edge_acc_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q] == select) &&
+            (COUNT_W'(edge_rank_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q]) == index) &&
+            (u_top.g_proc[proc].u_window_proc.u_writeback.side_now_q.var_bank ==
+             edge_block_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q].bank) &&
+            (u_top.g_proc[proc].u_window_proc.u_writeback.side_now_q.col_block ==
+             edge_block_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q].col_block);
+      end
+    end
+
+    // The issue stage continues the layer open on its accumulator
+    always_comb begin
+      logic [LAYER_MAX-1:0] issued;
+      logic acc;
+      cq_proc_pkg::cq_layer_t layer;
+      issued = u_top.g_proc[proc].u_window_proc.u_issue.issued_q;
+      acc = u_top.g_proc[proc].u_window_proc.u_issue.acc_q;
+      layer = u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_layer;
+      choice_held[proc] = 1'b1;
+      for (int a = 0; a < ACCS; a++) begin
+        if (inflight_q[proc][a] && (issued_count_q[proc][a] != new_count_q[proc][a])) begin
+          choice_held[proc] &= (acc == 1'(a)) && (issued != '0);
+        end
+      end
+      if (issued != '0) begin
+        choice_held[proc] &= inflight_q[proc][acc] &&
+            (4'(issued_count_q[proc][acc]) == 4'($countones(
+            issued
+        ))) && u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_valid &&
+            (layer.live_count == new_count_q[proc][acc]) && ((issued & ~layer.live) == '0) &&
+            ((layer.live & ~issued) != '0);
+        for (int j = 0; j < LAYER_MAX; j++) begin
+          if (issued[j]) begin
+            logic found;
+            found = 1'b0;
+            for (int e = 0; e < EDGES; e++) begin
+              found |= !edge_free[proc][e] && (edge_acc_q[proc][e] == acc) &&
+                  (edge_parity_q[proc][e] == open_parity_q[proc][acc]) &&
+                  (edge_rank_q[proc][e] == layer.rank[j]);
+            end
+            choice_held[proc] &= found;
+          end
+        end
+      end
+      for (int q = 0; q < 2; q++) begin
+        cq_proc_pkg::cq_layer_t queued;
+        queued = u_top.g_proc[proc].u_window_proc.u_walk.queue_q[q];
+        if ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) ||
+            ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd1) &&
+             (u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q == 1'(q)))) begin
+          choice_held[proc] &= (queued.live_count == COUNT_W'($countones(queued.live)));
+          for (int j = 0; j < LAYER_MAX; j++) begin
+            if (queued.live[j]) begin
+              choice_held[proc] &= (COUNT_W'(queued.rank[j]) < queued.live_count);
+              for (int i = 0; i < j; i++) begin
+                if (queued.live[i]) begin
+                  choice_held[proc] &= (queued.rank[i] != queued.rank[j]);
+                end
+              end
+            end
+          end
+        end
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.valid) begin
+        choice_held[proc] &= u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_valid &&
+            layer.live[u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry] &&
+            !issued[u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry] &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.rank ==
+             layer.rank[u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry]) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.live_count == layer.live_count) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.first == (issued == '0)) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.last ==
+             ((layer.live & ~issued & ~(LAYER_MAX'(1) << u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry)) == '0));
+      end
+    end
+  end
+
+
+  always_comb begin
+    if (started_q && u_top.rst_n_sync) begin
+      w_blocks_held : assert (blocks_held);
+      w_stages_held : assert (stages_held == '1);
+      w_layers_held : assert (layers_held == '1);
+      w_choice_held : assert (choice_held == '1);
+    end
+  end
+
 endmodule
