@@ -12,7 +12,8 @@ expression) over the same tracking registers.
 
 A second set of proofs keeps the window processors, the store's block states and
 scoreboard, and the commit unit, and proves that the processors' reads stay with valid
-rounds of one experiment and that no read passes a pending write-back. Its properties live
+rounds of one experiment, that every write-back follows its own read and that no read
+passes a pending write-back. Its properties live
 in the bound checker ``cq_boundary_props_checker`` and follow the same pattern (see
 `Processor and store proofs`_).
 
@@ -67,22 +68,23 @@ A counterexample is left in the task's ``engine_0`` folder.
        ``cq_formal_proc``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 35 s
+     - 25 s
    * - ``scoreboard``
-     - ``a_read_not_pending``, ``a_pending_agrees``
+     - ``a_read_not_pending``, ``a_pending_agrees``, ``a_write_after_read`` and the
+       invariants ``w_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 20 s
+     - 115 s
    * - ``writes``
-     - ``a_write_after_read``, ``a_write_isolated``, ``a_row_write_isolated``
+     - ``a_write_isolated``, ``a_row_write_isolated``
      - abc bmc3
      - bounded, 20 cycles from reset
-     - 60 s
+     - 30 s
 
 The chain tasks' times were taken on this machine with the five of them in parallel and no
 other load (about 65 s in all), and with other jobs sharing the machine ``safety`` took up
 to 250 s. The processor tasks' times are from one ``make formal`` with all eight tasks in
-parallel, which took about 75 s. Every chain proof and the ``reads`` and ``scoreboard``
+parallel, which took about 2 minutes. Every chain proof and the ``reads`` and ``scoreboard``
 tasks close by k-induction. The ``writes`` task is bounded, and what its depth reaches is
 given under `What these tasks leave open`_.
 
@@ -486,7 +488,9 @@ Invariants
 ~~~~~~~~~~
 
 The ``reads`` task proves these invariants of ``cq_formal_proc`` together with its two
-properties. The ``scoreboard`` task assumes them.
+properties. The ``scoreboard`` task assumes them, which is sound because the ``reads`` task
+runs the same model with the same assumptions and assumes nothing that the
+``scoreboard`` task proves.
 
 .. list-table::
    :header-rows: 1
@@ -516,26 +520,55 @@ properties. The ``scoreboard`` task assumes them.
      - The same for both prepared choices of the issue stage and for the edges in the two
        read stages.
 
+For the ``scoreboard`` task the harness notes, for every read that a processor's issue
+stage has accepted, the edge-buffer slot that it takes, its accumulator, its rank, its
+block and a parity that tells the layer open on that accumulator from the one being
+written back. The task proves these invariants together with its three properties:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Invariant
+     - Statement
+   * - ``w_blocks_held``
+     - Every block's read count equals the number of held edge-buffer slots, over both
+       processors, whose edge names it, and every held edge names a block inside the window.
+   * - ``w_stages_held``
+     - The three read stages hold distinct held slots of the layer open on their
+       accumulator, with the noted rank and block. An edge flagged last is the youngest of
+       a fully issued layer, and such a layer has its last edge in a read stage until it is
+       handed to write-back. Every held slot past the second stage holds its block in the
+       edge buffer's sideband.
+   * - ``w_layers_held``
+     - Each accumulator's pending count is its written-back layer plus its open layer. The
+       open layer's held edges number its accepted reads, with distinct ranks below its
+       size, and those past the second stage sit in the slot map at their rank. The
+       written-back layer's held edges are exactly its ranks from the current write-back
+       index on, all in the buffer and in the slot map, the current one in the write-back
+       register with its block. While both layers exist the older is being written back,
+       its last lookups precede the newer layer's first slot-map write, and no edge of the
+       newer layer has passed the second stage.
+   * - ``w_choice_held``
+     - The issue stage continues the open layer of its accumulator: its issued entries
+       are live entries of the queue head whose ranks the held edges carry, the queued
+       layers rank their live entries as a permutation of their size, and the prepared
+       choice is a live entry not yet issued, with its rank, size, first and last flags.
+
 What these tasks leave open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``scoreboard`` task assumes ``a_write_after_read``. Its unbounded result therefore
-holds for every trace in which each write-back follows its own read, and that rule is
-checked only by the ``writes`` task and in simulation.
-
-The write-back and commit properties would need invariants that tie the edge buffer, the
-read stages, the two accumulators and the commit queue to the checker's counts. These are
-not written, so k-induction does not close for them, and a bounded run from reset is all
-that ends within the time limit:
+The rules on where a write lands (``a_write_isolated``, ``a_row_write_isolated``) and the
+capture and fold rules would need invariants that tie the slot generations, the check-row
+counts and the commit queue to the processors' layers and the sequencer's phases. These
+are not written, so k-induction does not close for them, and a bounded run from reset is
+all that ends within the time limit:
 
 * The ``writes`` task checks every trace of 20 cycles from reset. A cover run of the same
   model, which is not part of ``make formal``, put the first accepted read in cycle 9 and
   the first write-back in cycle 13. The depth therefore covers the first layers of the
   first round after reset, whose edges all join that round with itself. It reaches no
-  second round, no overlap of two phases and no refilled slot. A fault planted in a copy
-  that wrote the posterior to the check bank passed this task, because on those edges the
-  check bank is the variable bank, and was caught at once by ``a_write_after_read`` in
-  ``top_reduced_smoke``.
+  second round, no overlap of two phases and no refilled slot.
 * ``a_committed_untouched``, ``a_capture_complete`` and ``a_fold_isolated`` are not in any
   task. A capture needs the first round at the oldest position, three shifts after it
   enters. A cover run found no capture in 22 cycles, and deeper runs did not end within the
@@ -566,8 +599,8 @@ RTL:
      - ``scoreboard`` task
      - ``a_pending_agrees``
    * - Write-back names the check bank for the posterior
-     - ``top_reduced_smoke``
-     - ``a_write_after_read``, ``a_pending_agrees``
+     - ``scoreboard`` task; ``top_reduced_smoke``
+     - ``a_write_after_read``; ``a_write_after_read``, ``a_pending_agrees``
    * - Write-back names the variable bank for the check message
      - ``top_reduced_smoke``
      - ``a_row_write_isolated``
@@ -585,10 +618,10 @@ What is not proven
 ------------------
 
 * The chain proofs cut the processors. Their reads are proven to stay with live rounds of
-  one experiment by the ``reads`` task, and the scoreboard rule by the ``scoreboard`` task,
-  which assumes that every write-back follows its own read. That rule and the rounds that
-  writes land in are checked to a bounded depth only, and the capture and fold rules of
-  ``cq_boundary_props_checker`` in simulation only (`What these tasks leave open`_).
+  one experiment by the ``reads`` task, and the write-after-read and scoreboard rules by
+  the ``scoreboard`` task. The rounds and check rows that writes land in are checked to a
+  bounded depth only, and the capture and fold rules of ``cq_boundary_props_checker`` in
+  simulation only (`What these tasks leave open`_).
   In simulation they are also checked by ``a_edge_isolated``, the window processor checker
   (no write without a read, one write-back per read of a layer) and the store checker (a
   write-back only to a pending word).
