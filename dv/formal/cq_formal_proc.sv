@@ -701,6 +701,24 @@ module cq_formal_proc
       acc = u_top.g_proc[proc].u_window_proc.u_issue.acc_q;
       layer = u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_layer;
       choice_held[proc] = 1'b1;
+      // The walk's pairwise write-back order is a strict total order
+      if (u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q) begin
+        for (int i = 0; i < LAYER_MAX; i++) begin
+          choice_held[proc] &= !u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[i][i];
+          for (int k = 0; k < LAYER_MAX; k++) begin
+            if (i != k) begin
+              choice_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[k][i] !=
+                                    u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[i][k]);
+            end
+            for (int m = 0; m < LAYER_MAX; m++) begin
+              if (u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[k][i] &&
+                  u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[m][k]) begin
+                choice_held[proc] &= u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[m][i];
+              end
+            end
+          end
+        end
+      end
       for (int a = 0; a < ACCS; a++) begin
         if (inflight_q[proc][a] && (issued_count_q[proc][a] != new_count_q[proc][a])) begin
           choice_held[proc] &= (acc == 1'(a)) && (issued != '0);
