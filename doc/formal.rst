@@ -68,18 +68,18 @@ A counterexample is left in the task's ``engine_0`` folder.
        ``cq_formal_proc``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 25 s
+     - 45 s
    * - ``scoreboard``
      - ``a_read_not_pending``, ``a_pending_agrees``, ``a_write_after_read`` and the
        invariants ``w_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 115 s
+     - 125 s
    * - ``writes``
      - ``a_write_isolated``, ``a_row_write_isolated``
      - abc bmc3
      - bounded, 20 cycles from reset
-     - 30 s
+     - 40 s
 
 The chain tasks' times were taken on this machine with the five of them in parallel and no
 other load (about 65 s in all), and with other jobs sharing the machine ``safety`` took up
@@ -551,7 +551,8 @@ written back. The task proves these invariants together with its three propertie
        newer layer has passed the second stage.
    * - ``w_choice_held``
      - The issue stage continues the open layer of its accumulator: its issued entries
-       are live entries of the queue head whose ranks the held edges carry, the queued
+       are live entries of the queue head whose ranks the held edges carry, the walk's
+       registered write-back order of the found layer is strict and total, the queued
        layers rank their live entries as a permutation of their size, and the prepared
        choice is a live entry not yet issued, with its rank, size, first and last flags.
 
