@@ -1,0 +1,790 @@
+// Processor and store proof harness
+
+module cq_formal_proc
+  import cq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXIS_W-1:0] s_axis_tdata,
+    input logic              s_axis_tvalid,
+    input logic              s_axis_tlast,
+
+    input logic                    apb_psel,
+    input logic                    apb_penable,
+    input logic                    apb_pwrite,
+    input logic [  APB_ADDR_W-1:0] apb_paddr,
+    input logic [  APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input logic [             2:0] apb_pprot,
+
+    input logic                m_axi_awready,
+    input logic                m_axi_wready,
+    input logic [AXI_ID_W-1:0] m_axi_bid,
+    input logic [         1:0] m_axi_bresp,
+    input logic                m_axi_bvalid,
+
+    input logic ff_ready
+);
+
+  logic                            s_axis_tready;
+  logic           [APB_DATA_W-1:0] apb_prdata;
+  logic                            apb_pready;
+  logic                            apb_pslverr;
+  logic                            ff_valid;
+  cq_ff_payload_t                  ff_payload;
+  logic                            irq;
+
+  cq_top u_top (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast (s_axis_tlast),
+      .apb_psel     (apb_psel),
+      .apb_penable  (apb_penable),
+      .apb_pwrite   (apb_pwrite),
+      .apb_paddr    (apb_paddr),
+      .apb_pwdata   (apb_pwdata),
+      .apb_pstrb    (apb_pstrb),
+      .apb_pprot    (apb_pprot),
+      .apb_prdata   (apb_prdata),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .m_axi_awid   (),
+      .m_axi_awaddr (),
+      .m_axi_awlen  (),
+      .m_axi_awsize (),
+      .m_axi_awburst(),
+      .m_axi_awcache(),
+      .m_axi_awprot (),
+      .m_axi_awvalid(),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (),
+      .m_axi_wstrb  (),
+      .m_axi_wlast  (),
+      .m_axi_wvalid (),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (),
+      .ff_valid     (ff_valid),
+      .ff_ready     (ff_ready),
+      .ff_payload   (ff_payload),
+      .irq          (irq)
+  );
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+
+  // Ingest head: a round queue that holds its head until popped
+  logic                        head_valid_q;
+  cq_round_entry_t             head_q;
+  logic                        pop_q;
+  logic                        stream_open_q;
+  logic            [EXP_W-1:0] stream_experiment_q;
+  logic            [EXP_W-1:0] stream_next_q;
+  logic            [SEQ_W-1:0] stream_seq_q;
+  cq_round_entry_t             head;
+
+  assign head = u_top.ingest_seq_head;
+
+  always_ff @(posedge clk) begin
+    head_valid_q <= u_top.ingest_seq_head_valid;
+    head_q <= head;
+    pop_q <= u_top.seq_ingest_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!u_top.rst_n_sync) begin
+      stream_open_q <= 1'b0;
+      stream_experiment_q <= '1;
+      stream_next_q <= '0;
+      stream_seq_q <= '0;
+    end else if (u_top.seq_ingest_pop) begin
+      if (head.abort_marker) begin
+        stream_open_q <= 1'b0;
+        if (head.experiment == stream_next_q) begin
+          stream_experiment_q <= head.experiment;
+          stream_next_q <= head.experiment + 1'b1;
+        end
+      end else begin
+        stream_open_q <= !head.final_round;
+        stream_seq_q  <= head.seq;
+        if (head.first_round) begin
+          stream_experiment_q <= head.experiment;
+          stream_next_q <= head.experiment + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!u_top.rst_n_sync) begin
+      assume (!u_top.ingest_seq_head_valid);
+    end
+    if (started_q && u_top.rst_n_sync && head_valid_q && !pop_q) begin
+      assume (u_top.ingest_seq_head_valid && (head == head_q));
+    end
+    if (u_top.ingest_seq_head_valid) begin
+      if (head.abort_marker) begin
+        assume ((head.cause != CAUSE_NONE) && ((stream_open_q &&
+            (head.experiment == stream_experiment_q)) || (!stream_open_q &&
+            (head.experiment == stream_next_q))));
+      end else if (head.first_round) begin
+        assume (head.experiment == stream_next_q);
+      end else begin
+        assume (stream_open_q && (head.experiment == stream_experiment_q) &&
+                (head.seq == stream_seq_q + 1'b1));
+      end
+    end
+  end
+
+  // Registers: no soft clear
+  always_comb begin
+    assume (!u_top.regs_core_ctrl.soft_clear);
+  end
+
+  // Tables: the active bank changes only with a swap, and holds rows that the table check
+  // accepts
+  cq_cfg_active_t active_q;
+  logic           swap_q;
+  logic           pending_q;
+
+  always_ff @(posedge clk) begin
+    active_q <= u_top.cfg_core_active;
+    swap_q <= u_top.seq_cfg_swap;
+    pending_q <= u_top.cfg_seq_swap_pending;
+  end
+
+  always_comb begin
+    if (started_q && !swap_q) begin
+      assume (u_top.cfg_core_active == active_q);
+      assume (!pending_q || u_top.cfg_seq_swap_pending);
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        assume (u_top.cfg_core_active.row[side][row].count <= COUNT_W'(LAYER_MAX));
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          if (COUNT_W'(entry) < u_top.cfg_core_active.row[side][row].count) begin
+            assume (u_top.cfg_core_active.row[side][row].entry[entry].coupling <=
+                    COUPLING_W'(COUPLING));
+            assume (int'(u_top.cfg_core_active.row[side][row].entry[entry].col_block) < COL_BLOCKS);
+            for (int other = 0; other < entry; other++) begin
+              assume ((u_top.cfg_core_active.row[side][row].entry[other].coupling !=
+                       u_top.cfg_core_active.row[side][row].entry[entry].coupling) ||
+                      (u_top.cfg_core_active.row[side][row].entry[other].col_block !=
+                       u_top.cfg_core_active.row[side][row].entry[entry].col_block));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Induction strengthening for the read proofs
+  cq_seq_pos_t [  WINDOW-1:0] window;
+  logic        [  SLOT_W-1:0] next_slot;
+  logic                       window_formed;
+  logic                       stream_agrees;
+  logic                       match_agrees;
+  logic        [NUM_PROC-1:0] phase_agrees;
+  logic        [NUM_PROC-1:0] found_live;
+  logic        [NUM_PROC-1:0] queue_live;
+  logic        [NUM_PROC-1:0] choice_live;
+  logic        [NUM_PROC-1:0] tags_live;
+
+  assign window = u_top.u_chain_seq.window_q;
+  assign next_slot = u_top.u_chain_seq.next_slot_q;
+
+  function automatic logic [SLOT_W-1:0] slot_back(input logic [SLOT_W-1:0] slot,
+                                                  input int unsigned distance);
+    return SLOT_W'((int'(slot) + WINDOW - distance) % WINDOW);
+  endfunction
+
+  // Two positions hold valid rounds of one experiment, the second at most the coupling
+  // memory older
+  function automatic logic pair_live(input int unsigned check_pos, input int unsigned var_pos);
+    return (var_pos >= check_pos) && (var_pos - check_pos <= COUPLING) && (var_pos < WINDOW) &&
+        window[check_pos].valid && window[var_pos].valid &&
+        (window[check_pos].experiment == window[var_pos].experiment);
+  endfunction
+
+  // The same for two banks, found by their slots
+  function automatic logic banks_live(input cq_bank_t check_bank, input cq_bank_t var_bank);
+    logic found;
+    found = 1'b0;
+    for (int check_pos = 0; check_pos < WINDOW; check_pos++) begin
+      for (int var_pos = 0; var_pos < WINDOW; var_pos++) begin
+        if (window[check_pos].occupied && (window[check_pos].slot == check_bank.slot) &&
+            window[var_pos].occupied && (window[var_pos].slot == var_bank.slot) &&
+            pair_live(
+                check_pos, var_pos
+            )) begin
+          found = 1'b1;
+        end
+      end
+    end
+    return found && (check_bank.side == var_bank.side);
+  endfunction
+
+  // A bank's slot holds a valid round
+  function automatic logic bank_live(input cq_bank_t bank);
+    logic found;
+    found = 1'b0;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (window[pos].occupied && (window[pos].slot == bank.slot) && window[pos].valid) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Every live entry of a layer joins rounds of one experiment
+  function automatic logic layer_live(input cq_proc_pkg::cq_layer_t layer, input logic side);
+    logic result;
+    cq_row_table_t row;
+    row = cq_proc_pkg::table_row(u_top.cfg_core_active.row[layer.side], layer.row);
+    result = (layer.side == side) && (int'(layer.position) < WINDOW) && (layer.live != '0) &&
+        (layer.slot == window[layer.position].slot);
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      if (layer.live[j]) begin
+        result &= (COUNT_W'(j) < row.count) &&
+            pair_live(int'(layer.position), int'(layer.position) + int'(row.entry[j].coupling));
+      end
+    end
+    return result;
+  endfunction
+
+  // Slots follow the shifts, a table swap meets no valid round, and a later round of an
+  // experiment sits right behind its predecessor
+  always_comb begin
+    window_formed = 1'b1;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (window[pos].occupied) begin
+        window_formed &= (window[pos].slot == slot_back(next_slot, pos + 1));
+      end
+      if (window[pos].abort_marker) begin
+        window_formed &= window[pos].occupied && !window[pos].valid &&
+            !window[pos].first_round && !window[pos].final_round;
+      end
+      if (window[pos].valid) begin
+        window_formed &= window[pos].occupied && !u_top.u_chain_seq.seq_cfg_swap_q;
+      end
+      if (!window[pos].occupied) begin
+        window_formed &= !window[pos].valid && !window[pos].first_round &&
+            !window[pos].final_round && !window[pos].abort_marker;
+      end
+      if ((pos + 1 < WINDOW) && window[pos].occupied && !window[pos].abort_marker &&
+          !window[pos].first_round) begin
+        window_formed &= window[pos+1].occupied && !window[pos+1].abort_marker &&
+            !window[pos+1].final_round && (window[pos+1].experiment == window[pos].experiment) &&
+            (window[pos+1].seq + 1'b1 == window[pos].seq) &&
+            (window[pos+1].valid || !window[pos].valid);
+      end
+    end
+  end
+
+  // The stream state follows the newest entry
+  always_comb begin
+    stream_agrees = (stream_next_q == stream_experiment_q + 1'b1);
+    if (window[0].occupied && !window[0].abort_marker) begin
+      stream_agrees &= (stream_experiment_q == window[0].experiment) &&
+          (stream_seq_q == window[0].seq) && (stream_open_q == !window[0].final_round);
+    end else if (window[0].occupied) begin
+      stream_agrees &= !stream_open_q;
+    end
+    if (stream_open_q) begin
+      stream_agrees &= !u_top.u_chain_seq.flushing_q && window[0].occupied &&
+          !window[0].abort_marker && window[0].valid;
+    end
+  end
+
+  // The marker comparison made a cycle early is current, and no soft clear runs
+  always_comb begin
+    match_agrees = 1'b1;
+    if (u_top.u_chain_seq.head_match_fresh_q) begin
+      match_agrees = u_top.ingest_seq_head_valid && head_valid_q && !pop_q;
+      for (int pos = 0; pos < WINDOW; pos++) begin
+        match_agrees &= (u_top.u_chain_seq.head_match_q[pos] ==
+                         (window[pos].experiment == head.experiment));
+      end
+    end
+    match_agrees &= (u_top.u_chain_seq.clear_state_q == 2'd0);
+  end
+
+  // Each processor holds layers and reads only inside an open phase, and every one of them
+  // joins live rounds
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_proc_invariants
+    always_comb begin
+      logic busy;
+      busy = u_top.g_proc[proc].u_window_proc.u_walk.walk_active_q ||
+          u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q ||
+          (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd0) ||
+          u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid ||
+          u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid ||
+          u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
+          u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q;
+      phase_agrees[proc] = (u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ==
+                            (u_top.g_proc[proc].u_window_proc.phase_open_q ||
+                             u_top.seq_proc_ctrl.start)) &&
+          (!busy || u_top.g_proc[proc].u_window_proc.phase_open_q) &&
+          (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd3) &&
+          (!u_top.g_proc[proc].u_window_proc.phase_open_q ||
+           (u_top.g_proc[proc].u_window_proc.u_walk.phase_q == u_top.seq_proc_ctrl.phase)) &&
+          (u_top.g_proc[proc].u_window_proc.u_walk.write_ptr_q ==
+           (u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q ^
+            u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q[0])) &&
+          (u_top.u_boundary_props_checker.accepted_q[proc] ==
+           u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) &&
+          (!u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
+           (u_top.u_boundary_props_checker.accepted_bank_q[proc] ==
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank));
+    end
+
+    always_comb begin
+      cq_proc_pkg::cq_layer_t [1:0] queue;
+      logic read_ptr;
+      logic side;
+      side = proc_side(proc, u_top.seq_proc_ctrl.phase);
+      queue = u_top.g_proc[proc].u_window_proc.u_walk.queue_q;
+      read_ptr = u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q;
+      found_live[proc] = !u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q ||
+          layer_live(u_top.g_proc[proc].u_window_proc.u_walk.found_q, side);
+      queue_live[proc] = 1'b1;
+      if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd0) begin
+        queue_live[proc] &= layer_live(queue[read_ptr], side);
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) begin
+        queue_live[proc] &= layer_live(queue[!read_ptr], side);
+      end
+      choice_live[proc] = 1'b1;
+      if (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid) begin
+        choice_live[proc] &= banks_live(
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.check_bank,
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank
+        ) && (u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.var_bank.side == side);
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid) begin
+        choice_live[proc] &= banks_live(
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.check_bank,
+            u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank
+        ) && (u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.var_bank.side == side);
+      end
+      tags_live[proc] = 1'b1;
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) begin
+        tags_live[proc] &= banks_live(
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.check_bank,
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank
+        ) && (u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank.side == side);
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q) begin
+        tags_live[proc] &= bank_live(u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.check_bank);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && u_top.rst_n_sync) begin
+      h_window_formed : assert (window_formed);
+      h_stream_agrees : assert (stream_agrees);
+      h_match_agrees : assert (match_agrees);
+      h_phase_agrees : assert (phase_agrees == '1);
+      h_found_live : assert (found_live == '1);
+      h_queue_live : assert (queue_live == '1);
+      h_choice_live : assert (choice_live == '1);
+      h_tags_live : assert (tags_live == '1);
+    end
+  end
+
+  // Induction strengthening for the write proofs: the harness notes the accumulator, rank,
+  // block and layer parity of every edge when its read is accepted
+  localparam int unsigned EDGES = cq_proc_pkg::EDGE_DEPTH;
+  localparam int unsigned EDGE_ADDR_W = cq_proc_pkg::EDGE_ADDR_W;
+  localparam int unsigned ACCS = cq_proc_pkg::NUM_ACC;
+
+  typedef struct packed {
+    cq_bank_t        bank;
+    logic [CB_W-1:0] col_block;
+  } cq_block_ref_t;
+
+  logic          [NUM_PROC-1:0][EDGES-1:0]              edge_free;
+  logic          [NUM_PROC-1:0][EDGES-1:0]              edge_acc_q;
+  logic          [NUM_PROC-1:0][EDGES-1:0][ENTRY_W-1:0] edge_rank_q;
+  cq_block_ref_t [NUM_PROC-1:0][EDGES-1:0]              edge_block_q;
+  logic          [NUM_PROC-1:0][EDGES-1:0]              edge_parity_q;
+  cq_block_ref_t [NUM_PROC-1:0][EDGES-1:0]              edge_ram;
+  logic          [NUM_PROC-1:0][ ACCS-1:0]              open_parity_q;
+  logic          [NUM_PROC-1:0][ ACCS-1:0]              inflight_q;
+  logic          [NUM_PROC-1:0][ ACCS-1:0][COUNT_W-1:0] issued_count_q;
+  logic          [NUM_PROC-1:0][ ACCS-1:0][COUNT_W-1:0] new_count_q;
+  logic          [NUM_PROC-1:0]                         stages_held;
+  logic          [NUM_PROC-1:0]                         layers_held;
+  logic          [NUM_PROC-1:0]                         choice_held;
+  logic                                                 blocks_held;
+
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_edge_notes
+    logic                   accept;
+    logic [EDGE_ADDR_W-1:0] slot;
+    logic                   acc;
+
+    assign edge_free[proc] = u_top.g_proc[proc].u_window_proc.u_issue.edge_free_q;
+    assign accept = u_top.g_proc[proc].u_window_proc.u_issue.accept;
+    assign slot = u_top.g_proc[proc].u_window_proc.u_issue.edge_slot;
+    assign acc = u_top.g_proc[proc].u_window_proc.u_issue.acc_q;
+
+    for (genvar entry_slot = 0; entry_slot < EDGES; entry_slot++) begin : g_ram
+      cq_proc_pkg::cq_edge_side_t side_word;
+      assign side_word = u_top.g_proc[proc].u_window_proc.u_edge_side.mem_q[entry_slot];
+      assign edge_ram[proc][entry_slot].bank = side_word.var_bank;
+      assign edge_ram[proc][entry_slot].col_block = side_word.col_block;
+    end
+
+    // Note each accepted edge and the layers open on each accumulator
+    always_ff @(posedge clk) begin
+      if (!u_top.rst_n_sync) begin
+        open_parity_q[proc] <= '0;
+        inflight_q[proc] <= '0;
+        issued_count_q[proc] <= '0;
+        new_count_q[proc] <= '0;
+      end else begin
+        if (accept) begin
+          edge_acc_q[proc][slot] <= acc;
+          edge_rank_q[proc][slot] <= u_top.g_proc[proc].u_window_proc.u_issue.choice_q.rank;
+          edge_block_q[proc][slot].bank <= u_top.proc_store_var_req[proc].bank;
+          edge_block_q[proc][slot].col_block <= u_top.proc_store_var_req[proc].col_block;
+          if (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.first) begin
+            open_parity_q[proc][acc] <= !open_parity_q[proc][acc];
+            edge_parity_q[proc][slot] <= !open_parity_q[proc][acc];
+            inflight_q[proc][acc] <= 1'b1;
+            issued_count_q[proc][acc] <= COUNT_W'(1);
+            new_count_q[proc][acc] <= u_top.g_proc[proc].u_window_proc.u_issue.choice_q.live_count;
+          end else begin
+            edge_parity_q[proc][slot] <= open_parity_q[proc][acc];
+            issued_count_q[proc][acc] <= issued_count_q[proc][acc] + 1'b1;
+          end
+        end
+        if (u_top.g_proc[proc].u_window_proc.u_read.read_writeback_ready.valid) begin
+          inflight_q[proc][u_top.g_proc[proc].u_window_proc.u_read.read_writeback_ready.acc] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every block's read count equals the edges held for it
+  always_comb begin
+    blocks_held = u_top.u_boundary_props_checker.reset_seen_q;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        for (int block = 0; block < COL_BLOCKS; block++) begin
+          logic [5:0] held;
+          held = '0;
+          for (int proc = 0; proc < NUM_PROC; proc++) begin
+            for (int e = 0; e < EDGES; e++) begin
+              held += 6'(!edge_free[proc][e] &&
+                         (edge_block_q[proc][e].bank.side == 1'(side)) &&
+                         (edge_block_q[proc][e].bank.slot == SLOT_W'(slot)) &&
+                         (edge_block_q[proc][e].col_block == CB_W'(block)));
+            end
+          end
+          blocks_held &= (6'(u_top.u_boundary_props_checker.read_count_q[side*WINDOW+slot][block])
+                          == held);
+        end
+      end
+    end
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      for (int e = 0; e < EDGES; e++) begin
+        if (!edge_free[proc][e]) begin
+          blocks_held &= (int'(edge_block_q[proc][e].bank.slot) < WINDOW) &&
+              (int'(edge_block_q[proc][e].col_block) < COL_BLOCKS);
+        end
+      end
+    end
+  end
+
+  for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_edge_invariants
+    // Read stages hold allocated edges of the layer open on their accumulator
+    always_comb begin
+      logic r1_valid;
+      logic r2_valid;
+      logic r3_valid;
+      cq_proc_pkg::cq_edge_tag_t r1_tag;
+      cq_proc_pkg::cq_edge_tag_t r2_tag;
+      cq_proc_pkg::cq_edge_tag_t r3_tag;
+      r1_valid = u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q;
+      r2_valid = u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q;
+      r3_valid = u_top.g_proc[proc].u_window_proc.u_read.valid_r3_q;
+      r1_tag = u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q;
+      r2_tag = u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q;
+      r3_tag = u_top.g_proc[proc].u_window_proc.u_read.tag_r3_q;
+      stages_held[proc] = 1'b1;
+      if (r1_valid) begin
+        stages_held[proc] &= !edge_free[proc][r1_tag.edge_slot] &&
+            (edge_acc_q[proc][r1_tag.edge_slot] == r1_tag.acc) &&
+            (edge_rank_q[proc][r1_tag.edge_slot] == r1_tag.rank) &&
+            (edge_block_q[proc][r1_tag.edge_slot].bank == r1_tag.var_bank) &&
+            (edge_block_q[proc][r1_tag.edge_slot].col_block == r1_tag.col_block) &&
+            inflight_q[proc][r1_tag.acc] &&
+            (edge_parity_q[proc][r1_tag.edge_slot] == open_parity_q[proc][r1_tag.acc]) &&
+            (r1_tag.live_count == new_count_q[proc][r1_tag.acc]);
+      end
+      if (r2_valid) begin
+        stages_held[proc] &= !edge_free[proc][r2_tag.edge_slot] &&
+            (edge_acc_q[proc][r2_tag.edge_slot] == r2_tag.acc) &&
+            (edge_rank_q[proc][r2_tag.edge_slot] == r2_tag.rank) &&
+            (edge_block_q[proc][r2_tag.edge_slot].bank == r2_tag.var_bank) &&
+            (edge_block_q[proc][r2_tag.edge_slot].col_block == r2_tag.col_block) &&
+            inflight_q[proc][r2_tag.acc] &&
+            (edge_parity_q[proc][r2_tag.edge_slot] == open_parity_q[proc][r2_tag.acc]) &&
+            (r2_tag.live_count == new_count_q[proc][r2_tag.acc]);
+      end
+      if (r3_valid) begin
+        stages_held[proc] &= !edge_free[proc][r3_tag.edge_slot] &&
+            (edge_acc_q[proc][r3_tag.edge_slot] == r3_tag.acc) &&
+            (edge_rank_q[proc][r3_tag.edge_slot] == r3_tag.rank) &&
+            inflight_q[proc][r3_tag.acc] &&
+            (edge_parity_q[proc][r3_tag.edge_slot] == open_parity_q[proc][r3_tag.acc]) &&
+            (r3_tag.live_count == new_count_q[proc][r3_tag.acc]) &&
+            !u_top.g_proc[proc].u_window_proc.u_writeback.ready_q[r3_tag.acc];
+      end
+      if (r1_valid && r1_tag.last) begin
+        stages_held[proc] &= (issued_count_q[proc][r1_tag.acc] == new_count_q[proc][r1_tag.acc]);
+      end
+      if (r2_valid && r2_tag.last) begin
+        stages_held[proc] &= (issued_count_q[proc][r2_tag.acc] == new_count_q[proc][r2_tag.acc]) &&
+            !(r1_valid && (r1_tag.acc == r2_tag.acc));
+      end
+      if (r3_valid && r3_tag.last) begin
+        stages_held[proc] &= (issued_count_q[proc][r3_tag.acc] == new_count_q[proc][r3_tag.acc]) &&
+            !(r1_valid && (r1_tag.acc == r3_tag.acc)) && !(r2_valid && (r2_tag.acc == r3_tag.acc));
+      end
+      for (int a = 0; a < ACCS; a++) begin
+        if (inflight_q[proc][a] && (issued_count_q[proc][a] == new_count_q[proc][a])) begin
+          stages_held[proc] &= (r1_valid && r1_tag.last && (r1_tag.acc == 1'(a))) ||
+              (r2_valid && r2_tag.last && (r2_tag.acc == 1'(a))) || (r3_valid && r3_tag.last && (r3_tag.acc == 1'(a)));
+        end
+      end
+      if (r1_valid && r2_valid) begin
+        stages_held[proc] &= (r1_tag.edge_slot != r2_tag.edge_slot);
+      end
+      if (r1_valid && r3_valid) begin
+        stages_held[proc] &= (r1_tag.edge_slot != r3_tag.edge_slot);
+      end
+      if (r2_valid && r3_valid) begin
+        stages_held[proc] &= (r2_tag.edge_slot != r3_tag.edge_slot);
+      end
+      // Edges past the second stage are in the buffer
+      for (int e = 0; e < EDGES; e++) begin
+        if (!edge_free[proc][e] && !(r1_valid && (r1_tag.edge_slot == EDGE_ADDR_W'(e))) &&
+            !(r2_valid && (r2_tag.edge_slot == EDGE_ADDR_W'(e)))) begin
+          stages_held[proc] &= (edge_ram[proc][e] == edge_block_q[proc][e]);
+        end
+      end
+    end
+
+    // Layers on each accumulator: the one open and the one written back
+    always_comb begin
+      logic [ACCS-1:0] ready;
+      logic select;
+      logic [COUNT_W-1:0] index;
+      logic active;
+      ready = u_top.g_proc[proc].u_window_proc.u_writeback.ready_q;
+      select = u_top.g_proc[proc].u_window_proc.u_writeback.select_q;
+      index = u_top.g_proc[proc].u_window_proc.u_writeback.index_q;
+      active = ready[select];
+      layers_held[proc] = 1'b1;
+      if (!active) begin
+        layers_held[proc] &= (index == '0);
+      end
+      for (int a = 0; a < ACCS; a++) begin
+        logic [COUNT_W-1:0] old_count;
+        logic [COUNT_W-1:0] start;
+        logic old_parity;
+        logic [3:0] new_edges;
+        logic [3:0] old_edges;
+        logic [LAYER_MAX-1:0] new_ranks;
+        logic [LAYER_MAX-1:0] old_ranks;
+        logic new_passed;
+        logic new_in_r1;
+        logic new_in_r2;
+        old_count = u_top.g_proc[proc].u_window_proc.u_writeback.layer_q[a].live_count;
+        start = (select == 1'(a)) ? index : '0;
+        old_parity = inflight_q[proc][a] ? !open_parity_q[proc][a] : open_parity_q[proc][a];
+        new_edges = '0;
+        old_edges = '0;
+        new_ranks = '0;
+        old_ranks = '0;
+        new_passed = 1'b0;
+        new_in_r1 = 1'b0;
+        new_in_r2 = 1'b0;
+        layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.busy_q[a] ==
+                              2'(ready[a]) + 2'(inflight_q[proc][a]));
+        for (int e = 0; e < EDGES; e++) begin
+          if (!edge_free[proc][e] && (edge_acc_q[proc][e] == 1'(a))) begin
+            logic in_r1;
+            logic in_r2;
+            in_r1 = u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q &&
+                (u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.edge_slot == EDGE_ADDR_W'(e));
+            in_r2 = u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q &&
+                (u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.edge_slot == EDGE_ADDR_W'(e));
+            if (inflight_q[proc][a] && (edge_parity_q[proc][e] == open_parity_q[proc][a])) begin
+              new_edges += 4'd1;
+              layers_held[proc] &= (COUNT_W'(edge_rank_q[proc][e]) < new_count_q[proc][a]) &&
+                  !new_ranks[edge_rank_q[proc][e]];
+              new_ranks[edge_rank_q[proc][e]] = 1'b1;
+              new_passed |= !in_r1 && !in_r2;
+              new_in_r1 |= in_r1;
+              new_in_r2 |= in_r2;
+              if (!in_r1 && !in_r2) begin
+                layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.slot_q[a][
+                    edge_rank_q[proc][e]] == EDGE_ADDR_W'(e));
+              end
+            end else begin
+              old_edges += 4'd1;
+              layers_held[proc] &= ready[a] && (edge_parity_q[proc][e] == old_parity) &&
+                  !in_r1 && !in_r2 && (COUNT_W'(edge_rank_q[proc][e]) >= start) &&
+                  (COUNT_W'(edge_rank_q[proc][e]) < old_count) && !old_ranks[edge_rank_q[proc][e]];
+              old_ranks[edge_rank_q[proc][e]] = 1'b1;
+              if ((select == 1'(a)) && (COUNT_W'(edge_rank_q[proc][e]) == index)) begin
+                layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q ==
+                                      EDGE_ADDR_W'(e));
+              end else begin
+                layers_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_writeback.slot_q[a][
+                    edge_rank_q[proc][e]] == EDGE_ADDR_W'(e));
+              end
+            end
+          end
+        end
+        if (inflight_q[proc][a]) begin
+          layers_held[proc] &= (4'(issued_count_q[proc][a]) == new_edges) &&
+              (new_count_q[proc][a] != '0) && (issued_count_q[proc][a] <= new_count_q[proc][a]);
+        end
+        if (ready[a]) begin
+          layers_held[proc] &= (old_count != '0) && (old_count <= COUNT_W'(LAYER_MAX)) &&
+              (4'(old_count) == 4'(start) + old_edges);
+          if (inflight_q[proc][a]) begin
+            layers_held[proc] &= (select == 1'(a)) && !new_passed &&
+                (!new_in_r1 || (old_count - index <= COUNT_W'(2))) &&
+                (!new_in_r2 || (old_count - index <= COUNT_W'(1)));
+          end
+        end else begin
+          layers_held[proc] &= (old_edges == '0);
+        end
+      end
+      if (active) begin
+        layers_held[proc] &= !edge_free[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q] &&
+            (edge_acc_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q] == select) &&
+            (COUNT_W'(edge_rank_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q]) == index) &&
+            (u_top.g_proc[proc].u_window_proc.u_writeback.side_now_q.var_bank ==
+             edge_block_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q].bank) &&
+            (u_top.g_proc[proc].u_window_proc.u_writeback.side_now_q.col_block ==
+             edge_block_q[proc][u_top.g_proc[proc].u_window_proc.u_writeback.slot_now_q].col_block);
+      end
+    end
+
+    // The issue stage continues the layer open on its accumulator
+    always_comb begin
+      logic [LAYER_MAX-1:0] issued;
+      logic acc;
+      cq_proc_pkg::cq_layer_t layer;
+      issued = u_top.g_proc[proc].u_window_proc.u_issue.issued_q;
+      acc = u_top.g_proc[proc].u_window_proc.u_issue.acc_q;
+      layer = u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_layer;
+      choice_held[proc] = 1'b1;
+      // The walk's pairwise write-back order is a strict total order
+      if (u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q) begin
+        for (int i = 0; i < LAYER_MAX; i++) begin
+          choice_held[proc] &= !u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[i][i];
+          for (int k = 0; k < LAYER_MAX; k++) begin
+            if (i != k) begin
+              choice_held[proc] &= (u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[k][i] !=
+                                    u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[i][k]);
+            end
+            for (int m = 0; m < LAYER_MAX; m++) begin
+              if (u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[k][i] &&
+                  u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[m][k]) begin
+                choice_held[proc] &= u_top.g_proc[proc].u_window_proc.u_walk.found_before_q[m][i];
+              end
+            end
+          end
+        end
+      end
+      for (int a = 0; a < ACCS; a++) begin
+        if (inflight_q[proc][a] && (issued_count_q[proc][a] != new_count_q[proc][a])) begin
+          choice_held[proc] &= (acc == 1'(a)) && (issued != '0);
+        end
+      end
+      if (issued != '0) begin
+        choice_held[proc] &= inflight_q[proc][acc] &&
+            (4'(issued_count_q[proc][acc]) == 4'($countones(
+            issued
+        ))) && u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_valid &&
+            (layer.live_count == new_count_q[proc][acc]) && ((issued & ~layer.live) == '0) &&
+            ((layer.live & ~issued) != '0);
+        for (int j = 0; j < LAYER_MAX; j++) begin
+          if (issued[j]) begin
+            logic found;
+            found = 1'b0;
+            for (int e = 0; e < EDGES; e++) begin
+              found |= !edge_free[proc][e] && (edge_acc_q[proc][e] == acc) &&
+                  (edge_parity_q[proc][e] == open_parity_q[proc][acc]) &&
+                  (edge_rank_q[proc][e] == layer.rank[j]);
+            end
+            choice_held[proc] &= found;
+          end
+        end
+      end
+      for (int q = 0; q < 2; q++) begin
+        cq_proc_pkg::cq_layer_t queued;
+        queued = u_top.g_proc[proc].u_window_proc.u_walk.queue_q[q];
+        if ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) ||
+            ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd1) &&
+             (u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q == 1'(q)))) begin
+          choice_held[proc] &= (queued.live_count == COUNT_W'($countones(queued.live)));
+          for (int j = 0; j < LAYER_MAX; j++) begin
+            if (queued.live[j]) begin
+              choice_held[proc] &= (COUNT_W'(queued.rank[j]) < queued.live_count);
+              for (int i = 0; i < j; i++) begin
+                if (queued.live[i]) begin
+                  choice_held[proc] &= (queued.rank[i] != queued.rank[j]);
+                end
+              end
+            end
+          end
+        end
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.valid) begin
+        choice_held[proc] &= u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_valid &&
+            layer.live[u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry] &&
+            !issued[u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry] &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.rank ==
+             layer.rank[u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry]) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.live_count == layer.live_count) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.first == (issued == '0)) &&
+            (u_top.g_proc[proc].u_window_proc.u_issue.choice_q.last ==
+             ((layer.live & ~issued & ~(LAYER_MAX'(1) << u_top.g_proc[proc].u_window_proc.u_issue.choice_q.entry)) == '0));
+      end
+    end
+  end
+
+
+  always_comb begin
+    if (started_q && u_top.rst_n_sync) begin
+      w_blocks_held : assert (blocks_held);
+      w_stages_held : assert (stages_held == '1);
+      w_layers_held : assert (layers_held == '1);
+      w_choice_held : assert (choice_held == '1);
+    end
+  end
+
+endmodule
