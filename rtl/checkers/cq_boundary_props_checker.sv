@@ -225,11 +225,11 @@ module cq_boundary_props_checker
   always_comb begin
     read_isolated = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
+      cq_slot_round_t check_round;
+      cq_slot_round_t var_round;
+      check_round = slot_round[proc_store_cmsg_req[proc].bank.slot];
+      var_round   = slot_round[accepted_bank_q[proc].slot];
       if (accepted_q[proc]) begin
-        cq_slot_round_t check_round;
-        cq_slot_round_t var_round;
-        check_round = slot_round[proc_store_cmsg_req[proc].bank.slot];
-        var_round   = slot_round[accepted_bank_q[proc].slot];
         read_isolated &= proc_store_cmsg_req[proc].valid &&
             (proc_store_cmsg_req[proc].bank.side == accepted_bank_q[proc].side) &&
             check_round.valid && var_round.valid &&
@@ -290,21 +290,22 @@ module cq_boundary_props_checker
   always_comb begin
     write_isolated = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
+      cq_bank_t post_bank;
+      cq_bank_t chan_bank;
+      int unsigned post_index;
+      int unsigned chan_index;
+      post_bank  = proc_store_post_write[proc].bank;
+      post_index = bank_index(post_bank);
+      chan_bank  = proc_store_chan_write[proc].bank;
+      chan_index = bank_index(chan_bank);
       if (proc_store_post_write[proc].valid) begin
-        cq_bank_t bank;
-        int unsigned index;
-        bank  = proc_store_post_write[proc].bank;
-        index = bank_index(bank);
-        write_isolated &= (read_generation_q[index][proc_store_post_write[proc].col_block] ==
-                           generation_q[bank.slot]) ? !captured_q[index] : owed_q[index];
+        write_isolated &= (read_generation_q[post_index][proc_store_post_write[proc].col_block] ==
+                           generation_q[post_bank.slot]) ?
+            !captured_q[post_index] : owed_q[post_index];
       end
       if (proc_store_chan_write[proc].valid) begin
-        cq_bank_t bank;
-        int unsigned index;
-        bank  = proc_store_chan_write[proc].bank;
-        index = bank_index(bank);
-        write_isolated &= (read_generation_q[index][proc_store_chan_write[proc].col_block] ==
-                           generation_q[bank.slot]) && !captured_q[index];
+        write_isolated &= (read_generation_q[chan_index][proc_store_chan_write[proc].col_block] ==
+                           generation_q[chan_bank.slot]) && !captured_q[chan_index];
       end
     end
   end
@@ -313,11 +314,11 @@ module cq_boundary_props_checker
   always_comb begin
     row_write_isolated = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
+      cq_bank_t bank;
+      int unsigned index;
+      bank  = proc_store_cmsg_write[proc].bank;
+      index = bank_index(bank);
       if (proc_store_cmsg_write[proc].valid) begin
-        cq_bank_t bank;
-        int unsigned index;
-        bank  = proc_store_cmsg_write[proc].bank;
-        index = bank_index(bank);
         row_write_isolated &= (row_count_q[index][proc_store_cmsg_write[proc].row] != 2'd0) &&
             (row_generation_q[index][proc_store_cmsg_write[proc].row] ==
              generation_q[bank.slot]);
