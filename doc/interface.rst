@@ -460,12 +460,13 @@ write until the outcome is known, so the first STATUS read after the request sho
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
 48 valid entries on one side, a coupling index above 2, a column block outside
 ``CODE_DIM``, or two entries with the same coupling index and column block. The order of
-the entries in a row is not refused. It never changes the result, and the processors
-choose their own write-back order, so the order changes the slot time by a few cycles
-only. The check does not bound the slot time. Rows whose consecutive layers share words
-that the processors write back late can take up to 364 cycles a slot, which
-:doc:`microarchitecture` (Worst-case slot time) derives, and above 320 cycles a flush
-takes longer than the 12 x 320 cycles of its bound. A bank that passes sets
+the entries in a row is not refused and never changes the result. It does change the slot
+time, because the processors issue the lowest entry whose word is ready and choose their
+own write-back order. The check does not bound the slot time. Some tables of 48 circulants
+a side take more than 320 cycles a slot (332 cycles for the table of ``top_slot_worst``), as
+:doc:`microarchitecture` (Worst-case slot time) describes. With such a table the slots of a
+flush take longer than the 320-cycle interval, so the 12 x 320 cycles from a final round to
+its end record are not guaranteed. A bank that passes sets
 ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.

@@ -564,91 +564,94 @@ Worst-case slot time
 ~~~~~~~~~~~~~~~~~~~~
 
 The slot time that the counter reports runs from a shift to the first cycle that the
-barriers allow the next one. Each phase lasts as long as its slowest processor, and
-processors 0 to 2 walk every entry of their layers. Below, ``R`` is the read-to-write
-latency of Schedule as built (a layer's first write-back lands ``R`` cycles after its last
-read, 4 in the shipped build), and a row holds ``a``, ``b`` and ``g`` entries of couplings
-0, 1 and 2.
-
-A layer issues its unshared entries first and each shared entry in the cycle after its
-word is written. If the previous layer writes ``q`` more words after its latest shared
-word, the layer's last read comes ``R - q`` cycles late, and not late at all when ``q`` is
-``R`` or more. The write-back rank fixes ``q`` from the rows alone:
+barriers allow the next one. Each phase lasts as long as its slowest processor. A phase of
+one processor takes 7 cycles for the start pulse, the first read and ``issued``, one cycle
+for each of its ``N`` reads, and the stalls of its layers. Below, ``R`` is the
+read-to-write latency of Schedule as built (4 in the shipped build), ``L`` is a layer, ``P``
+the live layer before it in the walk and ``Q`` the one before ``P``, ``n`` is a layer's
+number of live entries, and ``u`` is the number of entries of ``L`` whose word ``P`` does not
+use.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 45 25
+   :widths: 30 20 50
 
-   * - Next layer of the walk
-     - Words shared with the previous layer
-     - Wait at most
-   * - one position lower, same row (phase A offset 1 to 0, phase B 2 to 1 and 1 to 0)
-     - coupling ``k`` on the block of the next layer's coupling ``k + 1``, written before
-       the row's coupling-2 entries, or before the coupling-1 entry of its own block
-     - ``R - 1``
-   * - two positions higher, same row (phase A offset 0 to 2)
-     - coupling 2 on the block of a coupling-0 entry, written ahead of the ``a + b`` others
-     - ``R - a - b``, and ``R - 1`` with the wait above it
-   * - one position lower, next row (phase A offset 2 to 1)
-     - as in the first row, but the next row can hold coupling 2 on the block of the
-       previous row's last coupling-1 entry
-     - ``R`` behind a row without coupling 2, ``R - 1`` otherwise
-   * - two positions higher, next row (phase B offset 0 to 2)
-     - coupling 2 of the previous row, ahead of its ``a + b`` others
-     - ``R - a - b``, above 0 only when ``a + b`` is below ``R``, which leaves ``R``
-       coupling-2 entries in a row of ``2R - 1`` or more and clears the row's own waits
+   * - Stall of ``L``
+     - Cycles at most
+     - Cause
+   * - Shared words of ``P``
+     - ``max(0, R - u)``
+     - ``P`` writes the words that ``L`` reads first, so ``L`` reads its ``u`` unshared
+       entries while it waits for the first of them.
+   * - Write-back backlog of ``P``
+     - ``B(P)``
+     - ``L`` uses the accumulator of ``Q`` and waits until ``Q`` has three write-backs
+       left, which is late when ``P`` has fewer entries than ``Q``.
+       ``B(L) = max(0, n(P) - n(L) - max(0, R - u))``, and 0 for the first layer of a
+       phase.
+   * - Words of ``Q``
+     - 3 (``ACC_REUSE_LEFT``), when ``L`` reads a word of ``Q``
+     - ``L`` can start while ``Q`` still writes its last three words, and issue stays on
+       the lowest entry that the store refuses. Every word of ``Q`` is written three
+       cycles after the first read of ``L`` at the latest, so the refusals cost three cycles
+       at most.
 
-In phase A a row and the first layer of the next row wait at most ``2R - 1`` cycles
-together when the row has no coupling-2 entry, which needs coupling 2 in the next row,
-``2R - 2`` when both rows have coupling 2, and ``2R - 3`` when only the first has it. The
-last row waits at most ``R - 1``, so phase A waits at most ``9R - 8`` cycles. In phase B a
-row waits at most ``2R - 2``, ``10 (R - 1)`` in all. A row shorter than the row before it
-also waits for the longer write-back, one cycle for each entry less, once a phase. Fewer
-entries lower the figure, because an entry removes three reads from each phase and
-lengthens its waits by one cycle at most. The table below adds the parts for 48 circulants
-a side in rows of 10, 10, 10, 10 and 8 entries.
+Processor 3 is bounded in the same way over its live entries, which leave out the
+``2g + b`` entries a row that reach past position 11 (``b`` and ``g`` are the row's
+coupling-1 and coupling-2 entries). At the end of phase A it also waits ``3 + B`` cycles
+for the message row of its last layer, at position 11. The start of a phase is taken as
+free of waits on the neighbours' write-backs of the previous phase, which holds for every
+table measured below but is not derived here.
+
+The slot time is then at most 14 cycles plus, for each phase, the largest of ``N`` plus the
+stalls over the processors. The first two rows alone give the measured slot time of the
+reference codes, whose rows are in coupling order, within one cycle (306 cycles). The third
+row depends on the issue order of a row and on the write-back rank of ``Q``, and it is what
+separates the shuffled codes: ``top_random_19`` reads 319 cycles, of which 13 come from
+refused reads of words of ``Q``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
 
-   * - Part
-     - Cycles
-   * - Start pulse, first read and ``issued`` of the two phases (1 + 4 + 2 each)
-     - 14
-   * - Reads, three check rounds of 48 circulants, two phases
-     - 288
-   * - Waits of the 8-entry row behind the write-back of row 3, two a phase
-     - 4
-   * - Phase A, the layer at offset 0 of each of the 5 rows
-     - ``5 (R - 1)``
-   * - Phase A, the first layer of rows 1 to 4, one of them behind a row without coupling 2
-     - ``4R - 3``
-   * - Phase B, the layers at offsets 1 and 0 of each of the 5 rows
-     - ``10 (R - 1)``
-   * - Total
-     - ``288 + 19R``, 364 for ``R = 4``
+   * - Table
+     - Test
+     - Measured slot time
+     - Bound of the table above
+   * - largest code
+     - ``top_continuous``
+     - 306 cycles
+     - 359 cycles
+   * - random codes, reference order
+     - ``top_random_02`` to ``top_random_20``, even numbers
+     - 306 to 307 cycles
+     - 360 to 379 cycles
+   * - random codes, shuffled rows
+     - ``top_random_01`` to ``top_random_19``, odd numbers
+     - 307 to 319 cycles
+     - 358 to 384 cycles
+   * - worst-case table
+     - ``top_slot_worst``
+     - 332 cycles
+     - 363 cycles
 
-The figure covers processors 0 to 2. Processor 3 drops the entries that reach past
-position 11, ``2g + b`` a row, and its waits are not bounded separately here. The start of
-a phase adds no wait in the worst table, because a neighbour's write-backs of the previous
-phase, and the capture of the retired round, land before the layers that read their words.
-With a first row shorter than ``R + 3`` entries they could, but such a row removes more
-reads than it adds waits.
-Both sides can reach the figure in the same slot, because the even processors walk one
-side in phase A and the other in phase B.
+The largest slot time over every table that the check accepts is not derived in closed
+form. The table of ``top_slot_worst`` is the slowest found by a search over accepted tables
+of 48 circulants a side, made with a cycle model of the processor schedule that is not part
+of the project. ``dv/scripts/cq_codes.py --worst`` writes it
+(``dv/tests/cases/slot_worst.apb``), with the same rows on both sides, so that phase A and
+phase B both reach their longest time on the same slot. ``top_slot_worst`` runs it at the
+top level and requires the slot counter to stay at or below the bound of the table above,
+363 cycles. It reads 332 cycles.
 
-``dv/scripts/cq_codes.py --worst`` writes the table that reaches the figure
-(``dv/tests/cases/slot_worst.apb``). Side X has a row of coupling 0 on blocks 1 to 9 and
-coupling 1 on block 9, then rows of coupling 0 with couplings 1 and 2 on block 9, and side
-Z has the second kind of row throughout. ``top_slot_worst`` runs it at the top level and
-requires the slot counter to stay at or below the figure, because the figure is a bound
-rather than a prediction for one table. It reads 364 cycles, exactly the figure.
-
-The figure is over the 320-cycle flush interval, and the table check does not refuse such
-tables. With one, the slots of a flush take longer than the timer, and the final round of
-an experiment commits after the flush bound that the chain checker asserts, so
-``top_slot_worst`` fails on that assertion and is listed in ``dv/known_issues.list``.
+The slot time is therefore over the 320-cycle flush interval for some accepted tables, and
+the table check does not refuse them. A check that bounds the slot time by the rows alone,
+using the table above with three cycles for every layer that reads a word of ``Q``, gives
+358 cycles or more for every code at the largest limits, so it would refuse all of them. A
+rule that accepts ``top_random_19`` at 319 cycles must predict its slot time within one
+cycle, which needs the issue order of each row and the write-back rank of ``Q``, that is,
+the processor's schedule itself. No such rule is built. With a table of 332 cycles a slot,
+the slots of a flush take longer than the timer, although the final rounds of
+``top_slot_worst`` still commit within the flush bound that the chain checker asserts.
 
 Chain and termination sequencer
 -------------------------------

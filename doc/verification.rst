@@ -230,8 +230,8 @@ of the cycles.
    * - ``top_slot_worst``
      - 60 rounds on the table of ``dv/scripts/cq_codes.py --worst``, at the nominal rate and
        then with a backlog
-     - bit-exact outputs, and the largest slot time at most the figure of Worst-case slot
-       time (364 cycles)
+     - bit-exact outputs, and the largest slot time at most the bound that Worst-case slot
+       time gives for the table (363 cycles)
    * - ``top_back_to_back``
      - back-to-back experiments at the nominal rate with jitter and after idle gaps
      - bit-exact outputs, latency of a final round with idle input

@@ -59,16 +59,15 @@ outside 1 to 16. Codes with an even seed keep the reference order. Codes
 with an odd seed shuffle the issue order of every row, which the table check
 also accepts.
 
-With --worst the script writes only slot_worst.apb, the table that reaches the
-worst-case slot time of the microarchitecture specification (Window processor,
+With --worst the script writes only slot_worst.apb, the table with the largest
+slot time found for the microarchitecture specification (Window processor,
 Worst-case slot time). It is a timing table, not a code: H_X H_Z^T is not zero
-and it has no observables. Side X, which the even processors walk in phase A,
-has rows of 10, 10, 10, 10 and 8 entries. Row 0 holds coupling 0 on column
-blocks 1 to 9 and coupling 1 on block 9. Rows 1 to 4 hold coupling 0 on blocks
-0 up to their size minus 3, and couplings 1 and 2 on block 9. Side Z, which the
-even processors walk in phase B, has the second pattern in every row. Block 9
-is the word that each layer writes back last but one, or last, and that the
-next layer of the walk reads.
+and it has no observables. Both sides hold the same rows of 10, 10, 10, 10 and
+8 entries, in the issue order given in WORST_ROWS, so that both phases reach
+their longest time on the same slot. The rows were found by a search over
+accepted tables with a cycle model of the processor schedule, which is not part
+of the project. Many layers read, among their first entries, words that the
+layer two before writes back in its last three cycles.
 
 Usage: cq_codes.py [--output DIR] [--reduced | --random | --worst]
 """
@@ -423,24 +422,20 @@ def random_codes(output):
     print("all random codes pass")
 
 
-# Row sizes of the worst-case slot table, 48 circulants a side
-WORST_ROW_SIZES = [10, 10, 10, 10, 8]
-WORST_BLOCK = 9
-
-
-def worst_row(size, first_row_x):
-    """One row of the worst-case slot table as (coupling, column block, shift) entries."""
-    if first_row_x:
-        entries = [(0, block, 0) for block in range(WORST_BLOCK - size + 2, WORST_BLOCK + 1)]
-        return entries + [(1, WORST_BLOCK, 0)]
-    entries = [(0, block, 0) for block in range(size - 2)]
-    return entries + [(1, WORST_BLOCK, 0), (2, WORST_BLOCK, 0)]
+# Rows of the worst-case slot table as (coupling, column block), in issue order
+WORST_ROWS = [
+    [(1, 13), (0, 11), (1, 5), (2, 13), (1, 2), (0, 1), (2, 9), (1, 12), (2, 7), (0, 0)],
+    [(1, 13), (0, 13), (1, 3), (2, 6), (0, 14), (2, 7), (0, 5), (0, 0), (2, 13), (0, 3)],
+    [(1, 7), (1, 11), (0, 6), (1, 12), (2, 2), (2, 7), (1, 4), (0, 9), (1, 1), (2, 3)],
+    [(1, 7), (1, 5), (1, 6), (1, 12), (2, 0), (1, 4), (1, 9), (2, 7), (1, 14), (1, 10)],
+    [(0, 14), (1, 14), (0, 10), (1, 11), (0, 3), (1, 6), (0, 5), (0, 2)],
+]
 
 
 def worst_table(output):
-    """Write slot_worst.apb, the accepted table with the largest slot time."""
-    rows_x = [worst_row(size, row == 0) for row, size in enumerate(WORST_ROW_SIZES)]
-    rows_z = [worst_row(size, False) for size in WORST_ROW_SIZES]
+    """Write slot_worst.apb, the accepted table with the largest slot time found."""
+    rows_x = [[(coupling, block, 0) for coupling, block in entries] for entries in WORST_ROWS]
+    rows_z = [[(coupling, block, 0) for coupling, block in entries] for entries in WORST_ROWS]
 
     # Give every entry a shift of its own, so that the syndromes mix
     for rows in (rows_x, rows_z):
@@ -449,13 +444,14 @@ def worst_table(output):
                 entries[index] = (coupling, block, (3 * row + 5 * index + coupling) % CIRC)
     data_blocks = common.DATA_BLOCKS
     meas_blocks = common.MEAS_BLOCKS
-    totals = [check_limits("slot_worst", rows, data_blocks, meas_blocks) for rows in (rows_x, rows_z)]
+    totals = [check_limits("slot_worst", rows, data_blocks, meas_blocks, False) for rows in (rows_x, rows_z)]
     if totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
         sys.exit("slot_worst: {} circulants a side, not {}".format(totals, common.SIDE_CIRC_MAX))
     prior = common.quantized_prior(DESIGN_RATE)
     code = {
         "name": "slot_worst",
-        "title": "worst-case slot time table, rows {} on both sides, not a code".format(WORST_ROW_SIZES),
+        "title": "worst-case slot time table, rows of {} entries on both sides, not a code".format(
+            [len(entries) for entries in WORST_ROWS]),
         "block_rows": common.BLOCK_ROWS,
         "data_blocks": data_blocks,
         "meas_blocks": meas_blocks,

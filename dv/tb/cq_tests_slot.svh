@@ -3,9 +3,10 @@
 class cq_slot_tests extends cq_tests;
   localparam string WorstTable = "dv/tests/cases/slot_worst.apb";
 
-  // Largest slot time of any table that the check accepts, 288 + 19 x 4 cycles for a first
-  // write-back four cycles after a layer's last read (Window processor, Worst-case slot time)
-  localparam int unsigned DerivedWorstSlot = 364;
+  // Bound on the slot time of the worst-case table from the per-layer waits of Window processor,
+  // Worst-case slot time, counting three cycles for every layer that shares a word with the layer
+  // two before it
+  localparam int unsigned DerivedWorstSlot = 363;
 
   function new(cq_env env);
     super.new(env);
@@ -18,7 +19,7 @@ class cq_slot_tests extends cq_tests;
     endcase
   endtask
 
-  // Run the table that reaches the derived figure and read the slot counter against it
+  // Run the worst table found and read the slot counter against its derived bound
   task slot_worst();
     cq_code_table table_image;
     bit [31:0] value;
@@ -44,12 +45,12 @@ class cq_slot_tests extends cq_tests;
     env.finish_checks();
 
     env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
-    $display("[tb] worst-case table: largest slot time %0d cycles, derived figure %0d cycles", value,
+    $display("[tb] worst-case table: largest slot time %0d cycles, derived bound %0d cycles", value,
              DerivedWorstSlot);
     if (value > DerivedWorstSlot) begin
-      env.fail($sformatf("slot time %0d cycles exceeds the derived figure of %0d", value, DerivedWorstSlot));
+      env.fail($sformatf("slot time %0d cycles exceeds the derived bound of %0d", value, DerivedWorstSlot));
     end else if (value < DerivedWorstSlot) begin
-      $display("[tb] slot time %0d cycles below the derived figure, which is a bound", value);
+      $display("[tb] slot time %0d cycles, below the derived bound", value);
     end
   endtask
 endclass
