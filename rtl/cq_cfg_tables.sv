@@ -57,6 +57,7 @@ module cq_cfg_tables
   typedef enum logic [1:0] {
     CHECK_IDLE,
     CHECK_WALK,
+    CHECK_SLOT,
     CHECK_PENDING
   } cq_check_state_e;
 
@@ -119,6 +120,11 @@ module cq_cfg_tables
   logic pair_repeat;
   logic entry_bad;
   logic swap_now;
+  logic walk_refused;
+  logic slot_start_q;
+  logic slot_done;
+  logic slot_over;
+  cq_slot_table_t slot_table;
 
   // Observable arrays
   logic [1:0][OBS_WORDS-1:0][APB_DATA_W-1:0] obs_rdata;
@@ -415,6 +421,32 @@ module cq_cfg_tables
       ({1'b0, walk_entry.shift} >= 5'(CIRC)) || pair_repeat ||
       (side_count_q >= SIDE_COUNT_W'(SIDE_CIRC_MAX)));
 
+  assign walk_refused = (check_state_q == CHECK_WALK) && check_last && (check_error_q || entry_bad);
+
+  // Bound the slot time once the entries pass, from the shadow bank, which no write changes
+  // while the check runs
+  always_comb begin
+    for (int unsigned side = 0; side < NUM_SIDES; side++) begin
+      for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
+        for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
+          slot_table[side][row][entry].valid = shadow_table_q[side][row][entry].valid;
+          slot_table[side][row][entry].coupling = shadow_table_q[side][row][entry].coupling;
+          slot_table[side][row][entry].col_block =
+              shadow_table_q[side][row][entry].col_block[CB_W-1:0];
+        end
+      end
+    end
+  end
+
+  cq_cfg_slot_check u_slot_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_slot_table(slot_table),
+      .cfg_slot_start(slot_start_q),
+      .slot_cfg_done (slot_done),
+      .slot_cfg_over (slot_over)
+  );
+
   // Register the request first, because the walk start fans out to every accumulator
   assign check_start = check_request_q && (check_state_q == CHECK_IDLE);
 
@@ -432,7 +464,9 @@ module cq_cfg_tables
       row_count_q <= '0;
       row_pair_seen_q <= '0;
       check_count_q <= '0;
+      slot_start_q <= 1'b0;
     end else begin
+      slot_start_q <= (check_state_q == CHECK_WALK) && check_last && !walk_refused;
       check_request_q <= (regs_cfg_swap_req && (check_state_q == CHECK_IDLE)) ||
           (check_request_q && !check_start);
       unique case (check_state_q)
@@ -480,7 +514,12 @@ module cq_cfg_tables
             side_count_q <= '0;
           end
           if (check_last) begin
-            check_state_q <= (check_error_q || entry_bad) ? CHECK_IDLE : CHECK_PENDING;
+            check_state_q <= walk_refused ? CHECK_IDLE : CHECK_SLOT;
+          end
+        end
+        CHECK_SLOT: begin
+          if (slot_done) begin
+            check_state_q <= slot_over ? CHECK_IDLE : CHECK_PENDING;
           end
         end
         CHECK_PENDING: begin
@@ -498,14 +537,14 @@ module cq_cfg_tables
     if (!rst_n) begin
       check_refused_q <= 1'b0;
     end else begin
-      check_refused_q <= (check_state_q == CHECK_WALK) && check_last &&
-          (check_error_q || entry_bad);
+      check_refused_q <= walk_refused || ((check_state_q == CHECK_SLOT) && slot_done && slot_over);
     end
   end
 
   assign cfg_regs_status.refused = check_refused_q;
   assign cfg_regs_status.swap_pending = (check_state_q == CHECK_PENDING);
-  assign cfg_regs_status.check_busy = (check_state_q == CHECK_WALK) || check_request_q;
+  assign cfg_regs_status.check_busy = (check_state_q == CHECK_WALK) ||
+      (check_state_q == CHECK_SLOT) || check_request_q;
   assign cfg_seq_swap_pending = (check_state_q == CHECK_PENDING);
 
   // Present the active bank

@@ -87,6 +87,13 @@ package cq_pkg;
   localparam int unsigned RECORDS_PER_ROUND = 5;
   localparam int unsigned RECORD_QUEUE_DEPTH = 16;
 
+  // Slot-time bound of the table check: the processor's read-to-write latency, the cycles of
+  // a phase besides its reads and stalls, and the budget that a table must meet
+  localparam int unsigned SLOT_WRITE_LATENCY = 4;
+  localparam int unsigned SLOT_PHASE_CYCLES = 7;
+  localparam int unsigned SLOT_BUDGET = FLUSH_INTERVAL;
+  localparam int unsigned SLOT_SUM_W = 12;
+
   // Cycles from a start pulse to issued, from issued or the last drained to drained, and from a
   // soft clear request to its flush. The checkers assert them and the chain proofs assume the
   // first two.
@@ -488,6 +495,15 @@ package cq_pkg;
     logic error;
     logic [APB_DATA_W-1:0] rdata;
   } cq_table_rsp_t;
+
+  // Circulant entry fields that the slot-time bound reads
+  typedef struct packed {
+    logic valid;
+    logic [COUPLING_W-1:0] coupling;
+    logic [CB_W-1:0] col_block;
+  } cq_slot_entry_t;
+
+  typedef cq_slot_entry_t [NUM_SIDES-1:0][BLOCK_ROWS-1:0][LAYER_MAX-1:0] cq_slot_table_t;
 
   // Swap control status
   typedef struct packed {

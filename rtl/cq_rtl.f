@@ -12,6 +12,7 @@ cq_ram_1r2w.sv
 
 // Front end
 cq_ingest.sv
+cq_cfg_slot_check.sv
 cq_cfg_tables.sv
 cq_regs.sv
 cq_prior.sv
