@@ -385,7 +385,7 @@ reads 0.
    * - 0x030
      - ERR_STATUS
      - W1C
-     - [0] gap, [1] short round, [2] long round, [3] first round before final, [4] dropped round, [5] table refused, [6] DMA response error, [7] records dropped
+     - [0] gap, [1] short round, [2] long round, [3] first round before final, [4] dropped round, [5] table refused (Table swap), [6] DMA response error, [7] records dropped
    * - 0x034
      - IRQ_STATUS
      - W1C
@@ -459,17 +459,56 @@ shadow bank while ``STATUS.table check busy`` is set, which is from the cycle af
 write until the outcome is known, so the first STATUS read after the request shows it. It refuses the bank and sets
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
 48 valid entries on one side, a coupling index above 2, a column block outside
-``CODE_DIM``, or two entries with the same coupling index and column block. The order of
-the entries in a row is not refused and never changes the result. It does change the slot
-time, because the processors issue the lowest entry whose word is ready and choose their
-own write-back order. The check does not bound the slot time. Some tables of 48 circulants
-a side take more than 320 cycles a slot (332 cycles for the table of ``top_slot_worst``), as
-:doc:`microarchitecture` (Worst-case slot time) describes. With such a table the slots of a
-flush take longer than the 320-cycle interval, so the 12 x 320 cycles from a final round to
-its end record are not guaranteed. A bank that passes sets
+``CODE_DIM``, two entries with the same coupling index and column block, or a slot-time
+bound over 320 cycles (Slot-time bound below). A refused bank leaves ``STATUS.swap pending``
+clear and the active bank in use. The order of the entries in a row is not refused and
+never changes the result, but it changes the slot time and so the bound. A bank that passes sets
 ``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
 reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
 the swap the shadow bank holds the previous active tables.
+
+Slot-time bound
+~~~~~~~~~~~~~~~
+
+The processors must finish a slot within the 320-cycle flush interval. The check bounds the
+slot time of the shadow bank from its rows and refuses the bank when the bound exceeds 320
+cycles, so every accepted bank meets the interval. You can compute the bound as follows
+before you request a swap.
+
+A layer is one row of one side at one check offset (0 to 2). Its entry with coupling ``k``
+and column block ``b`` reads the word ``(offset + k, b)``. A phase walks the rows in
+ascending order and, within a row, the offsets 1, 0, 2 in phase A and 2, 1, 0 in phase B.
+The bound takes this walk for each side and phase twice: once counting every valid entry,
+and once counting only the entries with ``offset + k`` at most 2, which are those of the
+oldest processor. A layer without a counted entry is skipped. For each counted layer ``L``
+after the first, ``P`` is the counted layer before it and ``Q`` the one before ``P``, and
+``n(X)`` is the number of counted entries of a layer ``X``.
+
+* An entry of ``L`` depends on ``P`` when a counted entry of ``P`` reads the same word.
+  With ``s`` such entries and ``u = n(L) - s``, the wait ``W(L)`` is ``max(0, 4 - u)``. When
+  a skipped layer lies between ``P`` and ``L`` and ``s`` is not 0, ``W(L)`` is
+  ``max(0, 4 + n(P) - n(L))`` instead.
+* The backlog ``B(L)`` is ``max(0, n(P) - n(L) - W(L))``.
+* The refused reads ``C(L)`` come from the first three entries of ``L`` in table order that
+  do not depend on ``P``. For the ``i``-th of them (``i`` from 0 to 2) that reads the word of
+  a counted entry of ``Q`` with write-back rank ``r``, the candidate is
+  ``r + 4 - max(n(P), n(Q)) - i``. ``C(L)`` is the largest candidate, or 0 when none is
+  above 0.
+
+The write-back rank of a counted entry of ``Q`` is the number of counted entries of ``Q``
+that come before it. An entry of ``Q`` is marked when a valid entry of the layer that
+follows ``Q`` in the walk, skipped or not, reads the same word. A marked entry comes before
+an unmarked one. Among entries with the same mark, the lower key comes first, and for equal
+keys the lower table index. The key is the coupling and then the column block, with the
+couplings taken in the order 2, 1, 0 when the layer that follows ``Q`` has a higher offset
+than ``Q``, and 0, 1, 2 otherwise.
+
+The first layer of a walk has no wait, backlog or refused read. The figure of a walk is 7
+plus the sum over its counted layers of ``n(L) + W(L) + C(L) + B(P)``. A phase A walk of the
+oldest processor's entries whose last counted layer sits at offset 2 adds ``3 + B`` of that
+layer. The bound is the largest phase A figure of the four walks of phase A plus the largest
+phase B figure. In the reduced build the offsets are 0 and 1, both phases take them in the
+order 1, 0, and the oldest processor's entries have ``offset + k`` at most 1.
 
 Errors
 ------
@@ -483,7 +522,7 @@ Errors
      - the experiment is aborted, an abort transfer and an error record follow its last committed round, the error bit is set
    * - round without the first flag outside an experiment
      - the round is dropped and counted, ``ERR_STATUS.dropped round`` is set
-   * - invalid table at a swap request
+   * - invalid table, or a slot-time bound over 320 cycles, at a swap request
      - no swap, ``ERR_STATUS.table refused`` is set
    * - AXI write response other than OKAY
      - ``ERR_STATUS.DMA response error`` is set, records are dropped as Write errors describes

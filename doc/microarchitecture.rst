@@ -26,8 +26,8 @@ Units
      - ``cq_regs.sv``
      - APB4 completer, control, status, interrupts, counters, table forwarding
    * - Configuration tables
-     - ``cq_cfg_tables.sv``
-     - Shadow and active banks, table check, swap, observable rows
+     - ``cq_cfg_tables.sv``, ``cq_cfg_slot_check.sv``
+     - Shadow and active banks, table check and slot-time bound, swap, observable rows
    * - Prior unit
      - ``cq_prior.sv``
      - Combinational prior lookup for each processor's read, from the class table padded to
@@ -180,7 +180,8 @@ tested against ``STATUS.ring idle`` in its completing cycle, because a record ca
 DMA between the decode and the completion. The counters add increments of up to 17 (the
 DMA's dropped count) to their low half. The table check walks the shadow bank one entry a cycle, 100
 cycles for both sides, and also counts the entries of each row (``check_count_q``), which
-become active at the swap.
+become active at the swap. It then bounds the slot time as Window processor (Worst-case slot
+time) describes.
 
 .. list-table::
    :header-rows: 1
@@ -574,41 +575,53 @@ use.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 24 26 50
 
    * - Stall of ``L``
      - Cycles at most
      - Cause
    * - Shared words of ``P``
-     - ``max(0, R - u)``
+     - ``W = max(0, R - u)``
      - ``P`` writes the words that ``L`` reads first, so ``L`` reads its ``u`` unshared
-       entries while it waits for the first of them.
+       entries while it waits for the first of them. When a layer without live entries lies
+       between ``P`` and ``L``, ``P`` has ranked the words of that layer first, and the shared
+       words can come last: ``max(0, R + n(P) - n(L))``.
    * - Write-back backlog of ``P``
-     - ``B(P)``
+     - ``B(P)``, with ``B(L) = max(0, n(P) - n(L) - W)``
      - ``L`` uses the accumulator of ``Q`` and waits until ``Q`` has three write-backs
        left, which is late when ``P`` has fewer entries than ``Q``.
-       ``B(L) = max(0, n(P) - n(L) - max(0, R - u))``, and 0 for the first layer of a
-       phase.
    * - Words of ``Q``
-     - 3 (``ACC_REUSE_LEFT``), when ``L`` reads a word of ``Q``
+     - ``C``, at most 3 (``ACC_REUSE_LEFT``)
      - ``L`` can start while ``Q`` still writes its last three words, and issue stays on
-       the lowest entry that the store refuses. Every word of ``Q`` is written three
-       cycles after the first read of ``L`` at the latest, so the refusals cost three cycles
-       at most.
+       the lowest entry, which the store refuses. ``Q`` writes one word a cycle in rank
+       order, and the first read of ``L`` comes at least ``max(n(P), n(Q)) - 3`` cycles
+       after the first of them. Only the first three reads of ``L`` can meet a word not yet
+       written, and they take the lowest entries that do not depend on ``P``. A read ``i``
+       (0 to 2) of the word of rank ``r`` in ``Q`` waits ``r + 4 - max(n(P), n(Q)) - i``
+       cycles when that is above 0.
+   * - End of phase A, processor 3
+     - ``3 + B`` of its last layer
+     - ``issued`` waits for the message row of the layer at position 11, which is written
+       with the first write-back, ``R`` cycles after the last read.
 
-Processor 3 is bounded in the same way over its live entries, which leave out the
-``2g + b`` entries a row that reach past position 11 (``b`` and ``g`` are the row's
-coupling-1 and coupling-2 entries). At the end of phase A it also waits ``3 + B`` cycles
-for the message row of its last layer, at position 11. The start of a phase is taken as
-free of waits on the neighbours' write-backs of the previous phase, which holds for every
-table measured below but is not derived here.
+Processor 3 is bounded over its own live entries, which leave out the entries that reach
+past position 11, and processors 0 to 2 over every entry. The table check computes exactly
+this bound and refuses the bank above 320 cycles. :doc:`interface` (Table swap, Slot-time
+bound) states it for software. The check runs after the entry walk passes, one layer a
+cycle (``cq_cfg_slot_check``), over the 15 layers of each of eight walks (two sides, two
+phases, every entry or those of processor 3), in five stages: the row select and the
+walk's two previous live layers, the word comparisons and write-back keys, the counts, ranks
+and first three reads, the three stalls, and the sums. The bound is known about 125 cycles
+after the entry walk, so the check takes about 230 cycles.
 
-The slot time is then at most 14 cycles plus, for each phase, the largest of ``N`` plus the
-stalls over the processors. The first two rows alone give the measured slot time of the
-reference codes, whose rows are in coupling order, within one cycle (306 cycles). The third
-row depends on the issue order of a row and on the write-back rank of ``Q``, and it is what
-separates the shuffled codes: ``top_random_19`` reads 319 cycles, of which 13 come from
-refused reads of words of ``Q``.
+The bound rests on three points that are argued here and checked by simulation, not
+proven. A stall of one layer delays every later read by at most as much, because every
+constraint of the schedule is a latest-of-several-times rule. The neighbours' write-backs of
+the previous phase land before the layers that read them. Slots at an experiment boundary,
+where rounds are empty or belong to another experiment, read fewer entries and are not
+bounded separately. A cycle model of the schedule, which is not part of the project, gives
+the slot counter of every table below exactly, and stayed at or below the bound on 1,400
+random tables of 0 to 10 entries a row in random order.
 
 .. list-table::
    :header-rows: 1
@@ -616,42 +629,40 @@ refused reads of words of ``Q``.
    * - Table
      - Test
      - Measured slot time
-     - Bound of the table above
+     - Bound
    * - largest code
      - ``top_continuous``
      - 306 cycles
-     - 359 cycles
+     - 306 cycles
    * - random codes, reference order
      - ``top_random_02`` to ``top_random_20``, even numbers
      - 306 to 307 cycles
-     - 360 to 379 cycles
+     - 306 to 307 cycles
    * - random codes, shuffled rows
      - ``top_random_01`` to ``top_random_19``, odd numbers
      - 307 to 319 cycles
-     - 358 to 384 cycles
-   * - worst-case table
+     - 307 to 319 cycles
+   * - worst accepted table found
+     - ``top_slot_accepted``
+     - 320 cycles
+     - 320 cycles
+   * - table just over the bound
+     - ``top_slot_refused``
+     - refused
+     - 321 cycles
+   * - worst table found before the rule
      - ``top_slot_worst``
-     - 332 cycles
-     - 363 cycles
+     - refused (332 cycles when accepted)
+     - 336 cycles
 
-The largest slot time over every table that the check accepts is not derived in closed
-form. The table of ``top_slot_worst`` is the slowest found by a search over accepted tables
-of 48 circulants a side, made with a cycle model of the processor schedule that is not part
-of the project. ``dv/scripts/cq_codes.py --worst`` writes it
-(``dv/tests/cases/slot_worst.apb``), with the same rows on both sides, so that phase A and
-phase B both reach their longest time on the same slot. ``top_slot_worst`` runs it at the
-top level and requires the slot counter to stay at or below the bound of the table above,
-363 cycles. It reads 332 cycles.
-
-The slot time is therefore over the 320-cycle flush interval for some accepted tables, and
-the table check does not refuse them. A check that bounds the slot time by the rows alone,
-using the table above with three cycles for every layer that reads a word of ``Q``, gives
-358 cycles or more for every code at the largest limits, so it would refuse all of them. A
-rule that accepts ``top_random_19`` at 319 cycles must predict its slot time within one
-cycle, which needs the issue order of each row and the write-back rank of ``Q``, that is,
-the processor's schedule itself. No such rule is built. With a table of 332 cycles a slot,
-the slots of a flush take longer than the timer, although the final rounds of
-``top_slot_worst`` still commit within the flush bound that the chain checker asserts.
+With the rule, no accepted table takes longer than 320 cycles a slot by the bound above.
+The worst accepted table comes from a search over tables of 48 circulants a side that
+maximizes the cycle model's slot time under the bound. ``dv/scripts/cq_codes.py
+--slot-accepted`` writes it (``slot_accepted.apb``), and ``--slot-refused`` writes the same
+rows with one change that puts the bound at 321 cycles (``slot_refused.apb``). Both use the
+same rows on both sides, so that phase A and phase B reach their longest time on the same
+slot. ``--worst`` writes the slowest table found before the rule
+(``slot_worst.apb``), which the check now refuses.
 
 Chain and termination sequencer
 -------------------------------

@@ -227,11 +227,17 @@ of the cycles.
        side, nonzero H2), drawn by ``dv/scripts/cq_codes.py --random``, the odd ones with
        shuffled issue orders
      - bit-exact outputs, and every slot time at most 320 cycles
-   * - ``top_slot_worst``
-     - 60 rounds on the table of ``dv/scripts/cq_codes.py --worst``, at the nominal rate and
-       then with a backlog
-     - bit-exact outputs, and the largest slot time at most the bound that Worst-case slot
-       time gives for the table (363 cycles)
+   * - ``top_slot_accepted``
+     - 60 rounds on the table of ``dv/scripts/cq_codes.py --slot-accepted``, the slowest
+       table found that the table check accepts, at the nominal rate and then with a backlog
+     - bit-exact outputs, and the largest slot time at most the table's slot-time bound
+       (320 cycles)
+   * - ``top_slot_refused``, ``top_slot_worst``
+     - a swap request, between experiments on the largest code, to the table of
+       ``--slot-refused`` (bound 321 cycles) or ``--worst`` (bound 336 cycles)
+     - the swap refused with ``ERR_STATUS.table refused``, neither ``STATUS.swap pending``
+       nor ``STATUS.table check busy`` set after the outcome, the model refusing as well, and
+       bit-exact outputs of the later experiments on the active table
    * - ``top_back_to_back``
      - back-to-back experiments at the nominal rate with jitter and after idle gaps
      - bit-exact outputs, latency of a final round with idle input
