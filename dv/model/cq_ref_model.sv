@@ -466,7 +466,177 @@ class cq_ref_model;
         return 0;
       end
     end
-    return 1;
+    return slot_bound(shadow) <= FLUSH_INTERVAL;
+  endfunction
+
+  // Slot-time bound of a bank (Table swap, Slot-time bound)
+  function int slot_bound(bit bank);
+    int largest[2] = '{0, 0};
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        for (int oldest = 0; oldest < 2; oldest++) begin
+          int figure = walk_figure(bank, side, cq_phase_e'(phase), oldest);
+          if (figure > largest[phase]) largest[phase] = figure;
+        end
+      end
+    end
+    return largest[0] + largest[1];
+  endfunction
+
+  // Entry of a bank row as its valid bit, coupling and column block
+  function bit entry_valid(bit bank, int side, int row, int entry);
+    return circ_word[bank][side][row][entry][31];
+  endfunction
+
+  function int entry_coupling(bit bank, int side, int row, int entry);
+    return int'(circ_word[bank][side][row][entry][9:8]);
+  endfunction
+
+  function int entry_block(bit bank, int side, int row, int entry);
+    return int'(circ_word[bank][side][row][entry][7:4]);
+  endfunction
+
+  // Figure of one walk of one side in one phase, over every entry or the oldest processor's
+  function int walk_figure(bit bank, int side, cq_phase_e phase, int oldest);
+    int positions = BLOCK_ROWS * SPAN;
+    int row_of[$];
+    int offset_of[$];
+    int index_of[$];
+    bit [LAYER_MAX-1:0] counted[$];
+    int count[$];
+    int figure = 7;
+    int backlog = 0;
+
+    // Find the counted entries of every layer in walk order, and keep the layers that have one
+    for (int position = 0; position < positions; position++) begin
+      int row = position / SPAN;
+      int offset = span_offset(phase, position % SPAN);
+      bit [LAYER_MAX-1:0] mask;
+      int number = 0;
+      for (int entry = 0; entry < LAYER_MAX; entry++) begin
+        mask[entry] = entry_valid(bank, side, row, entry) &&
+            (!oldest || offset + entry_coupling(bank, side, row, entry) <= SPAN - 1);
+        number += int'(mask[entry]);
+      end
+      if (number > 0) begin
+        row_of.push_back(row);
+        offset_of.push_back(offset);
+        index_of.push_back(position);
+        counted.push_back(mask);
+        count.push_back(number);
+      end
+    end
+
+    // Add the reads and waits of every counted layer
+    for (int layer = 0; layer < row_of.size(); layer++) begin
+      int shared = 0;
+      int wait_shared = 0;
+      int refused = 0;
+      bit [LAYER_MAX-1:0] depends;
+      figure += count[layer];
+      if (layer == 0) begin
+        backlog = 0;
+        continue;
+      end
+
+      // Entries that read a word of the previous layer
+      for (int entry = 0; entry < LAYER_MAX; entry++) begin
+        depends[entry] = 0;
+        if (!counted[layer][entry]) continue;
+        for (int other = 0; other < LAYER_MAX; other++) begin
+          if (counted[layer-1][other] &&
+              same_word(bank, side, row_of[layer-1], offset_of[layer-1], other, row_of[layer],
+                        offset_of[layer], entry)) begin
+            depends[entry] = 1;
+          end
+        end
+        shared += int'(depends[entry]);
+      end
+      if (index_of[layer-1] + 1 != index_of[layer] && shared != 0) begin
+        wait_shared = 4 + count[layer-1] - count[layer];
+      end else begin
+        wait_shared = 4 - (count[layer] - shared);
+      end
+      if (wait_shared < 0) wait_shared = 0;
+
+      // Reads refused while the layer two before writes its last words
+      if (layer >= 2) begin
+        int older = layer - 2;
+        int larger = (count[layer-1] > count[older]) ? count[layer-1] : count[older];
+        int picked = 0;
+        for (int entry = 0; entry < LAYER_MAX && picked < 3; entry++) begin
+          if (!counted[layer][entry] || depends[entry]) continue;
+          for (int other = 0; other < LAYER_MAX; other++) begin
+            if (counted[older][other] &&
+                same_word(bank, side, row_of[older], offset_of[older], other, row_of[layer],
+                          offset_of[layer], entry)) begin
+              int candidate = write_rank(bank, side, phase, index_of[older], counted[older], other) + 4 -
+                  larger - picked;
+              if (candidate > refused) refused = candidate;
+            end
+          end
+          picked++;
+        end
+      end
+      figure += wait_shared + refused + backlog;
+      backlog = count[layer-1] - count[layer] - wait_shared;
+      if (backlog < 0) backlog = 0;
+    end
+
+    // The oldest processor ends phase A only once its last layer at the oldest offset writes
+    if (oldest && phase == PHASE_A && row_of.size() > 0 && offset_of[row_of.size()-1] == SPAN - 1) begin
+      figure += 3 + backlog;
+    end
+    return figure;
+  endfunction
+
+  // Two entries read the same word
+  function bit same_word(bit bank, int side, int row_a, int offset_a, int entry_a, int row_b, int offset_b,
+                         int entry_b);
+    return offset_a + entry_coupling(bank, side, row_a, entry_a) == offset_b + entry_coupling(bank, side, row_b, entry_b)
+        && entry_block(bank, side, row_a, entry_a) == entry_block(bank, side, row_b, entry_b);
+  endfunction
+
+  // Write-back rank of one entry of the layer at a walk position
+  function int write_rank(bit bank, int side, cq_phase_e phase, int position, bit [LAYER_MAX-1:0] counted,
+                         int entry);
+    int row = position / SPAN;
+    int offset = span_offset(phase, position % SPAN);
+    bit has_next = (position + 1 < BLOCK_ROWS * SPAN);
+    int next_row = (position + 1) / SPAN;
+    int next_offset = span_offset(phase, (position + 1) % SPAN);
+    bit reversed = has_next && next_offset > offset;
+    bit [LAYER_MAX-1:0] marked;
+    int rank = 0;
+    for (int one = 0; one < LAYER_MAX; one++) begin
+      marked[one] = 0;
+      if (!has_next) continue;
+      for (int other = 0; other < LAYER_MAX; other++) begin
+        if (entry_valid(bank, side, next_row, other) &&
+            same_word(bank, side, next_row, next_offset, other, row, offset, one)) begin
+          marked[one] = 1;
+        end
+      end
+    end
+    for (int one = 0; one < LAYER_MAX; one++) begin
+      int key_one;
+      int key_entry;
+      if (!counted[one] || one == entry) continue;
+      key_one = sort_key(bank, side, row, one, reversed);
+      key_entry = sort_key(bank, side, row, entry, reversed);
+      if ((marked[one] && !marked[entry]) ||
+          (marked[one] == marked[entry] && (key_one < key_entry || (key_one == key_entry && one < entry)))) begin
+        rank++;
+      end
+    end
+    return rank;
+  endfunction
+
+  // Coupling, reversed when asked, then column block
+  function int sort_key(bit bank, int side, int row, int entry, bit reversed);
+    int coupling = entry_coupling(bank, side, row, entry);
+    if (reversed) coupling = 3 - coupling;
+    return coupling * 16 + entry_block(bank, side, row, entry);
   endfunction
 
   // Build the decoded active tables
