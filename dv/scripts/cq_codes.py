@@ -59,17 +59,23 @@ outside 1 to 16. Codes with an even seed keep the reference order. Codes
 with an odd seed shuffle the issue order of every row, which the table check
 also accepts.
 
-With --worst the script writes only slot_worst.apb, the table with the largest
-slot time found for the microarchitecture specification (Window processor,
-Worst-case slot time). It is a timing table, not a code: H_X H_Z^T is not zero
-and it has no observables. Both sides hold the same rows of 10, 10, 10, 10 and
-8 entries, in the issue order given in WORST_ROWS, so that both phases reach
-their longest time on the same slot. The rows were found by a search over
-accepted tables with a cycle model of the processor schedule, which is not part
-of the project. Many layers read, among their first entries, words that the
-layer two before writes back in its last three cycles.
+With --worst, --slot-accepted or --slot-refused the script writes only one
+timing table for the slot-time bound of the table check (microarchitecture
+specification, Window processor, Worst-case slot time). These are not codes:
+H_X H_Z^T is not zero and they have no observables. Each holds the same rows of
+10, 10, 10, 10 and 8 entries on both sides, in the issue order given, so that
+both phases reach their longest time on the same slot. The rows were found by
+searches with a cycle model of the processor schedule, which is not part of
+the project.
 
-Usage: cq_codes.py [--output DIR] [--reduced | --random | --worst]
+    slot_worst     the slowest table found before the check bounded the slot
+                   time, 336 cycles by the bound, which the check refuses
+    slot_accepted  the slowest table found that the check accepts, with a
+                   bound of exactly 320 cycles
+    slot_refused   slot_accepted with entries 2 and 8 of row 0 exchanged,
+                   which puts the bound at 321 cycles
+
+Usage: cq_codes.py [--output DIR] [--reduced | --random | --worst | --slot-accepted | --slot-refused]
 """
 
 import argparse
@@ -422,7 +428,7 @@ def random_codes(output):
     print("all random codes pass")
 
 
-# Rows of the worst-case slot table as (coupling, column block), in issue order
+# Rows of the slot-time tables as (coupling, column block), in issue order
 WORST_ROWS = [
     [(1, 13), (0, 11), (1, 5), (2, 13), (1, 2), (0, 1), (2, 9), (1, 12), (2, 7), (0, 0)],
     [(1, 13), (0, 13), (1, 3), (2, 6), (0, 14), (2, 7), (0, 5), (0, 0), (2, 13), (0, 3)],
@@ -431,11 +437,35 @@ WORST_ROWS = [
     [(0, 14), (1, 14), (0, 10), (1, 11), (0, 3), (1, 6), (0, 5), (0, 2)],
 ]
 
+ACCEPTED_ROWS = [
+    [(2, 13), (2, 0), (1, 0), (0, 9), (2, 10), (2, 8), (2, 11), (0, 11), (1, 13), (0, 2)],
+    [(1, 11), (0, 12), (1, 9), (2, 1), (2, 11), (1, 10), (0, 11), (1, 5), (0, 0), (0, 2)],
+    [(1, 14), (0, 7), (1, 3), (0, 3), (2, 14), (0, 10), (1, 1), (1, 6), (2, 2), (1, 12)],
+    [(1, 14), (0, 13), (2, 14), (2, 6), (2, 8), (2, 0), (1, 13), (2, 5), (2, 13), (0, 7)],
+    [(0, 12), (0, 9), (2, 5), (0, 8), (0, 7), (1, 8), (2, 10), (1, 14)],
+]
 
-def worst_table(output):
-    """Write slot_worst.apb, the accepted table with the largest slot time found."""
-    rows_x = [[(coupling, block, 0) for coupling, block in entries] for entries in WORST_ROWS]
-    rows_z = [[(coupling, block, 0) for coupling, block in entries] for entries in WORST_ROWS]
+
+def refused_rows():
+    """The accepted rows with entries 2 and 8 of row 0 exchanged."""
+    rows = [list(entries) for entries in ACCEPTED_ROWS]
+    rows[0][2], rows[0][8] = rows[0][8], rows[0][2]
+    return rows
+
+
+SLOT_TABLES = {
+    "slot_worst": ("worst", lambda: WORST_ROWS, "slowest table found before the slot-time bound, refused"),
+    "slot_accepted": ("slot-accepted", lambda: ACCEPTED_ROWS, "slowest table found that the check accepts"),
+    "slot_refused": ("slot-refused", refused_rows, "accepted table with two entries exchanged, bound 321"),
+}
+
+
+def slot_table(name, output):
+    """Write one slot-time table of SLOT_TABLES."""
+    option, rows_of, description = SLOT_TABLES[name]
+    table_rows = rows_of()
+    rows_x = [[(coupling, block, 0) for coupling, block in entries] for entries in table_rows]
+    rows_z = [[(coupling, block, 0) for coupling, block in entries] for entries in table_rows]
 
     # Give every entry a shift of its own, so that the syndromes mix
     for rows in (rows_x, rows_z):
@@ -444,14 +474,14 @@ def worst_table(output):
                 entries[index] = (coupling, block, (3 * row + 5 * index + coupling) % CIRC)
     data_blocks = common.DATA_BLOCKS
     meas_blocks = common.MEAS_BLOCKS
-    totals = [check_limits("slot_worst", rows, data_blocks, meas_blocks, False) for rows in (rows_x, rows_z)]
+    totals = [check_limits(name, rows, data_blocks, meas_blocks, False) for rows in (rows_x, rows_z)]
     if totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
-        sys.exit("slot_worst: {} circulants a side, not {}".format(totals, common.SIDE_CIRC_MAX))
+        sys.exit("{}: {} circulants a side, not {}".format(name, totals, common.SIDE_CIRC_MAX))
     prior = common.quantized_prior(DESIGN_RATE)
     code = {
-        "name": "slot_worst",
-        "title": "worst-case slot time table, rows of {} entries on both sides, not a code".format(
-            [len(entries) for entries in WORST_ROWS]),
+        "name": name,
+        "title": "{}, rows of {} entries on both sides, not a code".format(
+            description, [len(entries) for entries in table_rows]),
         "block_rows": common.BLOCK_ROWS,
         "data_blocks": data_blocks,
         "meas_blocks": meas_blocks,
@@ -466,8 +496,8 @@ def worst_table(output):
         "obs_x": [],
         "obs_z": [],
     }
-    print("table slot_worst: circulants per side {}".format(totals))
-    write_table(code, output, "python3 dv/scripts/cq_codes.py --worst")
+    print("table {}: circulants per side {}".format(name, totals))
+    write_table(code, output, "python3 dv/scripts/cq_codes.py --{}".format(option))
 
 
 def write_files(code, output):
@@ -625,7 +655,9 @@ def main():
     parser.add_argument("--output", default=str(common.CASES))
     parser.add_argument("--reduced", action="store_true", help="write only the reduced build's code")
     parser.add_argument("--random", action="store_true", help="write the random codes at the largest limits")
-    parser.add_argument("--worst", action="store_true", help="write the worst-case slot time table")
+    parser.add_argument("--worst", action="store_true", help="write the slowest table found before the bound")
+    parser.add_argument("--slot-accepted", action="store_true", help="write the slowest table the check accepts")
+    parser.add_argument("--slot-refused", action="store_true", help="write the table just over the bound")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
@@ -635,9 +667,10 @@ def main():
     if args.random:
         random_codes(output)
         return
-    if args.worst:
-        worst_table(output)
-        return
+    for name, (option, _, _) in SLOT_TABLES.items():
+        if getattr(args, option.replace("-", "_")):
+            slot_table(name, output)
+            return
 
     # Build, check and write every code
     codes = [

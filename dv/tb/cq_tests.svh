@@ -52,7 +52,7 @@ class cq_tests;
         boundary = new(env);
         boundary.run_case();
       end
-      "slot_worst": begin
+      "slot_worst", "slot_accepted", "slot_refused": begin
         cq_slot_tests slot;
         slot = new(env);
         slot.run_case();

@@ -1,12 +1,14 @@
-// Worst-case slot time tests
+// Slot-time bound tests
 
 class cq_slot_tests extends cq_tests;
   localparam string WorstTable = "dv/tests/cases/slot_worst.apb";
+  localparam string AcceptedTable = "dv/tests/cases/slot_accepted.apb";
+  localparam string RefusedTable = "dv/tests/cases/slot_refused.apb";
 
-  // Bound on the slot time of the worst-case table from the per-layer waits of Window processor,
-  // Worst-case slot time, counting three cycles for every layer that shares a word with the layer
-  // two before it
-  localparam int unsigned DerivedWorstSlot = 363;
+  // Slot-time bounds of the tables (Table swap, Slot-time bound)
+  localparam int unsigned WorstBound = 336;
+  localparam int unsigned AcceptedBound = 320;
+  localparam int unsigned RefusedBound = 321;
 
   function new(cq_env env);
     super.new(env);
@@ -14,43 +16,77 @@ class cq_slot_tests extends cq_tests;
 
   task run_case();
     case (cfg.test)
-      "slot_worst": slot_worst();
+      "slot_worst": slot_refusal(WorstTable, WorstBound);
+      "slot_refused": slot_refusal(RefusedTable, RefusedBound);
+      "slot_accepted": slot_accepted();
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
   endtask
 
-  // Run the worst table found and read the slot counter against its derived bound
-  task slot_worst();
+  // Run the slowest accepted table and read the slot counter against its bound
+  task slot_accepted();
     cq_code_table table_image;
     bit [31:0] value;
-    cfg.defaults(WorstTable, 60, 0);
+    cfg.defaults(AcceptedTable, 60, 0);
     gen.jitter = cfg.jitter;
     apply_reset(8);
     table_image = code(cfg.code_file);
     env.bring_up(table_image, 1);
 
-    // Compare the slot time with the derived figure here, because it is over the 320-cycle budget
-    // that the environment checks, and so are the latency figures that rest on that budget
-    env.enforce_slot = 0;
-    env.enforce_latency = 0;
-
-    // Nominal rate first, then a backlog so that a round waits at every barrier
+    // Nominal rate first, then a backlog so that a round waits at every barrier. Rounds of the
+    // backlog queue at the input, so their acceptance and latency are not checked.
     random_experiments(cfg.rounds / 2, 10, 30);
     stream_rounds();
     gen.asap = 1;
     env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
     random_experiments(cfg.rounds - cfg.rounds / 2, 10, 30);
     stream_rounds();
     env.drain();
     env.finish_checks();
 
     env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
-    $display("[tb] worst-case table: largest slot time %0d cycles, derived bound %0d cycles", value,
-             DerivedWorstSlot);
-    if (value > DerivedWorstSlot) begin
-      env.fail($sformatf("slot time %0d cycles exceeds the derived bound of %0d", value, DerivedWorstSlot));
-    end else if (value < DerivedWorstSlot) begin
-      $display("[tb] slot time %0d cycles, below the derived bound", value);
+    $display("[tb] slowest accepted table: largest slot time %0d cycles, bound %0d cycles", value,
+             AcceptedBound);
+    if (value > AcceptedBound) begin
+      env.fail($sformatf("slot time %0d cycles exceeds the bound of %0d", value, AcceptedBound));
     end
+  endtask
+
+  // Run the largest code, load a table over the bound, and check that the swap is refused and the
+  // active table stays in use through the experiments that follow
+  task slot_refusal(string path, int unsigned bound);
+    cq_code_table table_image;
+    bit accepted;
+    bit [31:0] status;
+    bit [31:0] errors;
+    cfg.defaults(LargestCode, 24, 0);
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+    random_experiments(cfg.rounds / 2, 6, 12);
+    stream_rounds();
+
+    // Request the swap, which the check must refuse
+    table_image = code(path);
+    $display("[tb] %0d: request a swap to %s, slot-time bound %0d cycles", env.cycle, path, bound);
+    env.load_table(table_image);
+    env.request_swap(0, accepted);
+    env.read(REG_STATUS, status);
+    env.read(REG_ERR_STATUS, errors);
+    $display("[tb] %0d: after the check STATUS %h, ERR_STATUS %h", env.cycle, status, errors);
+    if (status[0]) env.fail("STATUS.swap pending is set after a refused table");
+    if (status[3]) env.fail("STATUS.table check busy is still set after the outcome");
+    if (!errors[ERR_TABLE_REFUSED]) env.fail("ERR_STATUS.table refused is not set");
+    if (!env.model.errors_seen[ERR_TABLE_REFUSED] || env.model.swap_pending) begin
+      env.fail("the model does not refuse the table");
+    end
+    env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+
+    // Later experiments keep the active table, which the model checks bit for bit
+    random_experiments(cfg.rounds - cfg.rounds / 2, 6, 12);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
   endtask
 endclass
