@@ -101,6 +101,7 @@ module cq_cfg_slot_check
   logic            [ LAYER_MAX-1:0][      LAYER_MAX-1:0] older_match_s2_q;
   logic            [ LAYER_MAX-1:0][        COUNT_W-1:0] older_rank;
   logic            [     PICKS-1:0][      LAYER_MAX-1:0] pick;
+  logic            [     PICKS-1:0][      LAYER_MAX-1:0] pick_word;
 
   // Stage 3
   cq_check_ctrl_t                                        ctrl_s3_q;
@@ -114,8 +115,7 @@ module cq_cfg_slot_check
   logic            [   COUNT_W-1:0]                      older_count_s3_q;
   logic            [   COUNT_W-1:0]                      depend_count_s3_q;
   logic            [ LAYER_MAX-1:0][        COUNT_W-1:0] older_rank_s3_q;
-  logic            [     PICKS-1:0][      LAYER_MAX-1:0] pick_s3_q;
-  logic            [ LAYER_MAX-1:0][      LAYER_MAX-1:0] older_match_s3_q;
+  logic            [     PICKS-1:0][      LAYER_MAX-1:0] pick_word_s3_q;
   logic            [   STALL_W-1:0]                      shared_wait;
   logic            [   STALL_W-1:0]                      refused_wait;
   logic            [   STALL_W-1:0]                      backlog;
@@ -353,8 +353,8 @@ module cq_cfg_slot_check
     end
   end
 
-  // Rank the older layer's words in write-back order, and pick the first three reads of the
-  // layer that do not wait for the previous layer
+  // Rank the older layer's words in write-back order, pick the first three reads of the layer
+  // that do not wait for the previous layer, and find the older layer's entry of each
   always_comb begin
     logic [LAYER_MAX-1:0] free;
     for (int j = 0; j < LAYER_MAX; j++) begin
@@ -369,6 +369,14 @@ module cq_cfg_slot_check
     for (int p = 0; p < PICKS; p++) begin
       pick[p] = lowest(free);
       free = free & ~pick[p];
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        pick_word[p][i] = 1'b0;
+        for (int j = 0; j < LAYER_MAX; j++) begin
+          if (pick[p][j] && older_match_s2_q[j][i]) begin
+            pick_word[p][i] = 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -385,8 +393,7 @@ module cq_cfg_slot_check
       older_count_s3_q <= '0;
       depend_count_s3_q <= '0;
       older_rank_s3_q <= '0;
-      pick_s3_q <= '0;
-      older_match_s3_q <= '0;
+      pick_word_s3_q <= '0;
     end else begin
       ctrl_s3_q <= ctrl_s2_q;
       if (ctrl_s2_q.valid) begin
@@ -400,8 +407,7 @@ module cq_cfg_slot_check
         older_count_s3_q <= COUNT_W'($countones(older_live_s2_q));
         depend_count_s3_q <= COUNT_W'($countones(depend_s2_q));
         older_rank_s3_q <= older_rank;
-        pick_s3_q <= pick;
-        older_match_s3_q <= older_match_s2_q;
+        pick_word_s3_q <= pick_word;
       end
     end
   end
@@ -433,12 +439,10 @@ module cq_cfg_slot_check
       logic [COUNT_W-1:0] rank;
       hit  = 1'b0;
       rank = '0;
-      for (int j = 0; j < LAYER_MAX; j++) begin
-        for (int i = 0; i < LAYER_MAX; i++) begin
-          if (pick_s3_q[p][j] && older_match_s3_q[j][i]) begin
-            hit  = 1'b1;
-            rank = rank | older_rank_s3_q[i];
-          end
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        if (pick_word_s3_q[p][i]) begin
+          hit  = 1'b1;
+          rank = rank | older_rank_s3_q[i];
         end
       end
       refused = (STALL_W + 1)'(rank) + (STALL_W + 1)'(ACC_REUSE_LEFT + 1) - larger_count -
