@@ -26,8 +26,8 @@ Units
      - ``cq_regs.sv``
      - APB4 completer, control, status, interrupts, counters, table forwarding
    * - Configuration tables
-     - ``cq_cfg_tables.sv``
-     - Shadow and active banks, table check, swap, observable rows
+     - ``cq_cfg_tables.sv``, ``cq_cfg_slot_check.sv``
+     - Shadow and active banks, table check and slot-time bound, swap, observable rows
    * - Prior unit
      - ``cq_prior.sv``
      - Combinational prior lookup for each processor's read, from the class table padded to
@@ -180,7 +180,8 @@ tested against ``STATUS.ring idle`` in its completing cycle, because a record ca
 DMA between the decode and the completion. The counters add increments of up to 17 (the
 DMA's dropped count) to their low half. The table check walks the shadow bank one entry a cycle, 100
 cycles for both sides, and also counts the entries of each row (``check_count_q``), which
-become active at the swap.
+become active at the swap. It then bounds the slot time as Window processor (Worst-case slot
+time) describes.
 
 .. list-table::
    :header-rows: 1
@@ -570,91 +571,104 @@ Worst-case slot time
 ~~~~~~~~~~~~~~~~~~~~
 
 The slot time that the counter reports runs from a shift to the first cycle that the
-barriers allow the next one. Each phase lasts as long as its slowest processor, and
-processors 0 to 2 walk every entry of their layers. Below, ``R`` is the read-to-write
-latency of Schedule as built (a layer's first write-back lands ``R`` cycles after its last
-read, 4 in the shipped build), and a row holds ``a``, ``b`` and ``g`` entries of couplings
-0, 1 and 2.
-
-A layer issues its unshared entries first and each shared entry in the cycle after its
-word is written. If the previous layer writes ``q`` more words after its latest shared
-word, the layer's last read comes ``R - q`` cycles late, and not late at all when ``q`` is
-``R`` or more. The write-back rank fixes ``q`` from the rows alone:
+barriers allow the next one. Each phase lasts as long as its slowest processor. A phase of
+one processor takes 7 cycles for the start pulse, the first read and ``issued``, one cycle
+for each of its ``N`` reads, and the stalls of its layers. Below, ``R`` is the
+read-to-write latency of Schedule as built (4 in the shipped build), ``L`` is a layer, ``P``
+the live layer before it in the walk and ``Q`` the one before ``P``, ``n`` is a layer's
+number of live entries, and ``u`` is the number of entries of ``L`` whose word ``P`` does not
+use.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 45 25
+   :widths: 24 26 50
 
-   * - Next layer of the walk
-     - Words shared with the previous layer
-     - Wait at most
-   * - one position lower, same row (phase A offset 1 to 0, phase B 2 to 1 and 1 to 0)
-     - coupling ``k`` on the block of the next layer's coupling ``k + 1``, written before
-       the row's coupling-2 entries, or before the coupling-1 entry of its own block
-     - ``R - 1``
-   * - two positions higher, same row (phase A offset 0 to 2)
-     - coupling 2 on the block of a coupling-0 entry, written ahead of the ``a + b`` others
-     - ``R - a - b``, and ``R - 1`` with the wait above it
-   * - one position lower, next row (phase A offset 2 to 1)
-     - as in the first row, but the next row can hold coupling 2 on the block of the
-       previous row's last coupling-1 entry
-     - ``R`` behind a row without coupling 2, ``R - 1`` otherwise
-   * - two positions higher, next row (phase B offset 0 to 2)
-     - coupling 2 of the previous row, ahead of its ``a + b`` others
-     - ``R - a - b``, above 0 only when ``a + b`` is below ``R``, which leaves ``R``
-       coupling-2 entries in a row of ``2R - 1`` or more and clears the row's own waits
+   * - Stall of ``L``
+     - Cycles at most
+     - Cause
+   * - Shared words of ``P``
+     - ``W = max(0, R - u)``
+     - ``P`` writes the words that ``L`` reads first, so ``L`` reads its ``u`` unshared
+       entries while it waits for the first of them. When a layer without live entries lies
+       between ``P`` and ``L``, ``P`` has ranked the words of that layer first, and the shared
+       words can come last: ``max(0, R + n(P) - n(L))``.
+   * - Write-back backlog of ``P``
+     - ``B(P)``, with ``B(L) = max(0, n(P) - n(L) - W)``
+     - ``L`` uses the accumulator of ``Q`` and waits until ``Q`` has three write-backs
+       left, which is late when ``P`` has fewer entries than ``Q``.
+   * - Words of ``Q``
+     - ``C``, at most 3 (``ACC_REUSE_LEFT``)
+     - ``L`` can start while ``Q`` still writes its last three words, and issue stays on
+       the lowest entry, which the store refuses. ``Q`` writes one word a cycle in rank
+       order, and the first read of ``L`` comes at least ``max(n(P), n(Q)) - 3`` cycles
+       after the first of them. Only the first three reads of ``L`` can meet a word not yet
+       written, and they take the lowest entries that do not depend on ``P``. A read ``i``
+       (0 to 2) of the word of rank ``r`` in ``Q`` waits ``r + 4 - max(n(P), n(Q)) - i``
+       cycles when that is above 0.
+   * - End of phase A, processor 3
+     - ``3 + B`` of its last layer
+     - ``issued`` waits for the message row of the layer at position 11, which is written
+       with the first write-back, ``R`` cycles after the last read.
 
-In phase A a row and the first layer of the next row wait at most ``2R - 1`` cycles
-together when the row has no coupling-2 entry, which needs coupling 2 in the next row,
-``2R - 2`` when both rows have coupling 2, and ``2R - 3`` when only the first has it. The
-last row waits at most ``R - 1``, so phase A waits at most ``9R - 8`` cycles. In phase B a
-row waits at most ``2R - 2``, ``10 (R - 1)`` in all. A row shorter than the row before it
-also waits for the longer write-back, one cycle for each entry less, once a phase. Fewer
-entries lower the figure, because an entry removes three reads from each phase and
-lengthens its waits by one cycle at most. The table below adds the parts for 48 circulants
-a side in rows of 10, 10, 10, 10 and 8 entries.
+Processor 3 is bounded over its own live entries, which leave out the entries that reach
+past position 11, and processors 0 to 2 over every entry. The table check computes exactly
+this bound and refuses the bank above 320 cycles. :doc:`interface` (Table swap, Slot-time
+bound) states it for software. The check runs after the entry walk passes, one layer a
+cycle (``cq_cfg_slot_check``), over the 15 layers of each of eight walks (two sides, two
+phases, every entry or those of processor 3), in five stages: the row select and the
+walk's two previous live layers, the word comparisons and write-back keys, the counts, ranks
+and first three reads, the three stalls, and the sums. The bound is known about 125 cycles
+after the entry walk, so the check takes about 230 cycles.
+
+The bound rests on three points that are argued here and checked by simulation, not
+proven. A stall of one layer delays every later read by at most as much, because every
+constraint of the schedule is a latest-of-several-times rule. The neighbours' write-backs of
+the previous phase land before the layers that read them. Slots at an experiment boundary,
+where rounds are empty or belong to another experiment, read fewer entries and are not
+bounded separately. A cycle model of the schedule, which is not part of the project, gives
+the slot counter of every table below exactly, and stayed at or below the bound on 1,400
+random tables of 0 to 10 entries a row in random order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
 
-   * - Part
-     - Cycles
-   * - Start pulse, first read and ``issued`` of the two phases (1 + 4 + 2 each)
-     - 14
-   * - Reads, three check rounds of 48 circulants, two phases
-     - 288
-   * - Waits of the 8-entry row behind the write-back of row 3, two a phase
-     - 4
-   * - Phase A, the layer at offset 0 of each of the 5 rows
-     - ``5 (R - 1)``
-   * - Phase A, the first layer of rows 1 to 4, one of them behind a row without coupling 2
-     - ``4R - 3``
-   * - Phase B, the layers at offsets 1 and 0 of each of the 5 rows
-     - ``10 (R - 1)``
-   * - Total
-     - ``288 + 19R``, 364 for ``R = 4``
+   * - Table
+     - Test
+     - Measured slot time
+     - Bound
+   * - largest code
+     - ``top_continuous``
+     - 306 cycles
+     - 306 cycles
+   * - random codes, reference order
+     - ``top_random_02`` to ``top_random_20``, even numbers
+     - 306 to 307 cycles
+     - 306 to 307 cycles
+   * - random codes, shuffled rows
+     - ``top_random_01`` to ``top_random_19``, odd numbers
+     - 307 to 319 cycles
+     - 307 to 319 cycles
+   * - worst accepted table found
+     - ``top_slot_accepted``
+     - 320 cycles
+     - 320 cycles
+   * - table just over the bound
+     - ``top_slot_refused``
+     - refused
+     - 321 cycles
+   * - worst table found before the rule
+     - ``top_slot_worst``
+     - refused (332 cycles when accepted)
+     - 336 cycles
 
-The figure covers processors 0 to 2. Processor 3 drops the entries that reach past
-position 11, ``2g + b`` a row, and its waits are not bounded separately here. The start of
-a phase adds no wait in the worst table, because a neighbour's write-backs of the previous
-phase, and the capture of the retired round, land before the layers that read their words.
-With a first row shorter than ``R + 3`` entries they could, but such a row removes more
-reads than it adds waits.
-Both sides can reach the figure in the same slot, because the even processors walk one
-side in phase A and the other in phase B.
-
-``dv/scripts/cq_codes.py --worst`` writes the table that reaches the figure
-(``dv/tests/cases/slot_worst.apb``). Side X has a row of coupling 0 on blocks 1 to 9 and
-coupling 1 on block 9, then rows of coupling 0 with couplings 1 and 2 on block 9, and side
-Z has the second kind of row throughout. ``top_slot_worst`` runs it at the top level and
-requires the slot counter to stay at or below the figure, because the figure is a bound
-rather than a prediction for one table. It reads 364 cycles, exactly the figure.
-
-The figure is over the 320-cycle flush interval, and the table check does not refuse such
-tables. With one, the slots of a flush take longer than the timer, and the final round of
-an experiment commits after the flush bound that the chain checker asserts, so
-``top_slot_worst`` fails on that assertion and is listed in ``dv/known_issues.list``.
+With the rule, no accepted table takes longer than 320 cycles a slot by the bound above.
+The worst accepted table comes from a search over tables of 48 circulants a side that
+maximizes the cycle model's slot time under the bound. ``dv/scripts/cq_codes.py
+--slot-accepted`` writes it (``slot_accepted.apb``), and ``--slot-refused`` writes the same
+rows with one change that puts the bound at 321 cycles (``slot_refused.apb``). Both use the
+same rows on both sides, so that phase A and phase B reach their longest time on the same
+slot. ``--worst`` writes the slowest table found before the rule
+(``slot_worst.apb``), which the check now refuses.
 
 Chain and termination sequencer
 -------------------------------
