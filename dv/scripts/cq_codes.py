@@ -446,6 +446,17 @@ ACCEPTED_ROWS = [
 ]
 
 
+# Tables of the design review (U1 and U2), as rows of side X and rows of side Z
+def blocks(coupling, first, last):
+    return [(coupling, block) for block in range(first, last + 1)]
+
+
+REVIEW_LAYERS_ROWS = [blocks(0, 0, 9), blocks(0, 0, 2), blocks(0, 0, 0), blocks(0, 0, 9), blocks(0, 0, 9)]
+REVIEW_SHARED_X = [blocks(0, 0, 9), blocks(1, 0, 9), blocks(2, 0, 9), blocks(0, 0, 9), blocks(1, 0, 7)]
+REVIEW_SHARED_Z = [blocks(2, 0, 9), blocks(0, 0, 9), blocks(2, 0, 9), blocks(0, 0, 9),
+                   [(0, 0), (1, 0), (2, 0), (0, 1), (1, 1), (2, 1), (0, 2), (1, 2)]]
+
+
 def refused_rows():
     """The accepted rows with entries 2 and 8 of row 0 exchanged."""
     rows = [list(entries) for entries in ACCEPTED_ROWS]
@@ -457,6 +468,10 @@ SLOT_TABLES = {
     "slot_worst": ("worst", lambda: WORST_ROWS, "slowest table found before the slot-time bound, refused"),
     "slot_accepted": ("slot-accepted", lambda: ACCEPTED_ROWS, "slowest table found that the check accepts"),
     "slot_refused": ("slot-refused", refused_rows, "accepted table with two entries exchanged, bound 321"),
+    "slot_review_layers": ("review-layers", lambda: (REVIEW_LAYERS_ROWS, REVIEW_LAYERS_ROWS),
+                           "coupling 0 only, a layer of one entry two after a layer of three"),
+    "slot_review_shared": ("review-shared", lambda: (REVIEW_SHARED_X, REVIEW_SHARED_Z),
+                           "every word shared between rows, X and Z apart"),
 }
 
 
@@ -464,8 +479,9 @@ def slot_table(name, output):
     """Write one slot-time table of SLOT_TABLES."""
     option, rows_of, description = SLOT_TABLES[name]
     table_rows = rows_of()
-    rows_x = [[(coupling, block, 0) for coupling, block in entries] for entries in table_rows]
-    rows_z = [[(coupling, block, 0) for coupling, block in entries] for entries in table_rows]
+    rows_x_of, rows_z_of = table_rows if isinstance(table_rows, tuple) else (table_rows, table_rows)
+    rows_x = [[(coupling, block, 0) for coupling, block in entries] for entries in rows_x_of]
+    rows_z = [[(coupling, block, 0) for coupling, block in entries] for entries in rows_z_of]
 
     # Give every entry a shift of its own, so that the syndromes mix
     for rows in (rows_x, rows_z):
@@ -475,13 +491,14 @@ def slot_table(name, output):
     data_blocks = common.DATA_BLOCKS
     meas_blocks = common.MEAS_BLOCKS
     totals = [check_limits(name, rows, data_blocks, meas_blocks, False) for rows in (rows_x, rows_z)]
-    if totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
+    # The review tables need not fill both sides
+    if not name.startswith("slot_review") and totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
         sys.exit("{}: {} circulants a side, not {}".format(name, totals, common.SIDE_CIRC_MAX))
     prior = common.quantized_prior(DESIGN_RATE)
     code = {
         "name": name,
-        "title": "{}, rows of {} entries on both sides, not a code".format(
-            description, [len(entries) for entries in table_rows]),
+        "title": "{}, rows of {} and {} entries, not a code".format(
+            description, [len(entries) for entries in rows_x], [len(entries) for entries in rows_z]),
         "block_rows": common.BLOCK_ROWS,
         "data_blocks": data_blocks,
         "meas_blocks": meas_blocks,
@@ -658,6 +675,8 @@ def main():
     parser.add_argument("--worst", action="store_true", help="write the slowest table found before the bound")
     parser.add_argument("--slot-accepted", action="store_true", help="write the slowest table the check accepts")
     parser.add_argument("--slot-refused", action="store_true", help="write the table just over the bound")
+    parser.add_argument("--review-layers", action="store_true", help="write the design review's accumulator table")
+    parser.add_argument("--review-shared", action="store_true", help="write the design review's shared-row table")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)

@@ -52,7 +52,7 @@ class cq_tests;
         boundary = new(env);
         boundary.run_case();
       end
-      "slot_worst", "slot_accepted", "slot_refused": begin
+      "slot_worst", "slot_accepted", "slot_refused", "slot_review_layers", "slot_review_shared": begin
         cq_slot_tests slot;
         slot = new(env);
         slot.run_case();
