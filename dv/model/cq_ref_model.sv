@@ -475,7 +475,7 @@ class cq_ref_model;
     for (int phase = 0; phase < 2; phase++) begin
       for (int side = 0; side < NUM_SIDES; side++) begin
         for (int oldest = 0; oldest < 2; oldest++) begin
-          int figure = walk_figure(bank, side, cq_phase_e'(phase), oldest);
+          int figure = walk_figure(bank, side, cq_phase_e'(phase), 1'(oldest));
           if (figure > largest[phase]) largest[phase] = figure;
         end
       end
@@ -497,7 +497,7 @@ class cq_ref_model;
   endfunction
 
   // Figure of one walk of one side in one phase, over every entry or the oldest processor's
-  function int walk_figure(bit bank, int side, cq_phase_e phase, int oldest);
+  function int walk_figure(bit bank, int side, cq_phase_e phase, bit oldest);
     int positions = BLOCK_ROWS * SPAN;
     int row_of[$];
     int offset_of[$];
