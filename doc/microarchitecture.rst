@@ -362,9 +362,11 @@ Pipeline
    * - walk
      - ahead
      - Evaluates one candidate layer a cycle in the phase's row and offset order, keeps the
-       live ones, marks the words that the next layer in walk order also reads, ranks each
-       entry for write-back, marks the entries whose word the previous layer also uses, and
-       queues up to two layers (``queue_q``) behind a found-layer register
+       live ones, marks the words that the next layer in walk order also reads and the
+       entries whose word the previous layer also uses, ranks each entry for write-back, and
+       queues up to two layers (``queue_q``) behind a found-layer register. The previous
+       layer is the found one when it leaves in the same cycle, so the dependencies are
+       registered with the found layer and its words.
    * - issue
      - I
      - ``choice_q`` drives the block request. The store answers in the same cycle. The

@@ -60,6 +60,12 @@ module cq_proc_walk
   logic          [LAYER_MAX-1:0]                candidate_shared;
   logic          [LAYER_MAX-1:0][  ORDER_W-1:0] order_key;
   logic          [LAYER_MAX-1:0][LAYER_MAX-1:0] candidate_before;
+  cq_word_t      [LAYER_MAX-1:0]                candidate_word;
+  cq_word_t      [LAYER_MAX-1:0]                prior_word;
+  logic          [LAYER_MAX-1:0]                prior_live;
+  logic          [LAYER_MAX-1:0][  ENTRY_W-1:0] prior_rank;
+  logic          [LAYER_MAX-1:0]                candidate_depend;
+  logic          [LAYER_MAX-1:0][  ENTRY_W-1:0] candidate_depend_rank;
 
   logic                                         candidate_descending;
   logic                                         found_valid_q;
@@ -67,11 +73,7 @@ module cq_proc_walk
   logic          [LAYER_MAX-1:0][LAYER_MAX-1:0] found_before_q;
   cq_layer_t                                    found_q;
   cq_layer_t                                    found_next;
-  // verilator lint_off UNUSEDSIGNAL
-  // Dependencies need only the couplings and column blocks
-  cq_row_table_t                                found_table;
-  // verilator lint_on UNUSEDSIGNAL
-  cq_word_t      [LAYER_MAX-1:0]                found_word;
+  cq_word_t      [LAYER_MAX-1:0]                found_word_q;
   cq_layer_t                                    ranked_layer;
   logic                                         found_push;
   logic                                         found_load;
@@ -163,6 +165,40 @@ module cq_proc_walk
     end
   end
 
+  // Find the candidate's entries that wait for a write-back of the layer queued before it. That
+  // layer is the found one when it leaves in this cycle, so the dependencies are registered with
+  // the found layer rather than formed from it at the push, which fed a deep cone into the issue.
+  always_comb begin
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      candidate_word[j].position = POS_W'(SPAN * PROC_INDEX) + POS_W'(candidate_offset) +
+          POS_W'(candidate_table.entry[j].coupling);
+      candidate_word[j].col_block = candidate_table.entry[j].col_block;
+    end
+    if (seq_walk_ctrl.start) begin
+      prior_word = previous_word_q;
+      prior_live = '0;
+      prior_rank = previous_rank_q;
+    end else if (found_push) begin
+      prior_word = found_word_q;
+      prior_live = found_q.live;
+      prior_rank = ranked_layer.rank;
+    end else begin
+      prior_word = previous_word_q;
+      prior_live = previous_live_q;
+      prior_rank = previous_rank_q;
+    end
+    candidate_depend = '0;
+    candidate_depend_rank = '0;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        if (entry_live[j] && prior_live[i] && (prior_word[i] == candidate_word[j])) begin
+          candidate_depend[j] = 1'b1;
+          candidate_depend_rank[j] = candidate_depend_rank[j] | prior_rank[i];
+        end
+      end
+    end
+  end
+
   always_comb begin
     found_next = '0;
     found_next.side = candidate_side;
@@ -170,6 +206,8 @@ module cq_proc_walk
     found_next.position = POS_W'(SPAN * PROC_INDEX) + POS_W'(candidate_offset);
     found_next.slot = reach_flags[REACH_W'(candidate_offset)].slot;
     found_next.live = entry_live;
+    found_next.depend = candidate_depend;
+    found_next.depend_rank = candidate_depend_rank;
   end
 
   assign candidate_any = |entry_live;
@@ -209,6 +247,7 @@ module cq_proc_walk
       found_shared_q <= '0;
       found_before_q <= '0;
       found_q <= '0;
+      found_word_q <= '0;
     end else begin
       if (found_load) begin
         found_valid_q <= 1'b1;
@@ -219,6 +258,10 @@ module cq_proc_walk
         found_q <= found_next;
         found_shared_q <= candidate_shared;
         found_before_q <= candidate_before;
+        found_word_q <= candidate_word;
+      end else if (seq_walk_ctrl.start) begin
+        found_q.depend <= '0;
+        found_q.depend_rank <= '0;
       end
     end
   end
@@ -226,7 +269,6 @@ module cq_proc_walk
   // Rank the live entries in write-back order, the words that the next layer reads first. Results
   // do not depend on the order, so the table's own write-back order is not used.
   always_comb begin
-    found_table = table_row(cfg_walk_row[found_q.side], found_q.row);
     ranked_layer = found_q;
     ranked_layer.live_count = COUNT_W'($countones(found_q.live));
     for (int j = 0; j < LAYER_MAX; j++) begin
@@ -236,20 +278,6 @@ module cq_proc_walk
             ((found_shared_q[i] == found_shared_q[j]) && found_before_q[j][i]));
       end
       ranked_layer.rank[j] = ENTRY_W'($countones(earlier));
-    end
-
-    // Find the entries that wait for a write-back of the previous layer
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      found_word[j].position  = found_q.position + POS_W'(found_table.entry[j].coupling);
-      found_word[j].col_block = found_table.entry[j].col_block;
-    end
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      for (int i = 0; i < LAYER_MAX; i++) begin
-        if (found_q.live[j] && previous_live_q[i] && (previous_word_q[i] == found_word[j])) begin
-          ranked_layer.depend[j] = 1'b1;
-          ranked_layer.depend_rank[j] = ranked_layer.depend_rank[j] | previous_rank_q[i];
-        end
-      end
     end
   end
 
@@ -262,7 +290,7 @@ module cq_proc_walk
     end else if (seq_walk_ctrl.start) begin
       previous_live_q <= '0;
     end else if (found_push) begin
-      previous_word_q <= found_word;
+      previous_word_q <= found_word_q;
       previous_live_q <= found_q.live;
       previous_rank_q <= ranked_layer.rank;
     end
