@@ -5,7 +5,10 @@ The architecture was reviewed before design work by reviewers who had no part in
 worked concrete cases through the plan and reported faults that they could show. A second
 reading of the plan added six more cases (S1 to S6). The result DMA, the soft clear and the
 flush that stops once the window is empty changed the architecture, and a third reading by
-a reviewer who had no part in them added seven cases (T1 to T7). The table keeps each
+a reviewer who had no part in them added seven cases (T1 to T7). The third read stage, the
+slot-time bound of the table check, the storage rule and the soft clear's bounds changed it
+again, and a fourth reading by a reviewer who had no part in them added seven more (U1 to
+U7). V1 records the budget that the first review left to synthesis. The table keeps each
 failing case, its severity, the fix taken into the specification, and the test or run that
 covers it. Test names are those of ``dv/tests.list``.
 
@@ -51,8 +54,10 @@ covers it. Test names are those of ``dv/tests.list``.
      - The clear finishes issued bursts and holds a presented feed-forward transfer.
      - ``top_ring_clear`` (soft clears with W beats and responses owed, with a stalled
        feed-forward transfer, during a flush and with a response error set),
-       ``result_dma``, the bound AXI master checker, and the chain proofs of
-       :doc:`formal` (only the kept transfer left after the flush)
+       ``result_dma``, the bound AXI master checker, the chain proofs of
+       :doc:`formal` (only the kept transfer left after the flush), and ``make gate``
+       (every control output known once reset is released, from unknown flops, on the
+       netlist)
    * - R5
      - The ring-full test uses the tail, so bursts in flight overwrite unread records, and
        an error response followed by OKAY exposes unwritten records.
@@ -170,7 +175,9 @@ covers it. Test names are those of ``dv/tests.list``.
      - Medium
      - The specification requires ``rst_n`` to be asserted with the reset of the bus and
        of the feed-forward consumer, and names the soft clear for a reset in traffic.
-     - ``top_ring_reset``, whose bus model is reset with the block
+     - ``top_ring_reset``, whose bus model is reset with the block, and ``make gate``
+       (``awvalid``, ``wvalid`` and ``bready`` known once reset is released, on the
+       netlist)
    * - T4
      - The idle cycles at an experiment boundary, which use case 2 refers to, were not
        documented.
@@ -200,3 +207,75 @@ covers it. Test names are those of ``dv/tests.list``.
      - ``top_ring_wrap`` runs a ring of four records with a host that advances ``RING_HEAD``
        by the records it has read.
        Specification only for the whole-round host.
+   * - U1
+     - A coupling-0 table with rows of 10, 3, 1, 10 and 10 entries. The layer of one entry
+       opens while the layer of three two before it still has three write-backs queued
+       behind another layer, and its update would overwrite the accumulator that those
+       write-backs read.
+     - High
+     - The accumulator is released only once that layer's write-back has started, which
+       the hardware already required. The specification now says so (:doc:`microarchitecture`,
+       Hazards).
+     - ``top_slot_review_layers`` with the processor checker's assertion that an update and
+       a write-back never meet on one accumulator. Random codes with rows of 1 to 10
+       entries, run back to back so that processor 3 meets a first round, are not run.
+   * - U2
+     - Under the next-layer-first write-back order, tables whose consecutive rows share every
+       word reach about 326 cycles a slot, over the 320 of the flush interval.
+     - High
+     - The table check computes a slot-time bound from the rows and refuses a bank over
+       320 cycles (:doc:`interface`, Slot-time bound).
+     - ``top_slot_review_shared`` (refused, bound 326), ``top_slot_refused``,
+       ``top_slot_worst`` and ``top_slot_accepted`` (320 cycles measured against a bound
+       of 320)
+   * - U3
+     - The third read stage brings the registers that hold messages, posteriors, channel
+       terms or priors to 131,724 bits, over 131,072 if pipeline registers count.
+     - High
+     - None in the design. The storage limit counts the store's arrays, the edge buffers,
+       the check-node accumulators and the tables, and a pipeline register that only
+       carries a value between stages counts in the cell area, as the architecture's
+       storage section states. The storage table of :doc:`decoder` lists the pipeline
+       registers apart.
+     - ``make synth`` storage summary and the storage table of :doc:`decoder`
+   * - U4
+     - The Pipeline text said the issue barrier waits only for r1 and r2, while the Hazards
+       table has it wait for the message write of every layer at position 11. With the
+       first reading a shift could set a row FRESH before the old message lands.
+     - Medium
+     - Wording. The hardware waits for the message write, and the Pipeline text now says
+       so.
+     - ``top_back_to_back``, ``top_flush_stop`` and the processor checker. No test aims a
+       shift at the cycle after such a write.
+   * - U5
+     - The reduced build's proofs assume ``issued`` within 33 cycles of a start, while the
+       derived table allows 85. A cycle model of the documented rules gives at most 32
+       cycles with the capture interlock held, so one cycle of margin, and no case over 33
+       was shown.
+     - Medium
+     - None in the design. The processor checker asserts the 33 cycles in every
+       reduced-build test, so such a phase would fail its test rather than pass unproven.
+     - ``top_reduced_backlog`` (rounds back to back with feed-forward backpressure, within
+       33 cycles). The shared-column table of the case is not run on the reduced build.
+   * - U6
+     - The clear bound kept the X drain at 15 cycles when the last write-back grew by one,
+       so the shipped total was one cycle short.
+     - Low
+     - 513 cycles shipped and 498 to ``issued`` (:doc:`microarchitecture`, Soft clear).
+     - The chain property checker's clear bound in ``top_ring_clear`` and
+       ``top_clear_swap``
+   * - U7
+     - Stale text: the README's notes on the write-back field and the storage, the stall
+       list's refusal of a pending word, and the stall rule behind a longer layer.
+     - Low
+     - Corrected in the README and :doc:`microarchitecture` (Schedule as built).
+     - Reading of the documents
+   * - V1
+     - The plan's budgets assumed a read-to-write latency of three cycles that no synthesis
+       run had confirmed.
+     - Medium
+     - The check-node update has a stage of its own, so the latency is four cycles, and the
+       slot-time bound and the clear bounds use four.
+     - ``make synth`` (no negative setup slack at the slow corner), ``make pnr`` of the
+       full-size ``cq_window_proc`` and of the reduced build (both corners), the
+       equivalence runs of both routed netlists, and ``make gate``

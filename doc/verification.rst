@@ -238,6 +238,14 @@ of the cycles.
      - the swap refused with ``ERR_STATUS.table refused``, neither ``STATUS.swap pending``
        nor ``STATUS.table check busy`` set after the outcome, the model refusing as well, and
        bit-exact outputs of the later experiments on the active table
+   * - ``top_slot_review_layers``, ``top_slot_review_shared``
+     - the two tables of the design review (``--review-layers``: coupling 0 only, a layer of
+       one entry two after a layer of three; ``--review-shared``: consecutive rows that share
+       every word), requested right after reset, then random experiments at the nominal
+       rate and with a backlog
+     - the outcome of the check as the model's slot-time bound gives it (the first accepted
+       at a bound of 257 cycles, the second refused at 326), the largest slot time within
+       the bound and 320 cycles, and bit-exact outputs with every checker on
    * - ``top_back_to_back``
      - back-to-back experiments at the nominal rate with jitter and after idle gaps
      - bit-exact outputs, latency of a final round with idle input
@@ -374,6 +382,11 @@ of the cycles.
      - ``top_reduced_smoke`` in the port-level mode, with no checker and no reference into
        the block
      - bit-exact feed-forward transfers and ring records, registers and counters
+   * - ``top_reduced_backlog``
+     - 300 rounds on the reduced build queued back to back, with feed-forward backpressure
+       up to 50 %
+     - bit-exact outputs, and every phase within the reduced processor latencies that the
+       chain proofs assume
    * - ``top_reduced_zero``, ``top_reduced_first_round``, ``top_reduced_shared_columns``,
        ``top_reduced_swap``, ``top_reduced_reset``, ``top_reduced_ring_clear``,
        ``top_reduced_clear_swap``
@@ -491,6 +504,22 @@ lines that were not reached.
      - a write of ``CTRL.soft_clear`` while a burst's W beats are in progress
      - ``top_ring_clear``
 
+Sign-off of the netlists
+------------------------
+
+``make pnr`` ends with two steps that run outside CI. ``make equiv`` proves the routed
+netlist of each laid-out design (the reduced build and ``cq_window_proc``) equal to its RTL
+in the equivalence checker, guided by the stages of its own synthesis run. Only a proof that
+finishes passes, and a run that stops undecided or on its time budget fails. ``make gate``
+runs ``top_reduced_smoke_ports`` in the port-level mode on the synthesized netlist of the
+reduced build, with the kit's cell models and every flop starting unknown. The checker
+``dv/gate/cq_gate_reset_checker.sv`` asserts that ``s_axis_tready``, ``apb_pready``,
+``apb_pslverr``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``ff_valid`` and
+``irq`` are known from the second clock edge after ``rst_n`` rises, when the reset
+synchronizer has released the core. The step passes only when the test passes and the
+checker has reported the outputs known. A flop without its reset, planted in a copy of the
+netlist, made the checker fail the test.
+
 Mutants
 -------
 
@@ -515,10 +544,9 @@ The dropped count takes a record that leaves the frame unit in the cycle that an
 ``ERR_STATUS`` write clears the response error as dropped. The end record's answer in
 ``top_ring_flush_latency`` is timed with answers delayed by at most 24 cycles, and
 ``top_ring_flush_latency_slow_bus`` shows the miss with slower answers. The top-level tests
-have not produced a burst issued in the cycle after a failing answer. A swap request that
-meets a first round at the head is tested only with the round held by ``CTRL.enable``, not
-with one held by feed-forward backpressure or by a slot still running, because the model
-cannot tell when such a round enters. The reduced build has no comparison with the NumPy
+have not produced a burst issued in the cycle after a failing answer. The tests of a swap
+request that meets a held first round need the model's round queue held until the request,
+because the model cannot tell when such a round enters. The reduced build has no comparison with the NumPy
 model, which knows only the shipped sizes. When a bound assertion fails, the testbench still
 prints its own verdict, and only the simulator's exit status marks the failure, which the
 test runner reads. The chain proofs of :doc:`formal` cut the processors and the store, and
