@@ -10,11 +10,19 @@ assertions on the build that it tests. For the proofs the same file is read with
 each property in the form that the proof front end accepts (an immediate assertion of one
 expression) over the same tracking registers.
 
+A second set of proofs keeps the window processors, the store's block states and
+scoreboard, and the commit unit, and proves that the processors' reads stay with valid
+rounds of one experiment, that every write-back follows its own read and that no read
+passes a pending write-back. Its properties live
+in the bound checker ``cq_boundary_props_checker`` and follow the same pattern (see
+`Processor and store proofs`_).
+
 Running the proofs
 ------------------
 
 ``make formal`` runs ``dv/formal/run_formal.sh``. It starts the five tasks of
-``dv/formal/chain.sby`` side by side, each in ``build/formal/<task>/`` and each with a limit
+``dv/formal/chain.sby`` and the three of ``dv/formal/proc.sby`` side by side, each in
+``build/formal/<task>/`` and each with a limit
 of 540 s (``FORMAL_TIMEOUT``), prints each task's result as it ends, and writes one line per
 assertion to ``build/formal/summary.txt`` with its task, engine, result, depth and the
 task's run time. The list of assertions comes from each task's own model, so a property
@@ -55,10 +63,30 @@ A counterexample is left in the task's ``engine_0`` folder.
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
      - 5 s
+   * - ``reads``
+     - ``a_read_isolated``, ``a_row_isolated`` and the invariants ``h_*`` of
+       ``cq_formal_proc``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 3
+     - 45 s
+   * - ``scoreboard``
+     - ``a_read_not_pending``, ``a_pending_agrees``, ``a_write_after_read`` and the
+       invariants ``w_*``
+     - smtbmc with bitwuzla
+     - unbounded, k-induction with k = 2
+     - 125 s
+   * - ``writes``
+     - ``a_write_isolated``, ``a_row_write_isolated``
+     - abc bmc3
+     - bounded, 20 cycles from reset
+     - 40 s
 
-The run times are those of one ``make formal`` on this machine with the five tasks in
-parallel and no other load (about 65 s in all). With other jobs sharing the machine
-``safety`` took up to 250 s. Every proof closes by k-induction, so none is bounded.
+The chain tasks' times were taken on this machine with the five of them in parallel and no
+other load (about 65 s in all), and with other jobs sharing the machine ``safety`` took up
+to 250 s. The processor tasks' times are from one ``make formal`` with all eight tasks in
+parallel, which took about 2 minutes. Every chain proof and the ``reads`` and ``scoreboard``
+tasks close by k-induction. The ``writes`` task is bounded, and what its depth reaches is
+given under `What these tasks leave open`_.
 
 The proof model
 ---------------
@@ -207,7 +235,7 @@ entered it.
        3,840 in the shipped one.
    * - ``a_clear_bound``
      - A soft clear reaches its flush at most ``CLEAR_FLUSH_LIMIT`` cycles after its
-       request, 89 in the reduced build and 496 in the shipped one.
+       request, 94 in the reduced build and 513 in the shipped one.
    * - ``a_clear_empties``
      - In the cycle after the flush no window position is occupied, the commit unit's
        queue is empty and its engine idle, and the frame unit is idle with empty record
@@ -263,7 +291,7 @@ either lengthens the flush. A round that enters, a held ``ff_valid``, a held rec
 The clear bound rests on the processors' latencies. The phases that run on after the
 request are the only wait. Under the assumed limits they end at most 52 cycles after the
 request (``issued`` 33 cycles after a start in the request cycle, ``drained`` 17 cycles
-later, and two cycles to the flush), well inside the 89 that the proof asserts.
+later, and two cycles to the flush), well inside the 94 that the proof asserts.
 
 Invariants
 ~~~~~~~~~~
@@ -351,17 +379,258 @@ assumes what it proves.
        ``CLEAR_FLUSH_LIMIT``. In the flush cycle the count is within the limit, and after
        it the flush is noted.
 
+Processor and store proofs
+--------------------------
+
+The harness ``dv/formal/cq_formal_proc.sv`` instantiates ``cq_top`` of the reduced build and
+binds ``cq_boundary_props_checker`` into it with ``rtl/checkers/cq_binds_boundary.sv``. The
+proofs keep the control of the units that decide where a processor reads and writes, and
+cut only the units that hold or compute values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Unit cut
+     - Why it can be cut
+   * - ``cq_store_bank``, ``cq_store_syndrome``
+     - They hold the posterior, channel, check-message and syndrome values. Their outputs
+       become free inputs, so every value that a real bank could return is admitted.
+   * - ``cq_proc_check``
+     - The check node's minima, signs and parity are values. The write-back takes its
+       addresses from the edge buffer's sideband and its own counters, not from the
+       messages.
+   * - ``cq_prior``
+     - The prior is a value.
+   * - ``cq_ingest``, ``cq_regs``, ``cq_cfg_tables``, ``cq_obs_frame``, ``cq_result_dma``
+     - As in the chain proofs, their outputs are free and constrained below. The frame unit's
+       ready and idle outputs only hold back the commit unit and the sequencer.
+
+The units kept are the sequencer with its phase control, both window processors with their
+walk, issue, read stages, edge buffers and write-back, the store's block states and
+scoreboard, and the commit unit with its walk. The value half of each edge buffer and the
+arithmetic of the read stages drive only cut units, so the proof front end removes them.
+
+The harness makes the chain proofs' assumptions on the reset, the round queue and the
+ingest rules, and assumes that ``CTRL.soft_clear`` is never written. Two more differ:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Assumption
+     - Reason
+   * - The active bank changes only in the cycle after ``seq_cfg_swap``. Every row holds at
+       most ``LAYER_MAX`` entries, each of its first ``count`` entries has a coupling of at
+       most 2 and a column block below ``COL_BLOCKS``, and no two of them share a coupling
+       and a column block.
+     - These follow from the rules of the table check (:doc:`interface`, Table swap), whose
+       column block limit from ``CODE_DIM`` is tighter. The processors never read an entry
+       past ``count``.
+   * - The processors are not constrained.
+     - They are in the model.
+
+No latency bound is assumed, because no task of this set proves a bound in cycles.
+
+Properties
+~~~~~~~~~~
+
+The checker names each physical slot by the round that the sequencer's window holds in it,
+and counts a generation per slot that changes with every round that enters it. It counts,
+for every column block of every bank, the reads accepted less the posterior write-backs,
+and, for every check row, the syndrome reads less the check-message writes, each with the
+generation of its slot at the read. A bank is marked captured from the commit unit's
+capture of the round that still holds the slot until the slot is refilled. A valid round
+that leaves its slot before one of its captures keeps that bank owed until the capture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Property
+     - Rule
+   * - ``a_read_isolated``
+     - Every accepted variable read joins the check round of its layer and a variable round
+       on the same side, both valid, of one experiment, the variable round at most two rounds
+       older. No read reaches a round of another experiment, an empty round, a marker or a
+       round that has left the window.
+   * - ``a_row_isolated``
+     - Every check-message and syndrome read names a slot that holds a valid round.
+   * - ``a_read_not_pending``
+     - No read is accepted for a block that has a read still owed its write-back, and no two
+       processors are accepted for one block in one cycle. No read passes a pending write.
+   * - ``a_pending_agrees``
+     - The store's pending bits equal the reads still owed a write-back, and no block owes
+       more than one.
+   * - ``a_write_after_read``
+     - Every posterior and channel write names a block whose read is still owed it.
+   * - ``a_write_isolated``
+     - A write lands in the round whose read it follows, which is not captured. It may land
+       in a refilled slot only while the round that left it still owes that bank its
+       capture.
+   * - ``a_row_write_isolated``
+     - Every check-message write names a row whose syndrome its layer read, in the same
+       round.
+   * - ``a_committed_untouched``
+     - No read, check-row read or check-message write reaches a captured round, and no read
+       reaches a bank still owed to the round that left the slot.
+   * - ``a_capture_complete``
+     - A capture finds every read of its bank written back.
+   * - ``a_fold_isolated``
+     - Every fold lands in a round of the committing round's experiment, one or two rounds
+       younger, before that round is captured.
+
+The same properties run as concurrent assertions in every top-level test, on the shipped
+build as well, where a phase B write-back can land after the shift that refills its slot
+while the bank waits for its X capture.
+
+Invariants
+~~~~~~~~~~
+
+The ``reads`` task proves these invariants of ``cq_formal_proc`` together with its two
+properties. The ``scoreboard`` task assumes them, which is sound because the ``reads`` task
+runs the same model with the same assumptions and assumes nothing that the
+``scoreboard`` task proves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Invariant
+     - Statement
+   * - ``h_window_formed``
+     - Occupied positions carry the slots that the shift count gives, a marker is never
+       valid, first or final, a table swap meets no valid round, and a later round of an
+       experiment sits right behind its predecessor with the sequence number one higher.
+   * - ``h_stream_agrees``
+     - The stream state of the harness follows the newest entry, and an open experiment has
+       a valid newest round and no flush.
+   * - ``h_match_agrees``
+     - The marker comparison made a cycle early is current, and no soft clear runs.
+   * - ``h_phase_agrees``
+     - Each processor's open phase matches the sequencer's issue flag, its walk, issue and
+       read stages hold work only inside an open phase of the sequencer's current phase,
+       its layer queue pointers agree with the count, and the checker's note of the last
+       accepted read matches the first read stage.
+   * - ``h_found_live``, ``h_queue_live``
+     - Every layer that the walk holds or queues is on the phase's side, sits at the window
+       position of its slot, and has only live entries whose variable round is valid, of
+       the check round's experiment and at most two rounds older.
+   * - ``h_choice_live``, ``h_tags_live``
+     - The same for both prepared choices of the issue stage and for the edges in the two
+       read stages.
+
+For the ``scoreboard`` task the harness notes, for every read that a processor's issue
+stage has accepted, the edge-buffer slot that it takes, its accumulator, its rank, its
+block and a parity that tells the layer open on that accumulator from the one being
+written back. The task proves these invariants together with its three properties:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Invariant
+     - Statement
+   * - ``w_blocks_held``
+     - Every block's read count equals the number of held edge-buffer slots, over both
+       processors, whose edge names it, and every held edge names a block inside the window.
+   * - ``w_stages_held``
+     - The three read stages hold distinct held slots of the layer open on their
+       accumulator, with the noted rank and block. An edge flagged last is the youngest of
+       a fully issued layer, and such a layer has its last edge in a read stage until it is
+       handed to write-back. Every held slot past the second stage holds its block in the
+       edge buffer's sideband.
+   * - ``w_layers_held``
+     - Each accumulator's pending count is its written-back layer plus its open layer. The
+       open layer's held edges number its accepted reads, with distinct ranks below its
+       size, and those past the second stage sit in the slot map at their rank. The
+       written-back layer's held edges are exactly its ranks from the current write-back
+       index on, all in the buffer and in the slot map, the current one in the write-back
+       register with its block. While both layers exist the older is being written back,
+       its last lookups precede the newer layer's first slot-map write, and no edge of the
+       newer layer has passed the second stage.
+   * - ``w_choice_held``
+     - The issue stage continues the open layer of its accumulator: its issued entries
+       are live entries of the queue head whose ranks the held edges carry, the walk's
+       registered write-back order of the found layer is strict and total, the queued
+       layers rank their live entries as a permutation of their size, and the prepared
+       choice is a live entry not yet issued, with its rank, size, first and last flags.
+
+What these tasks leave open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules on where a write lands (``a_write_isolated``, ``a_row_write_isolated``) and the
+capture and fold rules would need invariants that tie the slot generations, the check-row
+counts and the commit queue to the processors' layers and the sequencer's phases. These
+are not written, so k-induction does not close for them, and a bounded run from reset is
+all that ends within the time limit:
+
+* The ``writes`` task checks every trace of 20 cycles from reset. A cover run of the same
+  model, which is not part of ``make formal``, put the first accepted read in cycle 9 and
+  the first write-back in cycle 13. The depth therefore covers the first layers of the
+  first round after reset, whose edges all join that round with itself. It reaches no
+  second round, no overlap of two phases and no refilled slot.
+* ``a_committed_untouched``, ``a_capture_complete`` and ``a_fold_isolated`` are not in any
+  task. A capture needs the first round at the oldest position, three shifts after it
+  enters. A cover run found no capture in 22 cycles, and deeper runs did not end within the
+  time limit, so a bounded task would pass without reaching a capture or a fold.
+  They run in every top-level test. That a fold stays in its own experiment is also
+  proven, with the processors cut, by the chain proofs' ``a_fold_isolated``.
+
+Every property of this section was seen to fail once with a fault planted in a copy of the
+RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Fault planted in a copy
+     - Run
+     - Failed assertion
+   * - The walk ignores first rounds between the check and variable rounds
+     - ``reads`` task; ``top_reduced_back_to_back``
+     - ``h_found_live``; ``a_read_isolated``
+   * - The walk ignores the check round's valid flag
+     - ``reads`` task; ``top_reduced_smoke``
+     - ``h_found_live``; ``a_row_isolated``
+   * - The store's ready ignores the pending bit
+     - ``scoreboard`` task
+     - ``a_read_not_pending``
+   * - The scoreboard never sets a pending bit
+     - ``scoreboard`` task
+     - ``a_pending_agrees``
+   * - Write-back names the check bank for the posterior
+     - ``scoreboard`` task; ``top_reduced_smoke``
+     - ``a_write_after_read``; ``a_write_after_read``, ``a_pending_agrees``
+   * - Write-back names the variable bank for the check message
+     - ``top_reduced_smoke``
+     - ``a_row_write_isolated``
+   * - The Z capture does not wait for its drain pulse
+     - ``top_reduced_smoke``
+     - ``a_committed_untouched``, ``a_write_isolated``
+   * - The Z drain pulse follows the first processor instead of the last
+     - ``top_smoke``
+     - ``a_capture_complete``
+   * - The fold lands in the committing round's own slot
+     - ``top_reduced_smoke``
+     - ``a_fold_isolated``
+
 What is not proven
 ------------------
 
-* The processors are cut, so their own use of the window flags (the live-edge rule in the
-  walk, and their reads and writes of the store) is not proven. ``a_window_flags`` and
-  ``a_window_isolated`` prove what the processors are given. Their use of it is checked in
-  simulation by ``a_edge_isolated`` on every issued read, by the window processor checker
-  (no write without a read, one write-back per read of a layer) and by the store checker
-  (a write-back only to a pending word).
-* The store is cut, so the proofs show that the right bank is named at the right time, not
-  that the bank still holds the committing round's signs.
+* The chain proofs cut the processors. Their reads are proven to stay with live rounds of
+  one experiment by the ``reads`` task, and the write-after-read and scoreboard rules by
+  the ``scoreboard`` task. The rounds and check rows that writes land in are checked to a
+  bounded depth only, and the capture and fold rules of ``cq_boundary_props_checker`` in
+  simulation only (`What these tasks leave open`_).
+  In simulation they are also checked by ``a_edge_isolated``, the window processor checker
+  (no write without a read, one write-back per read of a layer) and the store checker (a
+  write-back only to a pending word).
+* The chain proofs cut the store, so they show that the right bank is named at the right
+  time, not that the bank still holds the committing round's signs. The processor proofs
+  keep its states and scoreboard but cut its arrays, so neither set proves a value.
+* The processor proofs assume no soft clear. The clear is followed by their checker in
+  simulation.
 * Resets after the first cycle are not in the proof model, and a table swap is seen only as
   the sequencer sees it (the pending flag and the active bank). The gap in experiment
   numbers after a clear (at most 31) is a reading of the ingest, not a proof.
