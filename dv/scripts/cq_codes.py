@@ -59,18 +59,23 @@ outside 1 to 16. Codes with an even seed keep the reference order. Codes
 with an odd seed shuffle the issue order of every row, which the table check
 also accepts.
 
-With --worst the script writes only slot_worst.apb, the table that reaches the
-worst-case slot time of the microarchitecture specification (Window processor,
-Worst-case slot time). It is a timing table, not a code: H_X H_Z^T is not zero
-and it has no observables. Side X, which the even processors walk in phase A,
-has rows of 10, 10, 10, 10 and 8 entries. Row 0 holds coupling 0 on column
-blocks 1 to 9 and coupling 1 on block 9. Rows 1 to 4 hold coupling 0 on blocks
-0 up to their size minus 3, and couplings 1 and 2 on block 9. Side Z, which the
-even processors walk in phase B, has the second pattern in every row. Block 9
-is the word that each layer writes back last but one, or last, and that the
-next layer of the walk reads.
+With --worst, --slot-accepted or --slot-refused the script writes only one
+timing table for the slot-time bound of the table check (microarchitecture
+specification, Window processor, Worst-case slot time). These are not codes:
+H_X H_Z^T is not zero and they have no observables. Each holds the same rows of
+10, 10, 10, 10 and 8 entries on both sides, in the issue order given, so that
+both phases reach their longest time on the same slot. The rows were found by
+searches with a cycle model of the processor schedule, which is not part of
+the project.
 
-Usage: cq_codes.py [--output DIR] [--reduced | --random | --worst]
+    slot_worst     the slowest table found before the check bounded the slot
+                   time, 336 cycles by the bound, which the check refuses
+    slot_accepted  the slowest table found that the check accepts, with a
+                   bound of exactly 320 cycles
+    slot_refused   slot_accepted with entries 2 and 8 of row 0 exchanged,
+                   which puts the bound at 321 cycles
+
+Usage: cq_codes.py [--output DIR] [--reduced | --random | --worst | --slot-accepted | --slot-refused]
 """
 
 import argparse
@@ -423,24 +428,60 @@ def random_codes(output):
     print("all random codes pass")
 
 
-# Row sizes of the worst-case slot table, 48 circulants a side
-WORST_ROW_SIZES = [10, 10, 10, 10, 8]
-WORST_BLOCK = 9
+# Rows of the slot-time tables as (coupling, column block), in issue order
+WORST_ROWS = [
+    [(1, 13), (0, 11), (1, 5), (2, 13), (1, 2), (0, 1), (2, 9), (1, 12), (2, 7), (0, 0)],
+    [(1, 13), (0, 13), (1, 3), (2, 6), (0, 14), (2, 7), (0, 5), (0, 0), (2, 13), (0, 3)],
+    [(1, 7), (1, 11), (0, 6), (1, 12), (2, 2), (2, 7), (1, 4), (0, 9), (1, 1), (2, 3)],
+    [(1, 7), (1, 5), (1, 6), (1, 12), (2, 0), (1, 4), (1, 9), (2, 7), (1, 14), (1, 10)],
+    [(0, 14), (1, 14), (0, 10), (1, 11), (0, 3), (1, 6), (0, 5), (0, 2)],
+]
+
+ACCEPTED_ROWS = [
+    [(2, 13), (2, 0), (1, 0), (0, 9), (2, 10), (2, 8), (2, 11), (0, 11), (1, 13), (0, 2)],
+    [(1, 11), (0, 12), (1, 9), (2, 1), (2, 11), (1, 10), (0, 11), (1, 5), (0, 0), (0, 2)],
+    [(1, 14), (0, 7), (1, 3), (0, 3), (2, 14), (0, 10), (1, 1), (1, 6), (2, 2), (1, 12)],
+    [(1, 14), (0, 13), (2, 14), (2, 6), (2, 8), (2, 0), (1, 13), (2, 5), (2, 13), (0, 7)],
+    [(0, 12), (0, 9), (2, 5), (0, 8), (0, 7), (1, 8), (2, 10), (1, 14)],
+]
 
 
-def worst_row(size, first_row_x):
-    """One row of the worst-case slot table as (coupling, column block, shift) entries."""
-    if first_row_x:
-        entries = [(0, block, 0) for block in range(WORST_BLOCK - size + 2, WORST_BLOCK + 1)]
-        return entries + [(1, WORST_BLOCK, 0)]
-    entries = [(0, block, 0) for block in range(size - 2)]
-    return entries + [(1, WORST_BLOCK, 0), (2, WORST_BLOCK, 0)]
+# Tables of the design review (U1 and U2), as rows of side X and rows of side Z
+def blocks(coupling, first, last):
+    return [(coupling, block) for block in range(first, last + 1)]
 
 
-def worst_table(output):
-    """Write slot_worst.apb, the accepted table with the largest slot time."""
-    rows_x = [worst_row(size, row == 0) for row, size in enumerate(WORST_ROW_SIZES)]
-    rows_z = [worst_row(size, False) for size in WORST_ROW_SIZES]
+REVIEW_LAYERS_ROWS = [blocks(0, 0, 9), blocks(0, 0, 2), blocks(0, 0, 0), blocks(0, 0, 9), blocks(0, 0, 9)]
+REVIEW_SHARED_X = [blocks(0, 0, 9), blocks(1, 0, 9), blocks(2, 0, 9), blocks(0, 0, 9), blocks(1, 0, 7)]
+REVIEW_SHARED_Z = [blocks(2, 0, 9), blocks(0, 0, 9), blocks(2, 0, 9), blocks(0, 0, 9),
+                   [(0, 0), (1, 0), (2, 0), (0, 1), (1, 1), (2, 1), (0, 2), (1, 2)]]
+
+
+def refused_rows():
+    """The accepted rows with entries 2 and 8 of row 0 exchanged."""
+    rows = [list(entries) for entries in ACCEPTED_ROWS]
+    rows[0][2], rows[0][8] = rows[0][8], rows[0][2]
+    return rows
+
+
+SLOT_TABLES = {
+    "slot_worst": ("worst", lambda: WORST_ROWS, "slowest table found before the slot-time bound, refused"),
+    "slot_accepted": ("slot-accepted", lambda: ACCEPTED_ROWS, "slowest table found that the check accepts"),
+    "slot_refused": ("slot-refused", refused_rows, "accepted table with two entries exchanged, bound 321"),
+    "slot_review_layers": ("review-layers", lambda: (REVIEW_LAYERS_ROWS, REVIEW_LAYERS_ROWS),
+                           "coupling 0 only, a layer of one entry two after a layer of three"),
+    "slot_review_shared": ("review-shared", lambda: (REVIEW_SHARED_X, REVIEW_SHARED_Z),
+                           "every word shared between rows, X and Z apart"),
+}
+
+
+def slot_table(name, output):
+    """Write one slot-time table of SLOT_TABLES."""
+    option, rows_of, description = SLOT_TABLES[name]
+    table_rows = rows_of()
+    rows_x_of, rows_z_of = table_rows if isinstance(table_rows, tuple) else (table_rows, table_rows)
+    rows_x = [[(coupling, block, 0) for coupling, block in entries] for entries in rows_x_of]
+    rows_z = [[(coupling, block, 0) for coupling, block in entries] for entries in rows_z_of]
 
     # Give every entry a shift of its own, so that the syndromes mix
     for rows in (rows_x, rows_z):
@@ -449,13 +490,15 @@ def worst_table(output):
                 entries[index] = (coupling, block, (3 * row + 5 * index + coupling) % CIRC)
     data_blocks = common.DATA_BLOCKS
     meas_blocks = common.MEAS_BLOCKS
-    totals = [check_limits("slot_worst", rows, data_blocks, meas_blocks) for rows in (rows_x, rows_z)]
-    if totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
-        sys.exit("slot_worst: {} circulants a side, not {}".format(totals, common.SIDE_CIRC_MAX))
+    totals = [check_limits(name, rows, data_blocks, meas_blocks, False) for rows in (rows_x, rows_z)]
+    # The review tables need not fill both sides
+    if not name.startswith("slot_review") and totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
+        sys.exit("{}: {} circulants a side, not {}".format(name, totals, common.SIDE_CIRC_MAX))
     prior = common.quantized_prior(DESIGN_RATE)
     code = {
-        "name": "slot_worst",
-        "title": "worst-case slot time table, rows {} on both sides, not a code".format(WORST_ROW_SIZES),
+        "name": name,
+        "title": "{}, rows of {} and {} entries, not a code".format(
+            description, [len(entries) for entries in rows_x], [len(entries) for entries in rows_z]),
         "block_rows": common.BLOCK_ROWS,
         "data_blocks": data_blocks,
         "meas_blocks": meas_blocks,
@@ -470,8 +513,8 @@ def worst_table(output):
         "obs_x": [],
         "obs_z": [],
     }
-    print("table slot_worst: circulants per side {}".format(totals))
-    write_table(code, output, "python3 dv/scripts/cq_codes.py --worst")
+    print("table {}: circulants per side {}".format(name, totals))
+    write_table(code, output, "python3 dv/scripts/cq_codes.py --{}".format(option))
 
 
 def write_files(code, output):
@@ -629,7 +672,11 @@ def main():
     parser.add_argument("--output", default=str(common.CASES))
     parser.add_argument("--reduced", action="store_true", help="write only the reduced build's code")
     parser.add_argument("--random", action="store_true", help="write the random codes at the largest limits")
-    parser.add_argument("--worst", action="store_true", help="write the worst-case slot time table")
+    parser.add_argument("--worst", action="store_true", help="write the slowest table found before the bound")
+    parser.add_argument("--slot-accepted", action="store_true", help="write the slowest table the check accepts")
+    parser.add_argument("--slot-refused", action="store_true", help="write the table just over the bound")
+    parser.add_argument("--review-layers", action="store_true", help="write the design review's accumulator table")
+    parser.add_argument("--review-shared", action="store_true", help="write the design review's shared-row table")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
@@ -639,9 +686,10 @@ def main():
     if args.random:
         random_codes(output)
         return
-    if args.worst:
-        worst_table(output)
-        return
+    for name, (option, _, _) in SLOT_TABLES.items():
+        if getattr(args, option.replace("-", "_")):
+            slot_table(name, output)
+            return
 
     # Build, check and write every code
     codes = [

@@ -1,11 +1,16 @@
-// Worst-case slot time tests
+// Slot-time bound tests
 
 class cq_slot_tests extends cq_tests;
   localparam string WorstTable = "dv/tests/cases/slot_worst.apb";
+  localparam string AcceptedTable = "dv/tests/cases/slot_accepted.apb";
+  localparam string RefusedTable = "dv/tests/cases/slot_refused.apb";
+  localparam string ReviewLayersTable = "dv/tests/cases/slot_review_layers.apb";
+  localparam string ReviewSharedTable = "dv/tests/cases/slot_review_shared.apb";
 
-  // Largest slot time of any table that the check accepts, 288 + 19 x 4 cycles for a first
-  // write-back four cycles after a layer's last read (Window processor, Worst-case slot time)
-  localparam int unsigned DerivedWorstSlot = 364;
+  // Slot-time bounds of the tables (Table swap, Slot-time bound)
+  localparam int unsigned WorstBound = 336;
+  localparam int unsigned AcceptedBound = 320;
+  localparam int unsigned RefusedBound = 321;
 
   function new(cq_env env);
     super.new(env);
@@ -13,43 +18,131 @@ class cq_slot_tests extends cq_tests;
 
   task run_case();
     case (cfg.test)
-      "slot_worst": slot_worst();
+      "slot_worst": slot_refusal(WorstTable, WorstBound);
+      "slot_refused": slot_refusal(RefusedTable, RefusedBound);
+      "slot_accepted": slot_accepted();
+      "slot_review_layers": slot_review(ReviewLayersTable);
+      "slot_review_shared": slot_review(ReviewSharedTable);
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
   endtask
 
-  // Run the table that reaches the derived figure and read the slot counter against it
-  task slot_worst();
+  // Run the slowest accepted table and read the slot counter against its bound
+  task slot_accepted();
     cq_code_table table_image;
     bit [31:0] value;
-    cfg.defaults(WorstTable, 60, 0);
+    cfg.defaults(AcceptedTable, 60, 0);
     gen.jitter = cfg.jitter;
     apply_reset(8);
     table_image = code(cfg.code_file);
     env.bring_up(table_image, 1);
 
-    // Compare the slot time with the derived figure here, because it is over the 320-cycle budget
-    // that the environment checks, and so are the latency figures that rest on that budget
-    env.enforce_slot = 0;
-    env.enforce_latency = 0;
-
-    // Nominal rate first, then a backlog so that a round waits at every barrier
+    // Nominal rate first, then a backlog so that a round waits at every barrier. Rounds of the
+    // backlog queue at the input, so their acceptance and latency are not checked.
     random_experiments(cfg.rounds / 2, 10, 30);
     stream_rounds();
     gen.asap = 1;
     env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
     random_experiments(cfg.rounds - cfg.rounds / 2, 10, 30);
     stream_rounds();
     env.drain();
     env.finish_checks();
 
     env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
-    $display("[tb] worst-case table: largest slot time %0d cycles, derived figure %0d cycles", value,
-             DerivedWorstSlot);
-    if (value > DerivedWorstSlot) begin
-      env.fail($sformatf("slot time %0d cycles exceeds the derived figure of %0d", value, DerivedWorstSlot));
-    end else if (value < DerivedWorstSlot) begin
-      $display("[tb] slot time %0d cycles below the derived figure, which is a bound", value);
+    $display("[tb] slowest accepted table: largest slot time %0d cycles, bound %0d cycles", value,
+             AcceptedBound);
+    if (value > AcceptedBound) begin
+      env.fail($sformatf("slot time %0d cycles exceeds the bound of %0d", value, AcceptedBound));
     end
+  endtask
+
+  // Load a table of the design review right after reset, take the outcome of the check from the
+  // model's bound, and run the table if it is accepted (the largest code if not) with the slot
+  // counter held to the bound and to 320 cycles
+  task slot_review(string path);
+    cq_code_table table_image;
+    bit accepted;
+    bit expect_ok;
+    bit [31:0] id;
+    int bound;
+    bit [31:0] value;
+    cfg.defaults(LargestCode, 40, 0);
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.read(REG_ID, id);
+    if (id !== CQ_ID_VALUE) env.fail($sformatf("ID reads %h", id));
+    env.setup_ring();
+
+    // Request the swap with the outcome that the specification's bound gives
+    table_image = code(path);
+    env.load_table(table_image);
+    bound = env.model.slot_bound(!env.model.active_bank);
+    expect_ok = (bound <= int'(FLUSH_INTERVAL));
+    $display("[tb] %0d: request a swap to %s, slot-time bound %0d cycles, expected %s", env.cycle,
+             path, bound, expect_ok ? "accepted" : "refused");
+    env.request_swap(expect_ok, accepted);
+    if (!accepted) begin
+      env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+      env.load_table(code(cfg.code_file));
+      env.request_swap(1, accepted);
+    end
+    env.set_ctrl(1, 1);
+
+    // Nominal rate, then a backlog so that a round waits at every barrier
+    random_experiments(cfg.rounds / 2, 6, 12);
+    stream_rounds();
+    gen.asap = 1;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    random_experiments(cfg.rounds - cfg.rounds / 2, 6, 12);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+    env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
+    $display("[tb] %s: largest slot time %0d cycles", path, value);
+    if (value > FLUSH_INTERVAL) begin
+      env.fail($sformatf("slot time %0d cycles exceeds %0d", value, FLUSH_INTERVAL));
+    end
+    if (expect_ok && (value > bound)) begin
+      env.fail($sformatf("slot time %0d cycles exceeds the bound of %0d", value, bound));
+    end
+  endtask
+
+  // Run the largest code, load a table over the bound, and check that the swap is refused and the
+  // active table stays in use through the experiments that follow
+  task slot_refusal(string path, int unsigned bound);
+    cq_code_table table_image;
+    bit accepted;
+    bit [31:0] status;
+    bit [31:0] errors;
+    cfg.defaults(LargestCode, 24, 0);
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+    random_experiments(cfg.rounds / 2, 6, 12);
+    stream_rounds();
+
+    // Request the swap, which the check must refuse
+    table_image = code(path);
+    $display("[tb] %0d: request a swap to %s, slot-time bound %0d cycles", env.cycle, path, bound);
+    env.load_table(table_image);
+    env.request_swap(0, accepted);
+    env.read(REG_STATUS, status);
+    env.read(REG_ERR_STATUS, errors);
+    $display("[tb] %0d: after the check STATUS %h, ERR_STATUS %h", env.cycle, status, errors);
+    if (status[0]) env.fail("STATUS.swap pending is set after a refused table");
+    if (status[3]) env.fail("STATUS.table check busy is still set after the outcome");
+    if (!errors[ERR_TABLE_REFUSED]) env.fail("ERR_STATUS.table refused is not set");
+    if (!env.model.errors_seen[ERR_TABLE_REFUSED] || env.model.swap_pending) begin
+      env.fail("the model does not refuse the table");
+    end
+    env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+
+    // Later experiments keep the active table, which the model checks bit for bit
+    random_experiments(cfg.rounds - cfg.rounds / 2, 6, 12);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
   endtask
 endclass
