@@ -30,6 +30,7 @@ FILES = {
     "cq_ingest.sv": ("ingest", "top_errors"),
     "cq_regs.sv": ("regs", "top_errors"),
     "cq_cfg_tables.sv": ("cfg_tables", "top_swap"),
+    "cq_cfg_slot_check.sv": ("cfg_tables", "top_slot_refused"),
     "cq_prior.sv": ("prior", "top_continuous"),
     "cq_chain_seq.sv": ("chain", "top_back_to_back"),
     "cq_seq_phase.sv": ("chain", "top_back_to_back"),
@@ -49,6 +50,7 @@ EXCLUDED = {"cq_pkg.sv", "cq_proc_pkg.sv", "cq_top.sv"}
 # Classification words
 CONTROL_FILES = {
     "cq_chain_seq.sv", "cq_seq_phase.sv", "cq_ingest.sv", "cq_regs.sv", "cq_cfg_tables.sv",
+    "cq_cfg_slot_check.sv",
     "cq_proc_walk.sv", "cq_proc_issue.sv", "cq_store_scoreboard.sv", "cq_fifo.sv",
     "cq_reset_sync.sv",
 }
