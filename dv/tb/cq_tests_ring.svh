@@ -739,8 +739,26 @@ class cq_ring_tests extends cq_tests;
       final_round = gen.out[gen.out.size()-1];
       stream_rounds();
       wait_cycles(FlushLimit + 3000);
-      foreach (env.shift_cycles[i]) begin
-        if (entry < 0 && env.shift_cycles[i] >= final_round.accept_cycle) entry = env.shift_cycles[i];
+
+      // Take the final round's entry as the shift that starts the run of flush shifts, each
+      // FLUSH_INTERVAL after the one before. Rounds still queued when the final round's last beat
+      // is accepted enter first, so the first shift after that beat is not always its entry. A
+      // queued round whose shift happens to come FLUSH_INTERVAL before the final round's entry
+      // is taken as the entry, which only lengthens the measured interval.
+      begin
+        int first_after = -1;
+        int index;
+        foreach (env.shift_cycles[i]) begin
+          if (first_after < 0 && env.shift_cycles[i] >= final_round.accept_cycle) first_after = i;
+        end
+        if (first_after >= 0) begin
+          index = env.shift_cycles.size() - 1;
+          while (index > first_after &&
+                 env.shift_cycles[index] - env.shift_cycles[index-1] == longint'(FLUSH_INTERVAL)) begin
+            index--;
+          end
+          entry = env.shift_cycles[index];
+        end
       end
       if (entry < 0) begin
         env.fail("no shift seen after the final round");
