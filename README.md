@@ -43,6 +43,16 @@ rounds of its arrival.
                  irq
 ```
 
+## Release
+
+This release decodes the largest configuration of the requirements at 480 MHz in ASAP7 with
+every feature below built. It meets the clock after synthesis at the slow corner, and the
+reduced build and one full-size window processor are laid out, routed and proven equal to
+their RTL. Its measured results and known issues follow the build instructions. The block
+has no known data corruption or hang. Use case 2 is met only with the bus response time that
+`doc/interface.rst` (Write bursts) states, and the accuracy limit of use case 3 is missed with
+the memory term off.
+
 ## Features
 
 - One syndrome round per microsecond per side, X and Z time-multiplexed on the
@@ -51,7 +61,9 @@ rounds of its arrival.
   configuration from circulant shifts of size 16.
 - Compressed check messages (two minima, an index and the signs) and a
   per-variable memory term on the posterior.
-- Active and shadow configuration banks that swap only at an experiment boundary.
+- Active and shadow configuration banks that swap only at an experiment boundary, with a
+  table check that refuses a bank whose slot-time bound exceeds the 320-cycle flush
+  interval.
 - Detection of sequence gaps, short and long rounds and early first rounds, with an
   error record and a clean chain after each.
 - Back-to-back experiments, and a flush every 320 cycles when the input is idle
@@ -72,7 +84,7 @@ rounds of its arrival.
 The test command, which CI runs, is:
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab coverage formal mutants test-long
 ```
 
 | Target | What it runs |
@@ -82,111 +94,127 @@ make lint test elab coverage formal mutants
 | `make test TESTS=a,b` | the named tests only |
 | `make elab` | the synthesis lint of the shipped and reduced builds, which refuses latches, combinational loops and undriven or multiply driven nets |
 | `make sim-verilator TEST=name` | one test built and run under Verilator |
-| `make synth` | synthesis at the ASAP7 slow corner, with the report in `build/synth/summary.rpt` |
-| `make pnr` | synthesis, then layout with the stock OpenROAD flow in `build/pnr/`, with both the slow and the fast corner |
-| `make synth SYNTH_BUILD=reduced` | the same for the reduced build, and likewise for `make pnr` |
+| `make synth` | synthesis of the shipped build at the ASAP7 slow corner, with the report in `build/synth/summary.rpt` (`SYNTH_BUILD=reduced` for the reduced build) |
+| `make pnr` | synthesis and layout of the reduced build and of one full-size window processor with the stock OpenROAD flow, at the slow and the fast corner, in `build/pnr/reduced/` and `build/pnr/proc/`, then `make equiv` and `make gate` (`PNR_DESIGN=reduced` or `proc` for one design) |
+| `make equiv` | each routed netlist of `make pnr` against its RTL in the equivalence checker |
+| `make gate` | `top_reduced_smoke_ports` on the synthesized netlist of the reduced build, with every flop starting unknown |
 | `make test-long` | the 20,000-round continuous test of `dv/tests_long.list` |
 | `make accuracy` | use case 3: fixed-point against floating-point NumPy models on 2,000 experiments |
 | `make coverage` | every test of `dv/tests.list` under Verilator with line, branch and cover-point coverage, checked against 90 % of lines and branches and the test plan's cover points, with the figures in `build/coverage/summary.txt` |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutants-ci` | the mutants of the units that have their own testbench (store, window processor and result DMA) |
-| `make formal` | the chain proofs on the reduced build, with one line per assertion in `build/formal/summary.txt` (see `doc/formal.rst`) |
+| `make formal` | the chain, soft clear, processor read and scoreboard proofs on the reduced build, with one line per assertion in `build/formal/summary.txt` (see `doc/formal.rst`) |
 | `make tool-versions` | the versions of the tools in use |
 
-The shipped build is far past 40,000 cells, so the layout is run on the reduced
-build (`make pnr SYNTH_BUILD=reduced`), from the same constraints and settings
-(`syn/cq_top.sdc` and `syn/config.mk`).
+The shipped build is far past 40,000 cells, so `make pnr` lays out the reduced build
+(`cq_top` of `rtl/cq_rtl_reduced.f`) and one window processor at full size
+(`cq_window_proc` of `rtl/cq_rtl.f`, which holds the worst paths), both from
+`syn/config.mk` and `syn/cq_top.sdc`. The processor alone is timed against the port budgets
+of the constraints, not against the store and its neighbours. The shipped build is
+synthesized and timed whole by `make synth`. `make pnr` runs outside CI.
 
 All output goes to `build/`. Tests run in parallel, each in its own folder under
 `build/test/`, and the run ends with a line such as `test: 12 passed, 0 failed`.
-To add a test, append a line to `dv/tests.list` with its name, file list, top
-module, seed and plusargs. The RTL file lists are `rtl/cq_rtl.f` (shipped
-build), `rtl/cq_rtl_reduced.f` (two processors, a span of two rounds and
-circulants of 4) and `rtl/cq_checkers.f` (bound checkers, simulation only).
-Lint waivers are in `rtl/lint/`, each with its reason.
+To add a test, append a line to `dv/tests.list` with its name, its file lists joined by
+commas (an RTL list, `rtl/cq_checkers.f` where the bound checkers are wanted, and a
+testbench list), its top module, seed and plusargs. The RTL file lists are
+`rtl/cq_rtl.f` (shipped build) and `rtl/cq_rtl_reduced.f` (two processors, a span of two
+rounds and circulants of 4), and `rtl/cq_checkers.f` holds the bound checkers, simulation
+only. `dv/tb/cq_tb.f` is the top-level testbench, and `dv/tb/cq_tb_ports.f` the same
+testbench in its port-level mode, which reads nothing inside the block and so also runs on a
+netlist. Lint waivers are in `rtl/lint/`, each with its reason.
 
 `.ci/run` installs what is missing, sets up Python with galois, NumPy and SciPy
 in `build/venv`, and runs the test command on a fresh clone. Testbench waivers for the
 Verilator builds of `make coverage` and `make sim-verilator` are in `dv/tb/cq_tb.vlt`.
 
-The tools, their versions and the step that each one runs are listed in
+The tools, their versions, their run times and the step that each one runs are listed in
 `tools/README.rst`.
 
 ## Measured results
 
-Each figure was measured on the shipped build unless a reduced build is named, by the
-make target in the last column. Targets are those of the requirements.
+Each figure was measured on the shipped build unless a reduced build or the processor is
+named, by the make target in the last column. Targets are those of the requirements.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Processor slot time, largest reference code | at most 320 cycles | 306 cycles worst (counter register) | `make test-long` (`top_continuous_long`) |
 | Processor slot time, largest code with shared columns read first | at most 320 cycles | 306 cycles | `make test` (`top_shared_columns`) |
-| Processor slot time, 20 random legal codes at the largest limits, half of them with shuffled rows | at most 320 cycles | 306 to 316 cycles | `make test` (`top_random_01` to `top_random_20`) |
+| Processor slot time, 20 random legal codes at the largest limits, half of them with shuffled rows | at most 320 cycles | 306 to 319 cycles | `make test` (`top_random_01` to `top_random_20`) |
+| Processor slot time, slowest table found that the table check accepts | at most 320 cycles | 320 cycles, equal to its slot-time bound | `make test` (`top_slot_accepted`) |
+| Tables whose slot-time bound exceeds 320 cycles | refused | bounds of 321, 326 and 336 cycles refused, `ERR_STATUS.table refused` set and the active table kept | `make test` (`top_slot_refused`, `top_slot_review_shared`, `top_slot_worst`) |
 | Round acceptance, 20,000 rounds | within 480 cycles | 7 cycles worst, mean 3 | `make test-long` |
-| Observable latency after the last beat, 20,000 rounds | at most 12 x 480 + 320 = 6,080 cycles | 5,771 cycles worst, mean 5,464 | `make test-long` |
+| Observable latency after the last beat, 20,000 rounds | at most 12 x 480 + 320 = 6,080 cycles | 5,769 cycles worst, mean 5,462 | `make test-long` |
 | Records of 20,000 rounds through the ring | every record bit-exact, none lost | 80,861 records in 21,309 bursts (476 split at 4 KiB), all read back and matched, none dropped | `make test-long` |
-| Final round with idle input, entry to the end record's write response, answers within 24 cycles, half-rate `awready` and `wready` | at most 12 x 320 = 3,840 cycles | 3,770 cycles worst | `make test` (`top_ring_flush_latency`) |
-| Same, answers delayed up to 150 cycles | at most 3,840 cycles | 3,863 to 3,886 cycles in three of five experiments (missed, listed as a known issue) | `make test TESTS=top_ring_flush_latency_slow_bus` |
-| Boundary cost, first round arriving during a flush slot, last beat to its shift | the rest of that slot, at most one slot time (4 + 304 cycles) | 223 cycles worst over 8 arrival points | `make test` (`top_boundary_costs`) |
-| Boundary cost, first round at the nominal rate after a final round | at most one slot time (4 + 304 cycles) | 49 cycles | `make test` (`top_boundary_costs`) |
+| Final round with idle input, entry to the end record's write response, answers within 24 cycles, half-rate `awready` and `wready` | at most 12 x 320 = 3,840 cycles | 3,782 cycles worst | `make test` (`top_ring_flush_latency`) |
+| Same, answers delayed up to 150 cycles | at most 3,840 cycles | 3,855 to 3,891 cycles in three of five experiments (missed, listed as a known issue) | `make test TESTS=top_ring_flush_latency_slow_bus` |
+| Boundary cost, first round arriving during a flush slot, last beat to its shift | the rest of that slot, at most one slot time (4 + 304 cycles) | 220 cycles worst over 8 arrival points | `make test` (`top_boundary_costs`) |
+| Boundary cost, first round at the nominal rate after a final round | at most one slot time (4 + 304 cycles) | 53 cycles | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round after the flush has stopped | 0 beyond the path of any round (4 cycles from the last beat to the shift) | 4 cycles, 0 extra | `make test` (`top_boundary_costs`) |
 | Boundary cost, back-to-back experiments with no idle input | 0 | entry gap 301 cycles at the boundary, 304 at most inside the experiments | `make test` (`top_boundary_costs`) |
 | Fixed-point against floating-point failure rate, 2,000 experiments of 16 rounds at p = 0.003 | at most 1.25 | 1.031 (3.35 % against 3.25 %) | `make accuracy` |
 | Same, memory term off (`largest_nomem`) | at most 1.25 | 1.43 (missed, listed as a known issue) | `python3 dv/scripts/cq_accuracy.py --code dv/tests/cases/largest_nomem.json` |
-| Message, posterior and prior storage | at most 131,072 bits | 130,636 bits (arrays 125,312 from the synthesis summary, pipeline registers and tables counted from the RTL) | `make synth` and the storage table in `doc/decoder.rst` |
-| Cell area | reported | 110,371 µm² (751,245 cells, no macros) | `make synth` |
+| Message, posterior and prior storage (the store's arrays, edge buffers, check-node accumulators and tables) | at most 131,072 bits | 128,548 bits; the processors' pipeline registers (3,176 bits) count as logic | `make synth` (arrays, 125,312 bits) and the storage table in `doc/decoder.rst` |
+| Cell area | reported | 112,180 µm² (761,997 cells, 169,672 of them registers) | `make synth` |
 | Macro area | reported | 0 (every array is flops) | `make synth` |
-| Setup slack at the slow corner, ideal clock, 2,083 ps | no negative slack | −21.7 ps before repair (missed, listed as a known issue); the synthesis estimate of the layout meets the clock with 8 ps to spare | `make synth` |
-| Reduced build layout: routed, router DRC, setup and hold slack at the slow and fast corners | all routed, no DRC, no negative slack | 0 DRC, 0 antenna violations, setup +460.3 ps, hold +8.4 ps (66,844 standard cells); the flow gives no count of unrouted nets, so "all routed" is not checked | `make pnr SYNTH_BUILD=reduced` |
-| Reduced build chain proofs: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry | proven | 36 assertions proven unbounded by k-induction (13 properties and 23 invariants) in about 60 s | `make formal` |
-| Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.9 % (2,076 of 2,079 coverage points) | `make coverage` |
-| Branch coverage, same files | at least 90 % | 99.2 % (973 of 981 branches) | `make coverage` |
+| Setup slack at the slow corner, ideal clock, 2,083 ps with 50 ps uncertainty | no negative slack | +59.3 ps (arrival 1,935 ps against 1,994 ps required); the synthesis estimate of the layout meets the clock with 3 ps to spare | `make synth` |
+| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`): routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | 0 of 67,878 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +397.9 ps (WC) and +652.8 ps (BC), hold +67.8 ps (WC) and +7.4 ps (BC); 50,750 cells after synthesis, 69,215 standard cells placed on 20,095 µm² | `make pnr` |
+| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`), same checks | every net routed, no DRC violation, no negative slack | 0 of 46,952 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +136.1 ps (WC) and +534.0 ps (BC), hold +59.1 ps (WC) and +3.4 ps (BC); 32,211 cells after synthesis, 45,462 standard cells placed on 12,100 µm², first attempt | `make pnr` |
+| Routed netlists against their RTL | proven equal | both proven (exit status 0), the reduced build in 47 s and the processor in 25 s | `make pnr` (`make equiv`) |
+| Synthesized reduced netlist in one top-level test, started from unknown flops | passes, every control output known after reset | `top_reduced_smoke_ports` passed (40 rounds, 42 records and 40 feed-forward transfers matched), and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
+| Chain proofs on the reduced build: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 94 cycles of its request with the window and queues empty after it | proven | 44 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush`, `clear` and `ingest`) | `make formal` |
+| Processor proofs on the reduced build: reads only of live rounds of one experiment, no read past a pending write, writes after their reads | proven | 17 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`); 2 write-landing assertions bounded at 20 cycles (task `writes`) | `make formal` |
+| Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,427 of 2,433 coverage points) | `make coverage` |
+| Branch coverage, same files | at least 90 % | 99.0 % (1,125 of 1,136 branches) | `make coverage` |
 | Test plan cover points | every one hit | 20 of 20 hit | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` (30 rows) | every one killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M21, M30), 2 waived (M26, M27) | `make mutants` |
-| CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 15 minutes | `.ci/run` |
+| Mutants of `dv/mutants/mutants.tsv` (30 rows) | every one killed or proved equivalent, at most two waived | 26 killed, 2 proved equivalent (M21, M30), 2 waived (M26, M27); M03, M19 and M40 left the table when their lines went, and M42 to M44 were drawn in their place | `make mutants` |
+| CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 26.5 minutes (1,587 s) with an empty HOME, of which `make coverage` took 700 s and `make test-long` about 4 minutes | `.ci/run` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
 50 %, arrival jitter around the nominal round period and, in `make test-long`, `awready`,
 `wready` and the host's reads at half rate with write responses delayed up to 300 cycles.
 
 The ten worst setup endpoints of the shipped build at the slow corner with an ideal clock,
-from `build/synth/timing.rpt` of `make synth`:
+from `build/synth/timing.rpt` of `make synth`. The worst path, the ring address adder of the
+result DMA, arrives at 1,935 ps, 59.3 ps before its required time of 1,994 ps (the 2,083 ps
+period less the 50 ps uncertainty and the flop's setup time).
 
 | Endpoint | Slack |
 | --- | --- |
-| `g_proc[3].u_window_proc.u_check.acc_q[40]` | −21.7 ps |
-| `g_proc[3].u_window_proc.u_check.acc_q[408]` | −21.6 ps |
-| `g_proc[2].u_window_proc.u_check.acc_q[17]` | −16.5 ps |
-| `g_proc[2].u_window_proc.u_check.acc_q[385]` | −16.5 ps |
-| `g_proc[2].u_window_proc.u_check.acc_q[16]` | −14.8 ps |
-| `g_proc[2].u_window_proc.u_check.acc_q[384]` | −14.8 ps |
-| `g_proc[2].u_window_proc.u_check.acc_q[154]` | −12.4 ps |
-| `g_proc[2].u_window_proc.u_check.acc_q[522]` | −12.4 ps |
-| `g_proc[3].u_window_proc.u_issue.choice_after_q[21]` | −10.6 ps |
-| `g_proc[2].u_window_proc.u_check.acc_q[130]` | −9.8 ps |
+| `u_result_dma.next_record_addr_q[34]` | +59.3 ps |
+| `u_result_dma.next_record_addr_q[33]` | +98.5 ps |
+| `u_result_dma.next_record_addr_q[32]` | +119.4 ps |
+| `g_proc[0].u_window_proc.u_read.post_r1_q[106]` | +121.4 ps |
+| `g_proc[3].u_window_proc.u_walk.found_shared_q[4]` | +121.5 ps |
+| `g_proc[1].u_window_proc.u_read.post_r1_q[36]` | +123.8 ps |
+| `g_proc[0].u_window_proc.u_read.post_r1_q[99]` | +124.1 ps |
+| `g_proc[0].u_window_proc.u_read.post_r1_q[92]` | +124.7 ps |
+| `g_proc[0].u_window_proc.u_read.post_r1_q[78]` | +125.5 ps |
+| `g_proc[1].u_window_proc.u_read.post_r1_q[8]` | +127.0 ps |
 
 Line and branch coverage per unit, from `build/coverage/summary.txt` of `make coverage`:
 
 | Unit (file) | Lines | Branches |
 | --- | --- | --- |
-| `cq_cfg_tables.sv` | 100.0 % (247 of 247) | 100.0 % (85 of 85) |
+| `cq_cfg_slot_check.sv` | 100.0 % (285 of 285) | 100.0 % (91 of 91) |
+| `cq_cfg_tables.sv` | 100.0 % (235 of 235) | 100.0 % (89 of 89) |
 | `cq_chain_seq.sv` | 100.0 % (133 of 133) | 98.3 % (58 of 59) |
 | `cq_commit.sv` | 100.0 % (166 of 166) | 100.0 % (86 of 86) |
-| `cq_commit_walk.sv` | 100.0 % (89 of 89) | 100.0 % (44 of 44) |
+| `cq_commit_walk.sv` | 100.0 % (84 of 84) | 100.0 % (42 of 42) |
 | `cq_fifo.sv` | 100.0 % (17 of 17) | 100.0 % (29 of 29) |
-| `cq_ingest.sv` | 100.0 % (114 of 114) | 98.0 % (49 of 50) |
+| `cq_ingest.sv` | 97.4 % (111 of 114) | 92.0 % (46 of 50) |
 | `cq_obs_flips.sv` | 100.0 % (45 of 45) | 100.0 % (14 of 14) |
 | `cq_obs_frame.sv` | 100.0 % (132 of 132) | 100.0 % (44 of 44) |
 | `cq_proc_check.sv` | 100.0 % (42 of 42) | 100.0 % (24 of 24) |
-| `cq_proc_issue.sv` | 100.0 % (121 of 121) | 100.0 % (30 of 30) |
-| `cq_proc_read.sv` | 100.0 % (146 of 146) | 100.0 % (44 of 44) |
-| `cq_proc_walk.sv` | 100.0 % (101 of 101) | 100.0 % (115 of 115) |
-| `cq_proc_writeback.sv` | 100.0 % (89 of 89) | 100.0 % (33 of 33) |
+| `cq_proc_issue.sv` | 100.0 % (137 of 137) | 100.0 % (37 of 37) |
+| `cq_proc_read.sv` | 100.0 % (162 of 162) | 100.0 % (53 of 53) |
+| `cq_proc_walk.sv` | 100.0 % (140 of 140) | 100.0 % (158 of 158) |
+| `cq_proc_writeback.sv` | 100.0 % (105 of 105) | 100.0 % (37 of 37) |
 | `cq_ram_1r1w.sv` | 100.0 % (4 of 4) | 100.0 % (6 of 6) |
 | `cq_ram_1r2w.sv` | 100.0 % (5 of 5) | 100.0 % (9 of 9) |
 | `cq_regs.sv` | 98.9 % (186 of 188) | 94.4 % (68 of 72) |
 | `cq_reset_sync.sv` | 100.0 % (5 of 5) | 100.0 % (2 of 2) |
-| `cq_result_dma.sv` | 100.0 % (168 of 168) | 100.0 % (82 of 82) |
+| `cq_result_dma.sv` | 100.0 % (167 of 167) | 100.0 % (81 of 81) |
 | `cq_seq_phase.sv` | 100.0 % (78 of 78) | 100.0 % (29 of 29) |
 | `cq_store.sv` | 100.0 % (31 of 31) | 100.0 % (9 of 9) |
 | `cq_store_bank.sv` | 100.0 % (36 of 36) | 100.0 % (5 of 5) |
@@ -194,67 +222,63 @@ Line and branch coverage per unit, from `build/coverage/summary.txt` of `make co
 | `cq_store_state.sv` | 100.0 % (41 of 41) | 100.0 % (22 of 22) |
 | `cq_store_syndrome.sv` | 100.0 % (23 of 23) | 100.0 % (18 of 18) |
 | `cq_window_proc.sv` | 98.0 % (50 of 51) | 96.9 % (62 of 64) |
-| **total** | 99.9 % (2076 of 2079) | 99.2 % (973 of 981) |
+| **total** | 99.8 % (2,427 of 2,433) | 99.0 % (1,125 of 1,136) |
 
 ## Known issues
 
 Tests that fail for a known reason are listed in `dv/known_issues.list`, one a line with
 the reason. Other known issues:
 
-- The shipped build misses the setup target at the slow corner with an ideal clock
-  (−21.7 ps before repair, on the check-node accumulators of the window processors). An
-  earlier version of the design showed −57.6 ps, the first two attempts gave −106.7 and
-  −113.5 ps, and with the result DMA and the soft clear added the worst path, from one
-  processor's issue through a shared bank into another processor's read stage, reached
-  −210.2 ps. A third attempt addressed each bank's read port from the processor that claims
-  it at the phase start and formed the write-back message ahead of the accumulator select,
-  which gave −21.7 ps. The synthesis tool's estimate after repair meets the clock with 8 ps
-  to spare, but no layout of the full design has been run, because the shipped build is far
-  past 40,000 cells. The next step would split the second read stage ahead of the
-  accumulators, which needs more storage than the 131,072-bit limit leaves (a first try
-  took the total to 131,724 bits).
-- Equivalence of the routed netlist with the RTL, and a gate-level run from unknown
-  values, have not been run.
 - With write responses slower than about 130 cycles, the end record of a final round with
   idle input misses the 3,840-cycle budget of use case 2 (`top_ring_flush_latency_slow_bus`).
-  The final round commits about 3,700 cycles after it enters, so the budget leaves the bus
+  The final round commits about 3,710 cycles after it enters, so the budget leaves the bus
   about 130 cycles, as `doc/interface.rst` (Write bursts) states.
 - With the memory term off, the largest reference code misses the accuracy limit (ratio
   1.43). Its weight-2 columns meet a single check in the final round, and a check message
   is limited to 11 after normalization, so the variable cannot flip without the memory
   term. The code set has no construction at the largest limits with every column of
   weight 3 or more.
-- The slot bound of 320 cycles is measured on the reference codes and 20 random codes at
-  the largest limits, not proven for every table that the table check accepts. The issue
-  follows the table's entry order, so a shuffled row costs a few cycles (316 against 309
-  for the same code in sorted order).
-- The table's write-back position field is still checked by the table check, but the
-  processors choose their own write-back order, so it has no effect.
-- The chain proofs cut the processors and the store, so the processors' own use of the
-  window flags and the contents of the captured banks are not proven. The proofs assume no
-  soft clear and no reset after the first cycle, and the flush bound assumes processor
-  latencies of at most 32 cycles to `issued` and 16 to `drained` (`doc/formal.rst`). The
-  flush bound ends at the commit, not at the end record.
-- The soft clear's bound of 496 cycles from request to flush is derived in
-  `doc/microarchitecture.rst` and asserted in every top-level test, but not proven, and
-  only the tests that request a clear exercise it.
+- The layout covers the reduced build and one full-size window processor. The processor's
+  ports are timed against the fixed port budgets of `syn/cq_top.sdc`, so the paths between
+  processors through the store are laid out only at reduced size. The full shipped build
+  has only the synthesis estimate, which meets the clock by 3 ps. Hold slack at the fast
+  corner is under 10 ps in both layouts.
+- The equivalence proof of the reduced build runs with the checker's control rule off,
+  because the reset synchronizer's register finds no partner in the reference, so glitches
+  on the clock and the clears are left to timing (`tools/README.rst`). The gate-level test
+  runs on the synthesized netlist of the reduced build, not on a routed one.
+- The slot-time bound of the table check (`doc/interface.rst`, Slot-time bound) equals the
+  measured slot counter on every table run, but three steps of its derivation are argued,
+  not proven: a stall delays later reads by at most its own length, a phase start waits on
+  no neighbour's write-back, and slots at experiment boundaries are not bounded apart. A
+  table at the bound (`top_slot_accepted`) leaves no margin to 320 cycles, and the shuffled
+  random code of `top_random_19` measures 319.
+- The processor proofs check where write-backs land only to 20 cycles, which reaches the
+  first round's first write-backs but no reused slot. The capture and fold rules of the
+  boundary checker run in simulation only (`doc/formal.rst`). Removing the hold of the
+  retired X bank until its capture, in a copy, was not caught by `top_smoke`.
+- The chain proofs still cut the processors and the store, and the proofs exclude a reset
+  after the first cycle. The soft clear's bound of 94 cycles on the reduced build rests on
+  processor latencies of 33 cycles to `issued` and 17 to `drained`, which the processor
+  checker asserts in every test but which are not proven. The derived reduced-build table
+  allows 85 cycles to `issued`, so a reduced-build phase that waits longer on the commit
+  unit fails its test rather than passing unproven. After a clear the proofs let the
+  experiment number jump by up to 31, which is argued from the ingest, not proven.
 - The reference model has no timing. It cannot tell whether a soft clear met a swap before
   or after the swap took effect, so `top_clear_swap` reads the outcome from the registers
-  and sets the model to match. A swap request that meets a first round at the head of the
-  round queue is tested only with the round held there by `CTRL.enable`
-  (`top_swap_at_head`), not with one held by feed-forward backpressure or a running slot.
-- The top-level testbench reads a few internal nets (the record port, the shift, the soft
-  clear levels and the ring tail), so renaming them breaks its build.
+  and sets the model to match, and the held-round swap tests hold the model's round queue
+  until the request.
+- In the port-level mode the testbench does not check the commit results and the residual
+  invariant, the bursts that stop short of a round's end or the tail in every cycle, and
+  tests that need a shift count, the end of a soft clear or an error response refuse to run
+  in it (`doc/verification.rst`).
+- The soft clear is tested with the commit unit offering an untaken result only on the
+  reduced build's proofs, not in a shipped-build test.
 - Mutants M26 and M27 (store padding entries past the window) are waived with their
-  reasons in `dv/mutants/mutants.tsv`, so no further waiver is left. The cover point
-  `cov_shared_column_stall` is hit by every top-level test and so says little about the
-  shared-column case. `dv/coverage/notes.rst` lists the code that no test reaches and the
-  stimulus that would reach it.
-- On the reduced build the store unit test and most top-level tests run (`top_reduced_*`,
-  with the code `dv/tests/cases/reduced.apb`). The stimulus-file tests, the saturation,
-  backlog and enable tests and the comparison with the NumPy model run on the shipped
-  build only, and the reduced tests apply the shipped build's latency limit.
+  reasons in `dv/mutants/mutants.tsv`, so no further waiver is left. `dv/coverage/notes.rst`
+  lists the code that no test reaches and the stimulus that would reach it.
+- The stimulus-file tests, the saturation and enable tests and the comparison with the
+  NumPy model run on the shipped build only, and the reduced tests apply the shipped
+  build's latency limit.
 - A write response with no burst in flight is ignored, `bid` is not checked, and EXOKAY
   counts as an error.
-- `make test-long` (20,000 rounds, about 6.5 minutes alone on this machine) is not part of
-  CI.
