@@ -3,6 +3,7 @@
 module cq_cfg_slot_check
   import cq_pkg::*;
   import cq_proc_pkg::ACC_REUSE_LEFT;
+  import cq_proc_pkg::lowest;
 (
     input logic clk,
     input logic rst_n,
@@ -171,18 +172,6 @@ module cq_cfg_slot_check
         (entry_a.col_block == entry_b.col_block);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-  // Keep the lowest set bit
-  function automatic logic [LAYER_MAX-1:0] lowest(input logic [LAYER_MAX-1:0] bits);
-    logic [LAYER_MAX-1:0] result;
-    logic found;
-    found = 1'b0;
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      result[j] = bits[j] && !found;
-      found = found || bits[j];
-    end
-    return result;
-  endfunction
 
   // Step through the positions of the eight walks
   assign phase = sequence_q[0] ? PHASE_B : PHASE_A;

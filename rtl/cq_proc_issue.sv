@@ -145,7 +145,6 @@ module cq_proc_issue
     logic [LAYER_MAX-1:0] remaining;
     logic [LAYER_MAX-1:0] candidates;
     logic [LAYER_MAX-1:0] pick;
-    logic found;
     logic [ENTRY_W-1:0] entry;
     logic [ENTRY_W-1:0] rank;
     cq_entry_info_t chosen;
@@ -153,13 +152,9 @@ module cq_proc_issue
     candidates = ((remaining & preferred) != '0) ? (remaining & preferred) : remaining;
 
     // Select the lowest candidate with a one-hot pick, which keeps the fan-out of each select low
-    found = 1'b0;
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      pick[j] = candidates[j] && !found;
-      found   = found || candidates[j];
-    end
-    entry  = '0;
-    rank   = '0;
+    pick = lowest(candidates);
+    entry = '0;
+    rank = '0;
     chosen = '0;
     for (int j = 0; j < LAYER_MAX; j++) begin
       if (pick[j]) begin

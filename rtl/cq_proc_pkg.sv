@@ -156,4 +156,16 @@ package cq_proc_pkg;
     return (scaled > (MAG_W + NORM_W)'(MAG_MAX)) ? MAG_W'(MAG_MAX) : scaled[MAG_W-1:0];
   endfunction
 
+  // Keep the lowest set bit
+  function automatic logic [LAYER_MAX-1:0] lowest(input logic [LAYER_MAX-1:0] bits);
+    logic [LAYER_MAX-1:0] result;
+    logic found;
+    found = 1'b0;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      result[j] = bits[j] && !found;
+      found = found || bits[j];
+    end
+    return result;
+  endfunction
+
 endpackage
