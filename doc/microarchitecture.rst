@@ -1330,6 +1330,82 @@ belongs to the check round at position 0 (``a_soft_read_layer``). The ``reads`` 
 first read of a block always comes from such a layer follows from the schedule and is
 checked by simulation only.
 
+Coupling memory 3
+-----------------
+
+A bank whose circulant lists hold an entry with coupling 3 is a memory-3 bank. The table
+check records this in the bank (``memory3``), and the flag moves with the bank at a swap.
+``cq_pkg`` sets ``COUPLING`` to 3 in both builds, so every processor claims and reads
+positions up to ``SPAN * i + SPAN + 2`` and the walk evaluates couplings 0 to 3. A
+memory-2 bank decodes exactly as in release 1.0, with the same capture points, and its
+slot times are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cfg_core_active.memory3``
+     - tables, every unit
+     - the active bank is a memory-3 bank; changes only at a swap, when the window and the
+       commit unit are empty
+   * - ``seq_commit_retire.fold_live_3``
+     - sequencer, commit unit
+     - the round at position 8 (``WINDOW - 4``) after the shift is valid and no round at
+       positions 8 to 10 is a first round
+   * - ``seq_commit_drain_z``, ``seq_commit_drain_x``
+     - sequencer, commit unit
+     - capture triggers, one of each per slot. A memory-2 bank keeps the release 1.0 points.
+       A memory-3 bank raises both in the same cycle, once processors ``NUM_PROC - 2`` and
+       ``NUM_PROC - 1`` have both drained phase B (processors 2 and 3 shipped, 0 and 1
+       reduced)
+   * - ``commit_seq_shift_ready``
+     - commit unit, sequencer
+     - memory-2 bank: as in release 1.0. Memory-3 bank: fewer than four descriptors, the
+       newest descriptor's syndromes copied (``ENG_SYN`` passed), and no fold-owed bit set.
+       A memory-3 shift never waits for a capture
+   * - ``commit_proc_fold_hold``
+     - commit unit, processors
+     - level per side and slot: the side's fold-owed bit is set and the slot is a live fold
+       target (slot ``r + k`` with ``fold_live_k``) of the round ``r`` that owes it
+   * - ``commit_store_fold``
+     - commit unit, store
+     - ``cq_syn_folds_t``: element ``k - 1`` XORs one row's H``k`` mask into slot ``r + k``
+       of the walked side. The three elements of a cycle share side and row and name three
+       different slots
+   * - ``commit_store_block_valid``, ``commit_store_block_slot``
+     - commit unit, store
+     - per side, reads of the named bank are refused. Side X as in release 1.0. Side Z, with
+       a memory-3 bank only, from the cycle that a newer descriptor is queued until the
+       retired round's Z capture
+   * - ``seq_store_clear``
+     - sequencer, store
+     - the soft clear (``cq_clear_t``); its flush drops the kept FRESH masks
+
+Each side has one fold-owed bit in the commit unit. At every shift the bit is set if the
+round retiring from position 11 at that shift has a live fold (``fold_live_1`` to
+``fold_live_3``) and the walk of that side has not finished, and it clears when that walk
+finishes, whether or not the walk wrote a fold. The flush of a soft clear and the reset
+clear it. The bit replaces the fold-busy counters of release 1.0, for both bank kinds and
+both builds.
+
+A processor's layer finishes when its check node takes the syndrome bits of its check
+round, which is the only point at which a layer uses the syndrome. A layer's finish waits
+while ``commit_proc_fold_hold`` is set for its check bank. Its reads and its check-node
+update do not wait, and the next layer's reads go on as far as the edge buffer and the
+accumulators allow. Write-back of the held layer, and of every later layer, follows its
+finish in layer order.
+
+The commit walk takes one block row of a side a cycle with all of its entries: the H0
+entries are XORed into the residual and the H1 to H3 entries into the three elements of
+``commit_store_fold``, each only when its ``fold_live_k`` is set. The captures of a
+memory-3 bank come in the same slot for both sides. The Z capture comes first and the X
+capture follows without waiting for the Z walk, and the walks then run in order.
+
+With a memory-3 bank the store keeps the FRESH masks of both sides of the slot that a
+shift refills, and a capture of either side of that slot uses its kept mask.
+
 Storage count
 -------------
 

@@ -29,8 +29,9 @@ package cq_pkg;
   localparam int unsigned NUM_SIDES = 2;
   localparam int unsigned SIDE_X = 0;
   localparam int unsigned SIDE_Z = 1;
-  localparam int unsigned COUPLING = 2;
+  localparam int unsigned COUPLING = 3;
   localparam int unsigned NUM_MATRICES = COUPLING + 1;
+  localparam int unsigned COUPLING_MEM2 = 2;
   localparam int unsigned WINDOW = NUM_PROC * SPAN;
   localparam int unsigned COL_BLOCKS = DATA_BLOCKS + MEAS_BLOCKS;
   localparam int unsigned CHECKS = BLOCK_ROWS * CIRC;
@@ -39,8 +40,11 @@ package cq_pkg;
   localparam int unsigned VARS = COL_BLOCKS * CIRC;
   localparam int unsigned NUM_BANKS = NUM_SIDES * WINDOW;
 
-  // Side Z is final after phase A only when no processor but the oldest touches the oldest position
-  localparam bit CAPTURE_Z_AFTER_A = (SPAN > COUPLING);
+  // With a memory-2 bank side Z is final after phase A only when no processor but the oldest
+  // touches the oldest position. Memory-3 banks capture both sides after the phase B drains of
+  // the two oldest processors.
+  localparam bit MEM2_Z_AFTER_A = (SPAN > COUPLING_MEM2);
+  localparam int unsigned CAPTURE_PROC_FIRST = NUM_PROC - 2;
 
   // Field widths
   localparam int unsigned SLOT_W = $clog2(WINDOW);
@@ -168,11 +172,15 @@ package cq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD = 16'h004C;
   localparam logic [APB_ADDR_W-1:0] REG_RING_TAIL = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_FEATURES = 16'h0054;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] REG_CIRC_BASE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] REG_OBS_BASE = 16'h0800;
   localparam logic [APB_ADDR_W-1:0] REG_SOFT_BASE = 16'h0C00;
   localparam logic [31:0] CQ_ID_VALUE = 32'h4351_0100;
+  localparam int unsigned FEATURE_SOFT = 0;
+  localparam int unsigned FEATURE_MEM3 = 1;
+  localparam int unsigned FEATURE_COUPLING_LSB = 4;
   localparam int unsigned CIRC_WINDOW_ENTRIES = 16;
   localparam int unsigned CIRC_WINDOW_ROWS = 8;
   localparam int unsigned OBS_WORDS_PER_ROW = 8;
@@ -283,6 +291,7 @@ package cq_pkg;
     logic [NORM_W-1:0] norm;
     cq_code_dim_t code_dim;
     logic [NUM_SIDES-1:0][SOFT_BINS-1:0][PRIOR_W-1:0] soft_prior;
+    logic memory3;
   } cq_cfg_active_t;
 
   // Per-position window flags
@@ -398,6 +407,9 @@ package cq_pkg;
     logic [CIRC-1:0] mask;
   } cq_syn_fold_t;
 
+  // Folds of one block row through H1 to H3, element k - 1 into the round k after the committed one
+  typedef cq_syn_fold_t [COUPLING-1:0] cq_syn_folds_t;
+
   // Shift seen by the store and the bin buffer; soft_round marks a valid soft round entering
   typedef struct packed {
     logic valid;
@@ -424,6 +436,7 @@ package cq_pkg;
     logic [SLOT_W-1:0] slot;
     logic fold_live_1;
     logic fold_live_2;
+    logic fold_live_3;
   } cq_retire_t;
 
   // Commit result to the frame unit
@@ -539,6 +552,8 @@ package cq_pkg;
     logic swap_pending;
     logic check_busy;
     logic refused;
+    logic active_memory3;
+    logic shadow_memory3;
   } cq_cfg_status_t;
 
   // Observable row request

@@ -94,7 +94,7 @@ module cq_seq_phase
   end
 
   // Derive the capture points
-  if (CAPTURE_Z_AFTER_A) begin : g_z_after_a
+  if (MEM2_Z_AFTER_A) begin : g_z_after_a
     assign drain_z = drain_hit[PHASE_A][NUM_PROC-1];
     assign drain_x = drain_hit[PHASE_B][NUM_PROC-1];
     assign z_phase = PHASE_A;
