@@ -7,6 +7,7 @@ module cq_chain_seq
     input logic rst_n,
 
     input cq_ctrl_t regs_seq_ctrl,
+    input logic     cfg_seq_memory3,
 
     input  logic            ingest_seq_head_valid,
     input  cq_round_entry_t ingest_seq_head,

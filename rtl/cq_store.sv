@@ -6,6 +6,9 @@ module cq_store
     input logic clk,
     input logic rst_n,
 
+    input logic cfg_store_memory3,
+    input cq_clear_t seq_store_clear,
+
     // Banks each processor reads in the current phase
     input logic [NUM_PROC-1:0][NUM_BANKS-1:0] proc_store_read_banks,
 
@@ -34,13 +37,13 @@ module cq_store
     // verilator lint_on UNUSEDSIGNAL
 
     // Commit capture, syndrome copy and fold
-    input  cq_bank_t                                 commit_store_capture_bank,
-    output logic         [     VARS-1:0]             store_commit_capture_faults,
-    input  logic         [   SLOT_W-1:0]             commit_store_syn_slot,
-    output logic         [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
-    input  cq_syn_fold_t                             commit_store_fold,
-    input  logic         [NUM_SIDES-1:0]             commit_store_block_valid,
-    input  logic         [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot
+    input  cq_bank_t                                  commit_store_capture_bank,
+    output logic          [     VARS-1:0]             store_commit_capture_faults,
+    input  logic          [   SLOT_W-1:0]             commit_store_syn_slot,
+    output logic          [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
+    input  cq_syn_folds_t                             commit_store_fold,
+    input  logic          [NUM_SIDES-1:0]             commit_store_block_valid,
+    input  logic          [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot
 );
 
   localparam int unsigned SLOT_SPAN = 1 << SLOT_W;

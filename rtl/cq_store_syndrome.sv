@@ -11,7 +11,7 @@ module cq_store_syndrome
     input logic [NUM_SIDES-1:0][CHECKS-1:0] shift_events,
 
     // Fold
-    input cq_syn_fold_t commit_store_fold,
+    input cq_syn_folds_t commit_store_fold,
 
     // Processor rows
     input  cq_row_req_t [NUM_PROC-1:0]           proc_store_syn_req,
@@ -28,19 +28,31 @@ module cq_store_syndrome
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
     for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot
       for (genvar row = 0; row < BLOCK_ROWS; row++) begin : g_row
-        logic shift_here;
-        logic fold_here;
+        logic            shift_here;
+        logic            fold_here;
+        logic [CIRC-1:0] fold_mask;
 
         assign shift_here = shift_valid && (shift_slot == SLOT_W'(slot));
-        assign fold_here = commit_store_fold.valid && (commit_store_fold.bank.side == 1'(side)) &&
-            (commit_store_fold.bank.slot == SLOT_W'(slot)) &&
-            (commit_store_fold.row == ROW_W'(row));
+
+        // Merge the fold elements aimed at this row, at most one of which is live
+        always_comb begin
+          fold_here = 1'b0;
+          fold_mask = '0;
+          for (int k = 0; k < COUPLING; k++) begin
+            if (commit_store_fold[k].valid && (commit_store_fold[k].bank.side == 1'(side)) &&
+                (commit_store_fold[k].bank.slot == SLOT_W'(slot)) &&
+                (commit_store_fold[k].row == ROW_W'(row))) begin
+              fold_here = 1'b1;
+              fold_mask = fold_mask ^ commit_store_fold[k].mask;
+            end
+          end
+        end
 
         always_ff @(posedge clk) begin
           if (shift_here) begin
             syndrome_q[side][slot][row] <= shift_events[side][row*CIRC+:CIRC];
           end else if (fold_here) begin
-            syndrome_q[side][slot][row] <= syndrome_q[side][slot][row] ^ commit_store_fold.mask;
+            syndrome_q[side][slot][row] <= syndrome_q[side][slot][row] ^ fold_mask;
           end
         end
       end

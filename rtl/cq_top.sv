@@ -106,13 +106,13 @@ module cq_top
   cq_cmsg_write_t [NUM_PROC-1:0] proc_store_cmsg_write;
   cq_row_req_t [NUM_PROC-1:0] proc_store_syn_req;
   logic [NUM_PROC-1:0][CIRC-1:0] store_proc_syn_data;
-  logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_busy;
+  logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold;
 
   cq_bank_t commit_store_capture_bank;
   logic [VARS-1:0] store_commit_capture_faults;
   logic [SLOT_W-1:0] commit_store_syn_slot;
   logic [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn;
-  cq_syn_fold_t commit_store_fold;
+  cq_syn_folds_t commit_store_fold;
   logic [NUM_SIDES-1:0] commit_store_block_valid;
   logic [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot;
 
@@ -203,6 +203,7 @@ module cq_top
       .clk                   (clk),
       .rst_n                 (rst_n_sync),
       .regs_seq_ctrl         (regs_core_ctrl),
+      .cfg_seq_memory3       (cfg_core_active.memory3),
       .ingest_seq_head_valid (ingest_seq_head_valid),
       .ingest_seq_head       (ingest_seq_head),
       .seq_ingest_pop        (seq_ingest_pop),
@@ -252,6 +253,8 @@ module cq_top
   cq_store u_store (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
+      .cfg_store_memory3          (cfg_core_active.memory3),
+      .seq_store_clear            (seq_core_clear),
       .proc_store_read_banks      (proc_store_read_banks),
       .proc_store_var_req         (proc_store_var_req),
       .store_proc_var_ready       (store_proc_var_ready),
@@ -283,7 +286,7 @@ module cq_top
         .cfg_proc_active      (cfg_core_active),
         .seq_proc_ctrl        (seq_proc_ctrl),
         .proc_seq_status      (proc_seq_status[proc]),
-        .commit_proc_fold_busy(commit_proc_fold_busy),
+        .commit_proc_fold_hold(commit_proc_fold_hold),
         .proc_store_read_banks(proc_store_read_banks[proc]),
         .proc_store_var_req   (proc_store_var_req[proc]),
         .store_proc_var_ready (store_proc_var_ready[proc]),
@@ -312,7 +315,7 @@ module cq_top
       .seq_commit_drain_x         (seq_commit_drain_x),
       .commit_seq_shift_ready     (commit_seq_shift_ready),
       .commit_seq_idle            (commit_seq_idle),
-      .commit_proc_fold_busy      (commit_proc_fold_busy),
+      .commit_proc_fold_hold      (commit_proc_fold_hold),
       .commit_store_capture_bank  (commit_store_capture_bank),
       .store_commit_capture_faults(store_commit_capture_faults),
       .commit_store_syn_slot      (commit_store_syn_slot),

@@ -13,9 +13,7 @@ bind cq_store cq_store_checker u_store_checker (
     .proc_store_syn_req      (proc_store_syn_req),
     .shift_valid             (seq_store_shift.valid),
     .shift_slot              (seq_store_shift.slot),
-    .fold_valid              (commit_store_fold.valid),
-    .fold_slot               (commit_store_fold.bank.slot),
-    .fold_row                (commit_store_fold.row),
+    .commit_store_fold       (commit_store_fold),
     .commit_store_block_valid(commit_store_block_valid),
     .commit_store_block_slot (commit_store_block_slot),
     .pending                 (pending)

@@ -15,9 +15,7 @@ module cq_store_checker
     input cq_row_req_t      [ NUM_PROC-1:0]                 proc_store_syn_req,
     input logic                                             shift_valid,
     input logic             [   SLOT_W-1:0]                 shift_slot,
-    input logic                                             fold_valid,
-    input logic             [   SLOT_W-1:0]                 fold_slot,
-    input logic             [    ROW_W-1:0]                 fold_row,
+    input cq_syn_folds_t                                    commit_store_fold,
     input logic             [NUM_SIDES-1:0]                 commit_store_block_valid,
     input logic             [NUM_SIDES-1:0][    SLOT_W-1:0] commit_store_block_slot,
     input logic             [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending
@@ -249,18 +247,31 @@ module cq_store_checker
   assert property (@(posedge clk) disable iff (!rst_n) shift_valid |-> (read_accept == '0))
   else $error("store: a read was accepted in a shift cycle");
 
-  // A fold never lands in the slot being refilled
-  a_fold_not_shifted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fold_valid && shift_valid |->
-      (fold_slot != shift_slot))
-  else $error("store: a fold targets the slot of the shift");
+  // Check each fold element
+  for (genvar k = 0; k < COUPLING; k++) begin : g_fold
+    a_fold_not_shifted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_store_fold[k].valid && shift_valid |->
+        (commit_store_fold[k].bank.slot != shift_slot))
+    else $error("store: fold %0d targets the slot of the shift", k + 1);
 
-  a_fold_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fold_valid |->
-      (int'(fold_slot) < WINDOW) && (int'(fold_row) < BLOCK_ROWS))
-  else $error("store: a fold names a row outside the window");
+    a_fold_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_store_fold[k].valid |->
+        (int'(commit_store_fold[k].bank.slot) < WINDOW) &&
+        (int'(commit_store_fold[k].row) < BLOCK_ROWS))
+    else $error("store: fold %0d names a row outside the window", k + 1);
+
+    for (genvar other = k + 1; other < COUPLING; other++) begin : g_other
+      a_fold_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          commit_store_fold[k].valid && commit_store_fold[other].valid |->
+          (commit_store_fold[k].bank.slot != commit_store_fold[other].bank.slot) &&
+          (commit_store_fold[k].bank.side == commit_store_fold[other].bank.side) &&
+          (commit_store_fold[k].row == commit_store_fold[other].row))
+      else $error("store: folds %0d and %0d of one cycle collide", k + 1, other + 1);
+    end
+  end
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n) shift_valid |-> (int'(shift_slot) < WINDOW))
