@@ -62,9 +62,9 @@ build exists for formal proofs and is selected by the macro ``CQ_REDUCED``.
      - 4
      - logical observables per side
    * - ``COUPLING``
-     - 2
-     - 2
-     - coupling memory (matrices H0, H1 and H2)
+     - 3
+     - 3
+     - largest coupling memory (matrices H0 to H3)
 
 Side X is side 0 and side Z is side 1. Variable ``v`` of column block ``c`` is bit
 ``c * CIRC + t`` of a side's 240 fault bits, where ``t`` is the variable's index inside
@@ -106,9 +106,13 @@ The code tables
 
 Each side has one table of circulants, organized by block row. Row ``b`` holds up to
 ``LAYER_MAX`` entries in issue order ``j = 0, 1, ...``. An entry has a coupling index
-``k`` (0, 1 or 2, selecting H0, H1 or H2), a column block ``c`` and a shift ``s``. Check
+``k`` (0 to 3, selecting H0 to H3), a column block ``c`` and a shift ``s``. Check
 ``t`` of the row is connected to variable ``(t + s) mod CIRC`` of column block ``c`` in
 the round that is ``k`` rounds older than the check's round.
+
+A bank with at least one valid entry of coupling 3 is a memory-3 bank. A bank without
+one is a memory-2 bank and decodes exactly as in release 1.0. Both kinds follow the rules
+on this page, because the rules hold for any ``k`` up to 3.
 
 The observable matrix holds, per side, ``NUM_OBS`` rows of 160 bits over the data
 variables. Priors are given per class. Each column block has a 2-bit class, shared by both
@@ -155,8 +159,16 @@ One slot runs in this order:
 
 In phase A the even processors work on side X and the odd processors on side Z. In phase B
 they swap. Processor ``i`` owns the check rounds at positions ``3i``, ``3i+1`` and
-``3i+2``. Within a phase the processors touch disjoint state, so their order inside the
-phase does not change the result.
+``3i+2``. A check round at position ``p`` sees the variable rounds at positions ``p`` to
+``p + 3``, so processor ``i`` touches positions ``3i`` to ``3i + 5``. Two processors on one
+side in one phase are six positions apart, so within a phase the processors touch disjoint
+state, and their order inside the phase does not change the result.
+
+The hardware overlaps the commit with the next slot. With a memory-3 bank it captures both
+sides of the retiring round only after the phase B drains of processors 2 and 3, and the
+folds can land after the next shift. The result is still that of the order above: the
+round commits after phase B of its last slot, and its folds are in place before any layer
+of the next slot takes a syndrome bit.
 
 Layers
 ~~~~~~
@@ -264,7 +276,8 @@ always uses the soft prior table that was active when it entered.
 
 A FRESH block is always first read by a layer of the check round at position 0, because the
 first live edge to any block comes from the newest check round that reaches it, and only
-the variable rounds at positions 0 to 2 can be FRESH when that happens.
+the variable rounds at positions 0 to 3 can be FRESH when that happens. A measurement block
+whose only entries are in H3 is first read when its round is at position 3.
 
 The layer update
 ~~~~~~~~~~~~~~~~
@@ -321,13 +334,14 @@ The residual syndrome of a side is the round's current syndrome with ``H0 e(r)``
     for every entry (b, j) with k = 0 and every check t:
         residual[b*CIRC + t] ^= e[c*CIRC + (t + s) mod CIRC]
 
-The round's faults are then folded into the two younger rounds that still see them. Each
-entry with ``k = 1`` is folded into the round at position 10, and each entry with ``k = 2``
-into the round at position 9, with the same indexing as the residual. A fold into the
-round at position ``p`` is made only if that round is valid and no round at positions
-``p`` to 10 has the first flag, which is the live-edge rule without the window limit.
-After the fold those edges are never live again, so the syndrome alone carries their
-effect.
+The round's faults are then folded into the three younger rounds that still see them.
+Each entry with coupling ``k`` (1 to 3) is folded into the round at position ``11 - k``
+(10, 9 and 8), with the same indexing as the residual, and the positions are those before
+the next shift. A fold into the round at position ``p`` is made only if that round is valid
+and no round at positions ``p`` to 10 has the first flag, which is the live-edge rule
+without the window limit. An edge from check position ``q`` to a variable round past
+position 11 (``q + k`` of 12 to 14) is never live, so from the fold on the syndrome alone
+carries its effect.
 
 The observable flips of a side are ``flips[o] = XOR over v < 160 of obs[o][v] & e[v]``.
 The frame of a side is the XOR of the flips of every committed round of the experiment so

@@ -46,12 +46,16 @@ class cq_ref_model;
   bit [ERR_W-1:0] errors_seen;
   bit swap_pending;
 
+  // Bits of the last apb_read_expect value that a read must match
+  bit [31:0] known_bits;
+
   // Control register
   bit ctrl_enable;
   bit ctrl_fault_record_enable;
 
   // Table banks, indexed by physical bank
   bit active_bank;
+  bit bank_memory3[2];
   bit [31:0] circ_word[2][NUM_SIDES][BLOCK_ROWS][LAYER_MAX];
   bit [31:0] obs_word[2][NUM_SIDES][NUM_OBS][ObsWords];
   bit [31:0] shadow_reg[2][ShadowRegs];
@@ -99,6 +103,7 @@ class cq_ref_model;
   bit flushing;
   int unsigned arrival_count;
   bit coupling_live[WINDOW][NUM_MATRICES];
+  bit fold_live[NUM_MATRICES];
 
   // Store contents per side and physical slot
   int post[NUM_SIDES][WINDOW][VARS];
@@ -132,7 +137,7 @@ class cq_ref_model;
   bit aborted_exp[bit [EXP_W-1:0]];
   bit failed_exp[bit [EXP_W-1:0]];
   bit ended_exp[bit [EXP_W-1:0]];
-  bit [VARS-1:0] older_faults[NUM_SIDES][2];
+  bit [VARS-1:0] older_faults[NUM_SIDES][COUPLING];
 
   function new();
     reset();
@@ -167,6 +172,7 @@ class cq_ref_model;
     // Clear both table banks
     active_bank = 0;
     for (int bank = 0; bank < 2; bank++) begin
+      bank_memory3[bank] = 0;
       for (int side = 0; side < NUM_SIDES; side++) begin
         for (int row = 0; row < BLOCK_ROWS; row++) begin
           for (int entry = 0; entry < LAYER_MAX; entry++) begin
@@ -374,20 +380,32 @@ class cq_ref_model;
     endcase
   endfunction
 
+  // Expected read data. known says that every bit holds, known_bits which bits hold.
   function bit [31:0] apb_read_expect(bit [15:0] addr, output bit known);
     bit shadow = !active_bank;
     known = 1;
+    known_bits = '1;
     addr[1:0] = 2'b00;
 
     case (addr)
       REG_ID: return CQ_ID_VALUE;
+      REG_FEATURES: return features_value();
+
+      // The other STATUS bits follow the hardware's timing. The memory-3 bits hold whenever
+      // the same read shows neither a pending swap nor a busy check.
+      REG_STATUS: begin
+        known = 0;
+        known_bits = (32'd1 << 5) | (32'd1 << 6);
+        return {25'd0, bank_memory3[shadow], bank_memory3[active_bank], 5'd0};
+      end
       REG_CTRL: return {30'd0, ctrl_fault_record_enable, ctrl_enable};
       REG_IRQ_ENABLE: return irq_enable;
       REG_RING_BASE_LO: return ring_base_lo;
       REG_RING_BASE_HI: return ring_base_hi;
       REG_RING_SIZE: return ring_size;
-      REG_STATUS, REG_ERR_STATUS, REG_IRQ_STATUS, REG_RING_HEAD, REG_RING_TAIL: begin
+      REG_ERR_STATUS, REG_IRQ_STATUS, REG_RING_HEAD, REG_RING_TAIL: begin
         known = 0;
+        known_bits = '0;
         return '0;
       end
       REG_CODE_DIM: return shadow_reg[shadow][RegCodeDim];
@@ -403,6 +421,7 @@ class cq_ref_model;
     // Counters follow the hardware's timing
     if (addr >= REG_COUNTER_BASE && int'(addr) < int'(REG_COUNTER_BASE) + 4 * NumCounters) begin
       known = 0;
+      known_bits = '0;
       return '0;
     end
 
@@ -440,13 +459,22 @@ class cq_ref_model;
     return '0;
   endfunction
 
+  function bit [31:0] features_value();
+    bit [31:0] value = '0;
+    value[FEATURE_SOFT] = 1;
+    value[FEATURE_MEM3] = 1;
+    value[FEATURE_COUPLING_LSB+:4] = 4'(COUPLING);
+    return value;
+  endfunction
+
   // Tables
 
-  // Validate the shadow bank and arm the swap
+  // Validate the shadow bank, record whether it holds H3 and arm the swap
   function void request_swap();
     if (swap_pending) begin
       return;
     end
+    bank_memory3[!active_bank] = has_memory3(!active_bank);
     if (shadow_valid()) begin
       swap_pending = 1;
     end else begin
@@ -496,6 +524,19 @@ class cq_ref_model;
       end
     end
     return slot_bound(shadow) <= FLUSH_INTERVAL;
+  endfunction
+
+  function bit has_memory3(bit bank);
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          if (entry_valid(bank, side, row, entry) && entry_coupling(bank, side, row, entry) == 3) begin
+            return 1;
+          end
+        end
+      end
+    end
+    return 0;
   endfunction
 
   // Slot-time bound of a bank (Table swap, Slot-time bound)
@@ -973,14 +1014,18 @@ class cq_ref_model;
       syndrome[side][slot] = is_round ? entry.events[side] : '0;
     end
 
-    // Find the live couplings per check position
+    find_live_edges();
+  endfunction
+
+  // Live couplings per check position. Edges past the oldest position are committed and
+  // take part only through the fold.
+  function void find_live_edges();
     for (int position = 0; position < WINDOW; position++) begin
-      bit open;
-      open = 1;
+      bit open = 1;
       for (int k = 0; k < NUM_MATRICES; k++) begin
         int target = position + k;
-        if (k > 0) begin
-          open = open && !pos_first[position+k-1];
+        if (k > 0 && target < WINDOW) begin
+          open = open && !pos_first[target-1];
         end
         coupling_live[position][k] = target < WINDOW && open && pos_valid[position] &&
             pos_valid[target];
@@ -1186,6 +1231,18 @@ class cq_ref_model;
     return result;
   endfunction
 
+  // Fold k is live when the round at position 11 - k is valid and no round from there to
+  // position 10 is a first round
+  function void find_live_folds();
+    int oldest = WINDOW - 1;
+    bit open = 1;
+    fold_live[0] = 0;
+    for (int k = 1; k < NUM_MATRICES; k++) begin
+      open = open && !pos_first[oldest-k];
+      fold_live[k] = open && pos_valid[oldest-k];
+    end
+  endfunction
+
   function void commit_oldest();
     int oldest = WINDOW - 1;
     if (pos_abort[oldest]) begin
@@ -1198,14 +1255,13 @@ class cq_ref_model;
   function void commit_round();
     int oldest = WINDOW - 1;
     int slot = pos_slot[oldest];
-    bit fold_live_1 = pos_valid[oldest-1] && !pos_first[oldest-1];
-    bit fold_live_2 = pos_valid[oldest-2] && !pos_first[oldest-2] && !pos_first[oldest-1];
     bit [VARS-1:0] faults[NUM_SIDES];
     bit [CHECKS-1:0] residual[NUM_SIDES];
     bit [NUM_OBS-1:0] flips[NUM_SIDES];
     cq_commit_t result = '0;
     cq_ff_payload_t transfer = '0;
 
+    find_live_folds();
     for (int side = 0; side < NUM_SIDES; side++) begin
 
       // Capture the hard decisions
@@ -1219,13 +1275,12 @@ class cq_ref_model;
         end
       end
 
-      // Form the residual and fold into the younger rounds
+      // Form the residual and fold Hk into the round k younger
       residual[side] = syndrome[side][slot] ^ apply_matrix(side, 0, faults[side]);
-      if (fold_live_1) begin
-        syndrome[side][pos_slot[oldest-1]] ^= apply_matrix(side, 1, faults[side]);
-      end
-      if (fold_live_2) begin
-        syndrome[side][pos_slot[oldest-2]] ^= apply_matrix(side, 2, faults[side]);
+      for (int k = 1; k < NUM_MATRICES; k++) begin
+        if (fold_live[k]) begin
+          syndrome[side][pos_slot[oldest-k]] ^= apply_matrix(side, k, faults[side]);
+        end
       end
 
       // Compute the observable flips
@@ -1395,19 +1450,23 @@ class cq_ref_model;
 
     if (result.first_round) begin
       for (int side = 0; side < NUM_SIDES; side++) begin
-        older_faults[side][0] = '0;
-        older_faults[side][1] = '0;
+        for (int age = 0; age < COUPLING; age++) begin
+          older_faults[side][age] = '0;
+        end
       end
     end
     for (int side = 0; side < NUM_SIDES; side++) begin
-      expected_events = result.residual[side] ^ apply_matrix(side, 0, result.faults[side]) ^
-          apply_matrix(side, 1, older_faults[side][0]) ^
-          apply_matrix(side, 2, older_faults[side][1]);
+      expected_events = result.residual[side] ^ apply_matrix(side, 0, result.faults[side]);
+      for (int k = 1; k < NUM_MATRICES; k++) begin
+        expected_events ^= apply_matrix(side, k, older_faults[side][k-1]);
+      end
       if (expected_events != accepted.events[side]) begin
         failed_exp[result.experiment] = 1;
         invariant_failures++;
       end
-      older_faults[side][1] = older_faults[side][0];
+      for (int age = COUPLING - 1; age > 0; age--) begin
+        older_faults[side][age] = older_faults[side][age-1];
+      end
       older_faults[side][0] = result.faults[side];
     end
   endfunction
