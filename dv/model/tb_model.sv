@@ -817,6 +817,306 @@ module tb_model;
     expect_equal("soft: invariant failures", model.invariant_failures, 0);
   endtask
 
+  // Load a code of one block row a side into the shadow bank, class prior 20, strength 4
+  function automatic void load_row_code(bit [31:0] dim, bit [31:0] x_words[$], bit [31:0] z_words[$]);
+    model.apb_write(REG_CODE_DIM, dim);
+    model.apb_write(REG_PRIOR_CLASS, 32'h0);
+    model.apb_write(REG_PRIOR_X, 32'd20);
+    model.apb_write(REG_PRIOR_Z, 32'd20);
+    model.apb_write(REG_STRENGTH_LO, 32'h4444_4444);
+    model.apb_write(REG_STRENGTH_HI, 32'h4444_4444);
+    for (int entry = 0; entry < LAYER_MAX; entry++) begin
+      model.apb_write(REG_CIRC_BASE + 16'(4 * entry), (entry < x_words.size()) ? x_words[entry] : '0);
+      model.apb_write(REG_CIRC_BASE + 16'h200 + 16'(4 * entry),
+                      (entry < z_words.size()) ? z_words[entry] : '0);
+    end
+  endfunction
+
+  // Request a swap and report the outcome of the table check
+  function automatic bit request_swap(string label, bit accept);
+    model.errors_seen = '0;
+    model.apb_write(REG_CTRL, 32'h5);
+    expect_equal({label, ": swap pending and table refused"},
+                 {model.swap_pending, model.errors_seen[ERR_TABLE_REFUSED]}, {accept, !accept});
+    return model.swap_pending;
+  endfunction
+
+  // STATUS bits 5 and 6 as the model gives them
+  function automatic void expect_memory3(string label, bit active, bit shadow);
+    bit known;
+    bit [31:0] value = model.apb_read_expect(REG_STATUS, known);
+    expect_equal({label, ": STATUS known bits"}, {known, model.known_bits}, {1'b0, 32'h60});
+    expect_equal({label, ": STATUS memory-3 bits"}, value[6:5], {shadow, active});
+  endfunction
+
+  // Rotate a row of check bits onto the variables that a shift connects them to
+  function automatic bit [CIRC-1:0] onto_vars(bit [CIRC-1:0] checks, int shift);
+    bit [CIRC-1:0] vars = '0;
+    for (int t = 0; t < CIRC; t++) begin
+      vars[(t+shift)%CIRC] = checks[t];
+    end
+    return vars;
+  endfunction
+
+  // Send one experiment of the H3-only code, rounds seq to seq + count - 1, with the events of
+  // row 0 given per round
+  function automatic void push_h3_experiment(int seq, bit [CIRC-1:0] x_events[$],
+                                             bit [CIRC-1:0] z_events[$], bit final_round = 1);
+    bit [CHECKS-1:0] x = '0;
+    bit [CHECKS-1:0] z = '0;
+    foreach (x_events[round]) begin
+      x[CIRC-1:0] ^= x_events[round];
+      z[CIRC-1:0] ^= z_events[round];
+      push_round(seq + round, round == 0, final_round && round == x_events.size() - 1, x, z);
+    end
+  endfunction
+
+  // Each check of the H3-only code has one edge, so its message is 15, negative under an
+  // event. The variable of round j that check t of round j + 3 reaches is a fault exactly
+  // when that check has an event, and the fold then clears the event from round j + 3. The
+  // first three rounds see nothing through H3 and keep their events.
+  function automatic void expect_h3_experiment(string label, int first_index, bit [CIRC-1:0] x_events[$],
+                                               bit [CIRC-1:0] z_events[$]);
+    int rounds = x_events.size();
+    for (int round = 0; round < rounds; round++) begin
+      bit [MEAS_VARS-1:0] meas_x = '0;
+      bit [MEAS_VARS-1:0] meas_z = '0;
+      bit [CHECKS-1:0] residual_x = '0;
+      bit [CHECKS-1:0] residual_z = '0;
+      if (round + 3 < rounds) begin
+        meas_x[CIRC-1:0] = onto_vars(x_events[round+3], 0);
+        meas_z[CIRC-1:0] = onto_vars(z_events[round+3], 3);
+      end
+      if (round < 3) begin
+        residual_x[CIRC-1:0] = x_events[round];
+        residual_z[CIRC-1:0] = z_events[round];
+      end
+      expect_round($sformatf("%s round %0d", label, round), first_index + round, meas_x, meas_z,
+                   residual_x, residual_z);
+    end
+  endfunction
+
+  // Set the window by hand: valid rounds at positions 8 to 11, each in the physical slot of
+  // its position, with the given first flags and a cleared round or marker where asked
+  function automatic void set_oldest_positions(bit [3:0] first, bit [3:0] cleared, bit [3:0] marker);
+    for (int position = 0; position < WINDOW; position++) begin
+      model.pos_valid[position] = 0;
+      model.pos_first[position] = 0;
+      model.pos_final[position] = 0;
+      model.pos_abort[position] = 0;
+      model.pos_slot[position] = position;
+    end
+    for (int age = 0; age < 4; age++) begin
+      int position = WINDOW - 4 + age;
+      model.pos_valid[position] = !cleared[age] && !marker[age];
+      model.pos_first[position] = first[age] && !cleared[age] && !marker[age];
+      model.pos_abort[position] = marker[age];
+    end
+  endfunction
+
+  // Check the fold and edge live rules of a hand-set window, bit 0 at position 8
+  function automatic void expect_live(string label, bit [3:0] first, bit [3:0] cleared, bit [3:0] marker,
+                                      bit [2:0] folds, bit [2:0] edges_from_8);
+    int oldest = WINDOW - 1;
+    set_oldest_positions(first, cleared, marker);
+    model.find_live_folds();
+    model.find_live_edges();
+    expect_equal({label, ": folds 3 to 1"}, {model.fold_live[3], model.fold_live[2], model.fold_live[1]},
+                 folds);
+    expect_equal({label, ": edges k = 3 to 1 from position 8"},
+                 {model.coupling_live[oldest-3][3], model.coupling_live[oldest-3][2],
+                  model.coupling_live[oldest-3][1]}, edges_from_8);
+    expect_equal({label, ": edges past the oldest position"},
+                 {model.coupling_live[oldest-2][3], model.coupling_live[oldest-1][2],
+                  model.coupling_live[oldest][1]}, 0);
+  endfunction
+
+  // Directed checks of coupling memory 3
+  task automatic run_memory3_checks();
+    bit known;
+    bit [31:0] value;
+    bit [31:0] x_words[$];
+    bit [31:0] z_words[$];
+    bit [CIRC-1:0] x_events[$];
+    bit [CIRC-1:0] z_events[$];
+    bit [31:0] no_words[$];
+    cq_commit_t alone[$];
+    cq_commit_t result;
+    int commits;
+
+    $display("tb_model: coupling memory 3 checks");
+
+    // Read the feature register
+    model.reset();
+    value = model.apb_read_expect(REG_FEATURES, known);
+    expect_equal("FEATURES", {known, value}, {1'b1, 32'h33});
+    expect_equal("FEATURES known bits", model.known_bits, 32'hFFFF_FFFF);
+    model.apb_write(REG_FEATURES, 32'h0);
+    value = model.apb_read_expect(REG_FEATURES, known);
+    expect_equal("FEATURES ignores writes", value, 32'h33);
+    expect_memory3("after reset", 0, 0);
+
+    // Fold a hand-set commit through H0 to H3. X row 0: H0 block 0 shift 0, H1 block 0
+    // shift 1, H2 block 0 shift 2, H3 block 1 shift 5. Faults on variables 3 and 16 give
+    // residual check 3, and checks 2, 1 and 11 of the rounds at positions 10, 9 and 8.
+    model.reset();
+    x_words = '{32'h8000_0000, 32'h8000_0101, 32'h8000_0202, 32'h8000_0315};
+    load_row_code(32'h0001_0201, x_words, no_words);
+    void'(request_swap("hand fold", 1));
+    push_round(1, 1, 1, '0, '0);
+    model.idle_flush();
+    expect_equal("hand fold: memory-3 bank active", model.bank_memory3[model.active_bank], 1);
+    model.commit_expected.delete();
+    set_oldest_positions(4'b0000, 4'b0000, 4'b0000);
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        model.syndrome[side][slot] = '0;
+        for (int c = 0; c < COL_BLOCKS; c++) begin
+          model.block_state[side][slot][c] = 1;
+        end
+        for (int v = 0; v < VARS; v++) begin
+          model.post[side][slot][v] = 5;
+        end
+      end
+    end
+    model.post[SIDE_X][WINDOW-1][3] = -1;
+    model.post[SIDE_X][WINDOW-1][CIRC] = -7;
+    model.post[SIDE_X][WINDOW-1][CIRC+1] = 0;
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(16'h0088);
+    model.syndrome[SIDE_X][WINDOW-4] = CHECKS'(16'h0801);
+    model.commit_oldest();
+    expect_equal("hand fold: results", model.commit_expected.size(), 1);
+    if (model.commit_expected.size() == 1) begin
+      result = model.commit_expected[0];
+      expect_wide("hand fold: X faults", result.faults[SIDE_X], VARS'(32'h0001_0008));
+      expect_wide("hand fold: X residual", result.residual[SIDE_X], CHECKS'(16'h0080));
+    end
+    expect_wide("hand fold: H1 into position 10", model.syndrome[SIDE_X][WINDOW-2], CHECKS'(16'h0004));
+    expect_wide("hand fold: H2 into position 9", model.syndrome[SIDE_X][WINDOW-3], CHECKS'(16'h0002));
+    expect_wide("hand fold: H3 into position 8", model.syndrome[SIDE_X][WINDOW-4], CHECKS'(16'h0001));
+    expect_wide("hand fold: side Z untouched", model.syndrome[SIDE_Z][WINDOW-4], '0);
+
+    // Skip H3 when a first round sits at position 8, and every fold when it sits at 10
+    model.syndrome[SIDE_X][WINDOW-4] = '0;
+    set_oldest_positions(4'b0001, 4'b0000, 4'b0000);
+    model.commit_oldest();
+    expect_wide("hand fold: no H3 into a first round", model.syndrome[SIDE_X][WINDOW-4], '0);
+    expect_wide("hand fold: H2 beside a first round", model.syndrome[SIDE_X][WINDOW-3], '0);
+    set_oldest_positions(4'b0100, 4'b0000, 4'b0000);
+    model.commit_oldest();
+    expect_wide("hand fold: nothing past a first round at 10",
+                {model.syndrome[SIDE_X][WINDOW-4], model.syndrome[SIDE_X][WINDOW-3],
+                 model.syndrome[SIDE_X][WINDOW-2]}, '0);
+
+    // Live rules of folds and edges, positions 8 to 11 from bit 0
+    expect_live("all valid", 4'b0000, 4'b0000, 4'b0000, 3'b111, 3'b111);
+    expect_live("first round at 8", 4'b0001, 4'b0000, 4'b0000, 3'b011, 3'b000);
+    expect_live("first round at 9", 4'b0010, 4'b0000, 4'b0000, 3'b001, 3'b001);
+    expect_live("first round at 10", 4'b0100, 4'b0000, 4'b0000, 3'b000, 3'b011);
+    expect_live("first round at 11", 4'b1000, 4'b0000, 4'b0000, 3'b111, 3'b111);
+    expect_live("aborted round cleared at 8", 4'b0000, 4'b0001, 4'b0000, 3'b011, 3'b000);
+    expect_live("abort marker at 8", 4'b0000, 4'b0000, 4'b0001, 3'b011, 3'b000);
+    expect_live("aborted round cleared at 11", 4'b0000, 4'b1000, 4'b0000, 3'b111, 3'b011);
+
+    // One edge a check through H3: X block 10 shift 0, Z block 10 shift 3
+    x_words = '{32'h8000_03A0};
+    z_words = '{32'h8000_03A3};
+    x_events = '{16'h00FF, 16'h1234, 16'h8001, 16'h0F0F, 16'hA5A5, 16'h0180};
+    z_events = '{16'h0001, 16'h0000, 16'hFFFF, 16'h3C00, 16'h0001, 16'h7FFE};
+    model.reset();
+    load_row_code(32'h0001_0101, x_words, z_words);
+    void'(request_swap("H3 only", 1));
+    push_h3_experiment(1, x_events, z_events);
+    model.idle_flush();
+    expect_equal("H3 only: results", model.commit_expected.size(), x_events.size());
+    expect_h3_experiment("H3 only", 0, x_events, z_events);
+    model.check_invariants();
+    expect_equal("H3 only: invariant failures", model.invariant_failures, 0);
+    alone = model.commit_expected;
+
+    // Back to back, the first round of the next experiment meets H3 at positions 10, 9 and 8
+    model.reset();
+    load_row_code(32'h0001_0101, x_words, z_words);
+    void'(request_swap("H3 back to back", 1));
+    push_h3_experiment(1, x_events, z_events);
+    push_h3_experiment(1, x_events, z_events);
+    push_h3_experiment(1, x_events, z_events);
+    model.idle_flush();
+    expect_equal("H3 back to back: results", model.commit_expected.size(), 3 * x_events.size());
+    for (int experiment = 0; experiment < 3; experiment++) begin
+      expect_h3_experiment($sformatf("H3 back to back %0d", experiment), experiment * x_events.size(),
+                           x_events, z_events);
+    end
+    model.check_invariants();
+    expect_equal("H3 back to back: invariant failures", model.invariant_failures, 0);
+
+    // Abort the next experiment while the last rounds of this one sit at positions 9 to 11,
+    // so that the marker empties positions 1 to 8
+    model.reset();
+    load_row_code(32'h0001_0101, x_words, z_words);
+    void'(request_swap("H3 abort", 1));
+    push_h3_experiment(1, x_events, z_events);
+    push_h3_experiment(16'h40, {x_events, x_events[0:1]}, {z_events, z_events[0:1]}, 0);
+    push_round(16'h50, 0, 0, '0, '0);
+    model.idle_flush();
+    commits = model.commit_expected.size();
+    expect_equal("H3 abort: results", commits, x_events.size() + 1);
+    for (int index = 0; index < x_events.size() && index < commits; index++) begin
+      checks++;
+      if (model.commit_expected[index] != alone[index]) begin
+        fail($sformatf("H3 abort: round %0d differs from the experiment alone", index));
+      end
+    end
+    if (commits > 0) begin
+      result = model.commit_expected[commits-1];
+      expect_equal("H3 abort: marker", {result.abort_marker, result.cause, result.seq},
+                   {1'b1, CAUSE_GAP, 16'h47});
+    end
+    model.check_invariants();
+    expect_equal("H3 abort: invariant failures", model.invariant_failures, 0);
+
+    // Accept coupling 3, and carry the flag with the bank through two swaps
+    model.reset();
+    load_row_code(32'h0001_0101, x_words, z_words);
+    void'(request_swap("memory-3 bank", 1));
+    expect_memory3("memory-3 bank pending", 0, 1);
+    push_round(1, 1, 1, '0, '0);
+    expect_memory3("memory-3 bank active", 1, 0);
+    load_row_code(32'h0001_0101, '{32'h8000_02A0}, '{32'h8000_00A3});
+    expect_memory3("shadow written, not checked", 1, 0);
+    void'(request_swap("memory-2 bank", 1));
+    expect_memory3("memory-2 bank pending", 1, 0);
+    push_round(2, 1, 1, '0, '0);
+    expect_memory3("memory-2 bank active", 0, 1);
+    model.apb_write(REG_CIRC_BASE, 32'h8000_03A0);
+    expect_memory3("old memory-3 bank rewritten", 0, 1);
+    void'(request_swap("H3 in a memory-2 bank", 1));
+    model.reset();
+    expect_memory3("reset", 0, 0);
+
+    // Refuse coupling 3 outside the column blocks or repeated, and accept it beside coupling 2
+    model.reset();
+    load_row_code(32'h0001_0101, '{32'h8000_03B0}, no_words);
+    void'(request_swap("H3 on a column block outside CODE_DIM", 0));
+    model.reset();
+    load_row_code(32'h0001_0101, '{32'h8000_03A0, 32'h8000_03A5}, no_words);
+    void'(request_swap("H3 twice on one column block", 0));
+    model.reset();
+    load_row_code(32'h0001_0101, '{32'h8000_02A0, 32'h8000_03A5}, no_words);
+    void'(request_swap("H2 and H3 on one column block", 1));
+
+    // Refuse 49 entries on one side, 12 of them in H3
+    model.reset();
+    model.apb_write(REG_CODE_DIM, 32'h1005_0A05);
+    for (int entry = 0; entry < 49; entry++) begin
+      int row = entry % BLOCK_ROWS;
+      int slot = entry / BLOCK_ROWS;
+      bit [31:0] word = 32'h8000_0000 | ((entry % 4) << 8) | ((slot + 5 * (entry % 4 == 3)) % COL_BLOCKS) << 4;
+      model.apb_write(REG_CIRC_BASE + 16'(4 * (row * CIRC_WINDOW_ENTRIES + slot)), word);
+    end
+    void'(request_swap("49 entries on side X", 0));
+  endtask
+
   initial begin
     string case_dir;
     string expect_dir;
@@ -857,6 +1157,7 @@ module tb_model;
     run_register_checks(case_dir);
     run_abort_checks(case_dir);
     run_soft_checks();
+    run_memory3_checks();
     foreach (names[index]) begin
       $display("tb_model: case %s", names[index]);
       run_case(case_dir, stim_dir, expect_dir, names[index]);
