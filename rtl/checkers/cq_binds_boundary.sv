@@ -25,5 +25,6 @@ bind cq_top cq_boundary_props_checker u_boundary_props_checker (
     .commit_round_valid       (commit_obs_data.round_valid),
     .commit_experiment        (commit_obs_data.experiment),
     .commit_seq               (commit_obs_data.seq),
-    .commit_store_fold        (commit_store_fold)
+    .commit_store_fold        (commit_store_fold),
+    .commit_proc_fold_hold    (commit_proc_fold_hold)
 );

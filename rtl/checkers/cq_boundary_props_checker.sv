@@ -40,7 +40,8 @@ module cq_boundary_props_checker
     input logic                     commit_round_valid,
     input logic         [EXP_W-1:0] commit_experiment,
     input logic         [SEQ_W-1:0] commit_seq,
-    input cq_syn_fold_t             commit_store_fold
+    input cq_syn_folds_t            commit_store_fold,
+    input logic         [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold
 );
 
   localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
@@ -102,6 +103,12 @@ module cq_boundary_props_checker
   logic                                                    pending_agrees;
   logic                                                    soft_read_bins;
   logic                                                    soft_read_layer;
+  logic                                                    finish_not_held;
+  logic                                                    write_after_capture;
+  logic                                                    z_bank_held;
+
+  // Banks captured and not yet read again by the round that claims the slot
+  logic           [    NUM_BANKS-1:0]                      sealed_q;
 
   function automatic int unsigned bank_index(input cq_bank_t bank);
     return int'(bank.side) * WINDOW + int'(bank.slot);
@@ -372,15 +379,88 @@ module cq_boundary_props_checker
     end
   end
 
-  // A fold lands in a round of the committing round's experiment one or two rounds younger,
-  // before that round is captured
+  // Element k - 1 of a fold lands in the round of the committing round's experiment k rounds
+  // younger, before that round is captured
   always_comb begin
-    cq_slot_round_t target;
-    target = slot_round[commit_store_fold.bank.slot];
-    fold_isolated = commit_round_valid && target.round &&
-        (target.experiment == commit_experiment) &&
-        ((target.seq == commit_seq + SEQ_W'(1)) || (target.seq == commit_seq + SEQ_W'(2))) &&
-        !captured_q[bank_index(commit_store_fold.bank)];
+    fold_isolated = 1'b1;
+    for (int k = 1; k <= COUPLING; k++) begin
+      cq_slot_round_t target;
+      target = slot_round[commit_store_fold[k-1].bank.slot];
+      if (commit_store_fold[k-1].valid) begin
+        fold_isolated &= commit_round_valid && target.round &&
+            (target.experiment == commit_experiment) && (target.seq == commit_seq + SEQ_W'(k)) &&
+            !captured_q[bank_index(commit_store_fold[k-1].bank)];
+      end
+    end
+  end
+
+  // No layer takes the syndrome of a round that a retired round still owes a fold
+  always_comb begin
+    finish_not_held = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_store_syn_req[proc].valid) begin
+        finish_not_held &= !commit_proc_fold_hold[proc_store_syn_req[proc].bank.side][
+            proc_store_syn_req[proc].bank.slot];
+      end
+    end
+  end
+
+  // Seal a bank at its capture until the next read of it, which only the round that claims the
+  // slot may make
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      sealed_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if ((capture_z || capture_x) && (bank_index(commit_store_capture_bank) == bank)) begin
+          sealed_q[bank] <= 1'b1;
+        end else if (read_hit[bank] != '0) begin
+          sealed_q[bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No write-back lands in a bank after its capture and before the next round reads it
+  always_comb begin
+    write_after_capture = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_store_post_write[proc].valid) begin
+        write_after_capture &= !sealed_q[bank_index(proc_store_post_write[proc].bank)];
+      end
+      if (proc_store_chan_write[proc].valid) begin
+        write_after_capture &= !sealed_q[bank_index(proc_store_chan_write[proc].bank)];
+      end
+      if (proc_store_cmsg_write[proc].valid) begin
+        write_after_capture &= !sealed_q[bank_index(proc_store_cmsg_write[proc].bank)];
+      end
+    end
+  end
+
+  // A refilled slot's Z bank takes no write of the new round before the Z capture of the round
+  // that left it
+  always_comb begin
+    z_bank_held = 1'b1;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      cq_post_write_t post;
+      cq_chan_write_t chan;
+      cq_cmsg_write_t cmsg;
+      post = proc_store_post_write[proc];
+      chan = proc_store_chan_write[proc];
+      cmsg = proc_store_cmsg_write[proc];
+      if (post.valid && (post.bank.side == 1'(SIDE_Z)) && owed_q[bank_index(post.bank)]) begin
+        z_bank_held &= (read_generation_q[bank_index(post.bank)][post.col_block] !=
+                        generation_q[post.bank.slot]);
+      end
+      if (chan.valid && (chan.bank.side == 1'(SIDE_Z)) && owed_q[bank_index(chan.bank)]) begin
+        z_bank_held &= (read_generation_q[bank_index(chan.bank)][chan.col_block] !=
+                        generation_q[chan.bank.slot]);
+      end
+      if (cmsg.valid && (cmsg.bank.side == 1'(SIDE_Z)) && owed_q[bank_index(cmsg.bank)]) begin
+        z_bank_held &= (row_generation_q[bank_index(cmsg.bank)][cmsg.row] !=
+                        generation_q[cmsg.bank.slot]);
+      end
+    end
   end
 
   // The store's scoreboard holds exactly the reads still owed a write-back
@@ -469,8 +549,11 @@ module cq_boundary_props_checker
       a_row_write_isolated : assert (row_write_isolated);
       a_capture_complete : assert (!(capture_z || capture_x) || capture_complete);
       a_committed_untouched : assert (committed_untouched);
-      a_fold_isolated : assert (!commit_store_fold.valid || fold_isolated);
+      a_fold_isolated : assert (fold_isolated);
       a_pending_agrees : assert (pending_agrees);
+      a_finish_not_held : assert (finish_not_held);
+      a_write_after_capture : assert (write_after_capture);
+      a_z_bank_held : assert (z_bank_held);
     end
   end
 `else
@@ -508,8 +591,20 @@ module cq_boundary_props_checker
   else $error("boundary props: access to a captured round");
 
   a_fold_isolated :
-  assert property (@(posedge clk) disable iff (!checking) commit_store_fold.valid |-> fold_isolated)
+  assert property (@(posedge clk) disable iff (!checking) fold_isolated)
   else $error("boundary props: fold outside the committing round's experiment");
+
+  a_finish_not_held :
+  assert property (@(posedge clk) disable iff (!checking) finish_not_held)
+  else $error("boundary props: layer takes a syndrome while its fold is owed");
+
+  a_write_after_capture :
+  assert property (@(posedge clk) disable iff (!checking) write_after_capture)
+  else $error("boundary props: write-back into a bank after its capture");
+
+  a_z_bank_held :
+  assert property (@(posedge clk) disable iff (!checking) z_bank_held)
+  else $error("boundary props: new round writes the Z bank before the old round's Z capture");
 
   a_pending_agrees :
   assert property (@(posedge clk) disable iff (!checking) pending_agrees)

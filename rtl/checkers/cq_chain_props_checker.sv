@@ -31,9 +31,14 @@ module cq_chain_props_checker
     input logic                                 capture_x,
     input cq_bank_t                             commit_store_capture_bank,
     input logic            [        SLOT_W-1:0] commit_store_syn_slot,
-    input cq_syn_fold_t                         commit_store_fold,
-    input logic                                 walk_mask_valid,
-    input logic            [    COUPLING_W-1:0] walk_mask_coupling,
+    input cq_syn_folds_t                        commit_store_fold,
+    input logic            [     NUM_SIDES-1:0] commit_store_block_valid,
+    input logic            [     NUM_SIDES-1:0]
+                           [        SLOT_W-1:0] commit_store_block_slot,
+    input logic            [     NUM_SIDES-1:0]
+                           [        WINDOW-1:0] commit_proc_fold_hold,
+    input logic                                 memory3,
+    input cq_proc_status_t [      NUM_PROC-1:0] proc_seq_status,
     input logic                                 record_push,
     input cq_record_t                           record_push_data,
     input logic                                 obs_dma_record_valid,
@@ -55,6 +60,10 @@ module cq_chain_props_checker
   localparam logic [1:0] FRAME_IDLE = 2'd0;
   localparam int unsigned CLEAR_WAIT_W = $clog2(CLEAR_FLUSH_LIMIT + 2);
   localparam int unsigned SINCE_W = 4;
+  localparam int unsigned WALK_PIPELINE = 4;
+  localparam int unsigned FOLD_WALK_LIMIT = 2 * (BLOCK_ROWS + WALK_PIPELINE);
+  localparam int unsigned FOLD_AGE_W = $clog2(FOLD_WALK_LIMIT + 2);
+  localparam int unsigned CAPTURE_LAST = NUM_PROC - 1;
 
   // Entry as the window holds it
   typedef cq_seq_pos_t cq_track_pos_t;
@@ -108,7 +117,6 @@ module cq_chain_props_checker
   logic                              record_first;
   logic                              record_end;
   logic                              marker_entered_q;
-  logic           [  COUPLING_W-1:0] fold_coupling_q;
   logic           [       EXP_W-1:0] marker_experiment_q;
 
   // Property terms
@@ -126,6 +134,31 @@ module cq_chain_props_checker
   logic                              empty_behind_end;
   logic                              flush_in_time;
   logic                              pending_bounded;
+
+  // Retired round whose folds may still be owed, and the phases of the slots around it
+  logic                              owing_q;
+  logic           [      SLOT_W-1:0] owing_slot_q;
+  logic           [       EXP_W-1:0] owing_experiment_q;
+  logic           [       SEQ_W-1:0] owing_seq_q;
+  logic           [    COUPLING-1:0] owing_live_q;
+  logic           [   NUM_SIDES-1:0] owing_captured_q;
+  logic           [   NUM_SIDES-1:0] oldest_captured_q;
+  logic           [   NUM_SIDES-1:0] capture_side;
+  logic           [    COUPLING-1:0] leaving_live;
+  logic           [   NUM_SIDES-1:0]
+                  [      WINDOW-1:0] owing_targets;
+  logic           [   NUM_SIDES-1:0]
+                  [  FOLD_AGE_W-1:0] fold_owed_age_q;
+  logic           [             1:0] starts_q;
+  logic           [      NUM_PROC-1:0]
+                  [             1:0] drains_owed_q;
+  logic           [      NUM_PROC-1:0]
+                  [             1:0] old_drains_owed_q;
+  logic                              fold_hold_live;
+  logic                              fold_owed_covers;
+  logic                              fold_owed_bound;
+  logic                              capture_drained;
+  logic                              retired_blocked;
 
   // Soft clear: time to the flush, state after it, and events since it
   logic                              clear_request;
@@ -147,7 +180,7 @@ module cq_chain_props_checker
   assign unused_fields = ^{ingest_seq_head.events, commit_obs_data.faults,
                            commit_obs_data.residual, commit_obs_data.cause,
                            commit_obs_data.first_round, record_push_data.body, ff_payload.frame,
-                           ff_payload.flips, commit_store_fold.row, commit_store_fold.mask};
+                           ff_payload.flips, commit_store_fold};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,13 +271,6 @@ module cq_chain_props_checker
       if (seq_ingest_pop) begin
         flushing_q <= entering.abort_marker || entering.final_round;
       end
-    end
-  end
-
-  // Coupling index of the fold in flight
-  always_ff @(posedge clk) begin
-    if (walk_mask_valid) begin
-      fold_coupling_q <= walk_mask_coupling;
     end
   end
 
@@ -341,18 +367,21 @@ module cq_chain_props_checker
     end
   end
 
-  // Folds, syndrome copies and captures stay with the committing round
+  // Folds, syndrome copies and captures stay with the committing round. Element k - 1 of
+  // the fold lands in the round k younger.
   always_comb begin
-    logic [SLOT_W-1:0] distance;
-    logic [SLOT_W-1:0] target;
-    target = commit_store_fold.bank.slot;
-    distance = (target >= commit_entry.slot) ? target - commit_entry.slot :
-        SLOT_W'(WINDOW) - commit_entry.slot + target;
-    fold_isolated = (commit_count_q != push_count_q) && commit_entry.valid &&
-        ((distance == SLOT_W'(1)) || (distance == SLOT_W'(2))) &&
-        (distance == SLOT_W'(fold_coupling_q)) && slot_tag_q[target].round &&
-        (slot_tag_q[target].experiment == commit_entry.experiment) &&
-        (slot_tag_q[target].seq == commit_entry.seq + SEQ_W'(distance));
+    fold_isolated = 1'b1;
+    for (int k = 1; k <= COUPLING; k++) begin
+      logic [SLOT_W-1:0] target;
+      target = commit_store_fold[k-1].bank.slot;
+      if (commit_store_fold[k-1].valid) begin
+        fold_isolated &= (commit_count_q != push_count_q) && commit_entry.valid &&
+            (target == SLOT_W'((int'(commit_entry.slot) + k) % WINDOW)) &&
+            slot_tag_q[target].round &&
+            (slot_tag_q[target].experiment == commit_entry.experiment) &&
+            (slot_tag_q[target].seq == commit_entry.seq + SEQ_W'(k));
+      end
+    end
   end
 
   assign syn_isolated = (commit_count_q != push_count_q) && commit_entry.valid &&
@@ -364,6 +393,174 @@ module cq_chain_props_checker
   assign capture_isolated = (commit_count_q != push_count_q) && commit_entry.valid &&
       (commit_store_capture_bank.slot == commit_entry.slot) &&
       (commit_store_capture_bank.side == (capture_z ? 1'(SIDE_Z) : 1'(SIDE_X)));
+
+  // Find the live folds of the round at the oldest position
+  always_comb begin
+    logic first_between;
+    first_between = 1'b0;
+    leaving_live  = '0;
+    for (int k = 1; k <= COUPLING; k++) begin
+      if (WINDOW - 1 >= k) begin
+        first_between |= track_q[WINDOW-1-k].first_round;
+        leaving_live[k-1] = track_q[WINDOW-1].valid && track_q[WINDOW-1-k].valid && !first_between;
+      end
+    end
+  end
+
+  assign capture_side[SIDE_Z] = capture_z;
+  assign capture_side[SIDE_X] = capture_x;
+
+  // Note the round that leaves at each shift, and the captures of it and of the oldest round
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      owing_q <= 1'b0;
+      owing_live_q <= '0;
+      owing_captured_q <= '0;
+      oldest_captured_q <= '0;
+    end else if (shift_fire) begin
+      owing_q <= track_q[WINDOW-1].valid;
+      owing_slot_q <= track_q[WINDOW-1].slot;
+      owing_experiment_q <= track_q[WINDOW-1].experiment;
+      owing_seq_q <= track_q[WINDOW-1].seq;
+      owing_live_q <= leaving_live;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        owing_captured_q[side] <= oldest_captured_q[side] || (capture_side[side] &&
+            (commit_store_capture_bank.slot == track_q[WINDOW-1].slot));
+      end
+      oldest_captured_q <= '0;
+    end else begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (capture_side[side] && track_q[WINDOW-1].valid &&
+            (commit_store_capture_bank.slot == track_q[WINDOW-1].slot)) begin
+          oldest_captured_q[side] <= 1'b1;
+        end
+        if (capture_side[side] && owing_q && (commit_store_capture_bank.slot == owing_slot_q)) begin
+          owing_captured_q[side] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark the live fold targets of the round that left
+  always_comb begin
+    owing_targets = '0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int k = 1; k <= COUPLING; k++) begin
+        if (owing_q && owing_live_q[k-1]) begin
+          owing_targets[side][(int'(owing_slot_q)+k)%WINDOW] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The hold of a side covers exactly the live targets of the round that owes the fold
+  always_comb begin
+    fold_hold_live = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (commit_proc_fold_hold[side] != '0) begin
+        fold_hold_live &= (commit_proc_fold_hold[side] == owing_targets[side]);
+      end
+    end
+  end
+
+  // A fold of the round that left lands only while its target is held
+  always_comb begin
+    fold_owed_covers = 1'b1;
+    for (int k = 1; k <= COUPLING; k++) begin
+      if (commit_store_fold[k-1].valid && owing_q && (commit_count_q != push_count_q) &&
+          commit_entry.valid && (commit_entry.experiment == owing_experiment_q) &&
+          (commit_entry.seq == owing_seq_q)) begin
+        fold_owed_covers &= commit_proc_fold_hold[commit_store_fold[k-1].bank.side][
+            commit_store_fold[k-1].bank.slot];
+      end
+    end
+  end
+
+  // Age of each side's hold from the capture that starts its walk
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      fold_owed_age_q <= '0;
+    end else begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (commit_proc_fold_hold[side] == '0) begin
+          fold_owed_age_q[side] <= '0;
+        end else if (owing_captured_q[side] && (fold_owed_age_q[side] != '1)) begin
+          fold_owed_age_q[side] <= fold_owed_age_q[side] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fold_owed_bound = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      fold_owed_bound &= (32'(fold_owed_age_q[side]) <= FOLD_WALK_LIMIT);
+    end
+  end
+
+  // Count the phases started since the shift and the drains that each processor owes
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      starts_q <= '0;
+      drains_owed_q <= '0;
+      old_drains_owed_q <= '0;
+    end else begin
+      if (shift_fire) begin
+        starts_q <= '0;
+      end else if (seq_proc_ctrl.start && (starts_q != 2'd3)) begin
+        starts_q <= starts_q + 1'b1;
+      end
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        drains_owed_q[proc] <= drains_owed_q[proc] + 2'(seq_proc_ctrl.start) -
+            2'(proc_seq_status[proc].drained);
+        if (shift_fire) begin
+          old_drains_owed_q[proc] <= drains_owed_q[proc] - 2'(proc_seq_status[proc].drained);
+        end else if (proc_seq_status[proc].drained && (old_drains_owed_q[proc] != '0)) begin
+          old_drains_owed_q[proc] <= old_drains_owed_q[proc] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // A capture comes after the drains of every processor that writes its side of the oldest
+  // round in that round's last slot
+  always_comb begin
+    capture_drained = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (capture_side[side]) begin
+        logic after_a;
+        logic still_oldest;
+        logic left;
+        after_a = !memory3 && (side == SIDE_Z) && MEM2_Z_AFTER_A;
+        still_oldest = track_q[WINDOW-1].valid &&
+            (commit_store_capture_bank.slot == track_q[WINDOW-1].slot);
+        left = owing_q && (commit_store_capture_bank.slot == owing_slot_q);
+        capture_drained &= still_oldest || left;
+        for (int proc = CAPTURE_PROC_FIRST; proc < NUM_PROC; proc++) begin
+          if (memory3 || (proc == CAPTURE_LAST)) begin
+            if (still_oldest && after_a) begin
+              capture_drained &= (starts_q != '0) && (drains_owed_q[proc] < starts_q);
+            end else if (still_oldest) begin
+              capture_drained &= (starts_q == 2'd2) && (drains_owed_q[proc] == '0);
+            end else begin
+              capture_drained &= (old_drains_owed_q[proc] == '0);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // The store refuses reads of a bank whose retired round still owes its capture
+  always_comb begin
+    retired_blocked = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (owing_q && !owing_captured_q[side] && (starts_q != '0)) begin
+        retired_blocked &= commit_store_block_valid[side] &&
+            (commit_store_block_slot[side] == owing_slot_q);
+      end
+    end
+  end
 
   // Every read that a processor issues joins a check round and a variable round of one
   // experiment, the variable round at most the coupling memory older
@@ -511,10 +708,15 @@ module cq_chain_props_checker
       a_window_flags : assert (window_match);
       a_window_isolated : assert (window_isolated);
       a_abort_cleared : assert (!marker_entered_q || abort_cleared);
-      a_fold_isolated : assert (!commit_store_fold.valid || fold_isolated);
+      a_fold_isolated : assert (fold_isolated);
       a_syn_isolated : assert ((commit_state != ENGINE_SYN) || syn_isolated);
       a_capture_isolated : assert (!(capture_z || capture_x) || capture_isolated);
       a_empty_behind_end : assert (!(shift_fire && !seq_ingest_pop) || empty_behind_end);
+      a_fold_hold_live : assert (fold_hold_live);
+      a_fold_owed_covers : assert (fold_owed_covers);
+      a_fold_owed_bound : assert (fold_owed_bound);
+      a_capture_drained : assert (capture_drained);
+      a_retired_blocked : assert (retired_blocked);
       a_flush_bound : assert (!flush_track_q || flush_in_time);
       a_clear_bound : assert (!(clear_busy && !clear_flushed_q) || clear_in_time);
       a_clear_empties : assert (!clear_after_q || units_empty);
@@ -555,7 +757,7 @@ module cq_chain_props_checker
   else $error("chain props: round of an aborted experiment still valid");
 
   a_fold_isolated :
-  assert property (@(posedge clk) disable iff (!checking) commit_store_fold.valid |-> fold_isolated)
+  assert property (@(posedge clk) disable iff (!checking) fold_isolated)
   else $error("chain props: fold into a round that is not k younger in its experiment");
 
   a_syn_isolated :
@@ -577,6 +779,26 @@ module cq_chain_props_checker
   assert property (@(posedge clk) disable iff (!checking)
       shift_fire && !seq_ingest_pop |-> empty_behind_end)
   else $error("chain props: empty round outside a flush or with nothing left to flush");
+
+  a_fold_hold_live :
+  assert property (@(posedge clk) disable iff (!checking) fold_hold_live)
+  else $error("chain props: fold hold differs from the live targets of the round that owes it");
+
+  a_fold_owed_covers :
+  assert property (@(posedge clk) disable iff (!checking) fold_owed_covers)
+  else $error("chain props: fold of a retired round lands while its target is not held");
+
+  a_fold_owed_bound :
+  assert property (@(posedge clk) disable iff (!checking) fold_owed_bound)
+  else $error("chain props: fold hold set more than %0d cycles after its capture", FOLD_WALK_LIMIT);
+
+  a_capture_drained :
+  assert property (@(posedge clk) disable iff (!checking) capture_drained)
+  else $error("chain props: capture before the drains of the processors that write its side");
+
+  a_retired_blocked :
+  assert property (@(posedge clk) disable iff (!checking) retired_blocked)
+  else $error("chain props: retired bank not blocked before its capture");
 
   a_flush_bound :
   assert property (@(posedge clk) disable iff (!checking) flush_track_q |-> flush_in_time)
