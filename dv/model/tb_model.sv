@@ -1115,6 +1115,142 @@ module tb_model;
       model.apb_write(REG_CIRC_BASE + 16'(4 * (row * CIRC_WINDOW_ENTRIES + slot)), word);
     end
     void'(request_swap("49 entries on side X", 0));
+
+    // A soft round whose measurement block only H3 reaches takes its own bins when the check
+    // round three younger reads it
+    void'(start_soft_code(32'h8000_03A0));
+    begin
+      int x_bins[$];
+      for (int v = 0; v < CIRC; v++) begin
+        x_bins.push_back(v % SOFT_BINS);
+      end
+      push_soft_round(1, 1, 0, '0, '0, bin_nibbles(x_bins, 0), bin_fill(3));
+    end
+    push_soft_round(2, 0, 0, '0, '0, bin_fill(0), bin_fill(3));
+    push_soft_round(3, 0, 0, '0, '0, bin_fill(0), bin_fill(3));
+    push_round(4, 0, 0, CHECKS'(16'h00FF), '0);
+    push_round(5, 0, 1, CHECKS'(16'h00FF), '0);
+    model.idle_flush();
+    expect_equal("H3 soft: results", model.commit_expected.size(), 5);
+    expect_round("H3 soft: first round", 0, MEAS_VARS'(16'h8087), '0, '0, '0);
+    expect_round("H3 soft: second round", 1, '0, '0, '0, '0);
+    expect_round("H3 soft: fourth round", 3, '0, '0, CHECKS'(16'h8078), '0);
+    expect_round("H3 soft: final round", 4, '0, '0, '0, '0);
+  endtask
+
+  // Load a random memory-3 code of two to six entries a row, the first of each row in H3,
+  // and swap it in
+  function automatic bit start_random_memory3(int unsigned seed);
+    bit [31:0] word;
+    void'($urandom(seed));
+    model.reset();
+    model.apb_write(REG_CODE_DIM, 32'h1005_0A05);
+    model.apb_write(REG_NORM, 32'd6);
+    model.apb_write(REG_PRIOR_CLASS, 32'h2AA0_0000);
+    model.apb_write(REG_PRIOR_X, 32'h0D0D_0B09);
+    model.apb_write(REG_PRIOR_Z, 32'h0D0D_0B09);
+    model.apb_write(REG_STRENGTH_LO, 32'h2222_2222);
+    model.apb_write(REG_STRENGTH_HI, 32'h2222_2222);
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        bit used[NUM_MATRICES][COL_BLOCKS];
+        int count = 2 + $urandom_range(4);
+        for (int k = 0; k < NUM_MATRICES; k++) begin
+          for (int c = 0; c < COL_BLOCKS; c++) begin
+            used[k][c] = 0;
+          end
+        end
+        for (int entry = 0; entry < count; entry++) begin
+          int k;
+          int c;
+          do begin
+            k = (entry == 0) ? 3 : $urandom_range(3);
+            c = $urandom_range(COL_BLOCKS - 1);
+          end while (used[k][c]);
+          used[k][c] = 1;
+          word = 32'h8000_0000 | (k << 8) | (c << 4) | $urandom_range(CIRC - 1);
+          model.apb_write(REG_CIRC_BASE + 16'(4 * ((side * CIRC_WINDOW_ROWS + row) * CIRC_WINDOW_ENTRIES +
+                                                   entry)), word);
+        end
+      end
+      for (int obs = 0; obs < NUM_OBS; obs++) begin
+        for (int part = 0; part < 5; part++) begin
+          model.apb_write(REG_OBS_BASE + 16'(4 * ((side * 16 + obs) * OBS_WORDS_PER_ROW + part)),
+                          $urandom());
+        end
+      end
+    end
+    return request_swap("random memory-3 code", 1);
+  endfunction
+
+  // Random memory-3 streams: the residual equation over H0 to H3 holds for every committed
+  // round, and idle input between experiments changes nothing
+  task automatic run_memory3_random(int unsigned seed, int unsigned rounds);
+    bit [CHECKS-1:0] raw[NUM_SIDES];
+    bit [CHECKS-1:0] x_rounds[$];
+    bit [CHECKS-1:0] z_rounds[$];
+    bit first_flags[$];
+    bit final_flags[$];
+    int seqs[$];
+    cq_commit_t first_pass[$];
+    int seq;
+    int length;
+
+    $display("tb_model: random memory-3 code, seed %0d", seed);
+    if (!start_random_memory3(seed)) begin
+      return;
+    end
+
+    // Draw experiments of 1 to 20 rounds with three syndrome flips a side and an occasional gap
+    seq = $urandom_range(16'hFFFF);
+    while (x_rounds.size() < rounds) begin
+      length = 1 + $urandom_range(19);
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        raw[side] = '0;
+      end
+      for (int round = 0; round < length; round++) begin
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          for (int flip = 0; flip < 3; flip++) begin
+            raw[side][$urandom_range(CHECKS - 1)] ^= 1'b1;
+          end
+        end
+        seq = (round > 0 && $urandom_range(40) == 0) ? seq + 2 : seq + 1;
+        x_rounds.push_back(raw[SIDE_X]);
+        z_rounds.push_back(raw[SIDE_Z]);
+        first_flags.push_back(round == 0);
+        final_flags.push_back(round == length - 1);
+        seqs.push_back(seq);
+      end
+    end
+
+    // Send the stream back to back
+    foreach (x_rounds[index]) begin
+      push_round(seqs[index], first_flags[index], final_flags[index], x_rounds[index], z_rounds[index]);
+    end
+    model.idle_flush();
+    $display("tb_model: random memory-3 code: %0d rounds sent, %0d committed, %0d ended, %0d aborted",
+             x_rounds.size(), model.rounds_committed, model.experiments_ended, model.experiments_aborted);
+    model.check_invariants();
+    expect_equal("random memory-3 code: invariant failures", model.invariant_failures, 0);
+    expect_equal("random memory-3 code: rounds committed", model.rounds_committed > rounds / 2, 1);
+    check_records("random memory-3 code");
+    first_pass = model.commit_expected;
+
+    // Send it again with idle input after every final round
+    void'(start_random_memory3(seed));
+    model.apb_write(REG_CTRL, 32'h3);
+    foreach (x_rounds[index]) begin
+      push_round(seqs[index], first_flags[index], final_flags[index], x_rounds[index], z_rounds[index]);
+      if (final_flags[index]) begin
+        model.idle_flush();
+      end
+    end
+    model.idle_flush();
+    checks++;
+    if (model.commit_expected != first_pass) begin
+      fail("random memory-3 code: idle input between experiments changes the results");
+    end
+    check_records("random memory-3 code with fault records");
   endtask
 
   initial begin
@@ -1158,6 +1294,8 @@ module tb_model;
     run_abort_checks(case_dir);
     run_soft_checks();
     run_memory3_checks();
+    run_memory3_random(11, 300);
+    run_memory3_random(12, 300);
     foreach (names[index]) begin
       $display("tb_model: case %s", names[index]);
       run_case(case_dir, stim_dir, expect_dir, names[index]);
