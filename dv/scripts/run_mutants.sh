@@ -4,7 +4,7 @@ set -uo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
-build=${MUTANT_BUILD:-$root/build/mutants}
+build=${MUTANT_BUILD:-${BUILD:-$root/build}/mutants}
 jobs=${MUTANT_JOBS:-3}
 check_only=0
 if [[ ${1:-} == --check ]]; then
@@ -25,7 +25,8 @@ waived_count=0
 while IFS=$'\t' read -r id path row_unit _class _operator old_text new_text row_test row_note; do
   [[ -z $id || $id == \#* || $id == id ]] && continue
   [[ ${row_note:-} == waived:* ]] && waived_count=$((waived_count + 1))
-  if [[ ${#units[@]} -gt 0 && " ${units[*]} " != *" $row_unit "* ]]; then
+  # Take the rows of the named units and the rows named by id
+  if [[ ${#units[@]} -gt 0 && " ${units[*]} " != *" $row_unit "* && " ${units[*]} " != *" $id "* ]]; then
     continue
   fi
   ids+=("$id")
@@ -33,7 +34,7 @@ while IFS=$'\t' read -r id path row_unit _class _operator old_text new_text row_
   old[$id]=$old_text new[$id]=$new_text test[$id]=$row_test note[$id]=${row_note:-}
 done < "$table"
 if [[ ${#ids[@]} -eq 0 ]]; then
-  echo "mutants: no row of ${table#"$root"/} matches the units '${units[*]:-all}'"
+  echo "mutants: no row of ${table#"$root"/} matches the units or rows '${units[*]:-all}'"
   exit 1
 fi
 if [[ $waived_count -gt 2 ]]; then
@@ -77,7 +78,7 @@ fi
 rm -rf "$build"
 mkdir -p "$build"
 started=$SECONDS
-echo "mutants: ${#ids[@]} rows of ${table#"$root"/} (units: ${units[*]:-all}), $jobs at a time, in ${build#"$root"/}/"
+echo "mutants: ${#ids[@]} rows of ${table#"$root"/} (units or rows: ${units[*]:-all}), $jobs at a time, in ${build#"$root"/}/"
 
 # Take one snapshot, so that the baseline and every mutant see the same sources
 base=$build/base
