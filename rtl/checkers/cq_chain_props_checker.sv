@@ -63,7 +63,6 @@ module cq_chain_props_checker
   localparam int unsigned WALK_PIPELINE = 4;
   localparam int unsigned FOLD_WALK_LIMIT = 2 * (BLOCK_ROWS + WALK_PIPELINE);
   localparam int unsigned FOLD_AGE_W = $clog2(FOLD_WALK_LIMIT + 2);
-  localparam int unsigned CAPTURE_LAST = NUM_PROC - 1;
 
   // Entry as the window holds it
   typedef cq_seq_pos_t cq_track_pos_t;
@@ -522,29 +521,29 @@ module cq_chain_props_checker
     end
   end
 
-  // A capture comes after the drains of every processor that writes its side of the oldest
-  // round in that round's last slot
+  // A capture comes after the drains of every processor that reaches the oldest position, each
+  // through the phase in which it works on the captured side
   always_comb begin
     capture_drained = 1'b1;
     for (int side = 0; side < NUM_SIDES; side++) begin
       if (capture_side[side]) begin
-        logic after_a;
         logic still_oldest;
         logic left;
-        after_a = !memory3 && (side == SIDE_Z) && MEM2_Z_AFTER_A;
         still_oldest = track_q[WINDOW-1].valid &&
             (commit_store_capture_bank.slot == track_q[WINDOW-1].slot);
         left = owing_q && (commit_store_capture_bank.slot == owing_slot_q);
         capture_drained &= still_oldest || left;
-        for (int proc = CAPTURE_PROC_FIRST; proc < NUM_PROC; proc++) begin
-          if (memory3 || (proc == CAPTURE_LAST)) begin
-            if (still_oldest && after_a) begin
-              capture_drained &= (starts_q != '0) && (drains_owed_q[proc] < starts_q);
-            end else if (still_oldest) begin
-              capture_drained &= (starts_q == 2'd2) && (drains_owed_q[proc] == '0);
-            end else begin
-              capture_drained &= (old_drains_owed_q[proc] == '0);
-            end
+        for (int proc = 0; proc < NUM_PROC; proc++) begin
+          logic reaches;
+          logic phase_a;
+          reaches = (SPAN * proc + SPAN - 1 + (memory3 ? COUPLING : COUPLING_MEM2) >= WINDOW - 1);
+          phase_a = ((proc % 2) == 1) == (side == SIDE_Z);
+          if (reaches && still_oldest && phase_a) begin
+            capture_drained &= (starts_q != '0) && (drains_owed_q[proc] < starts_q);
+          end else if (reaches && still_oldest) begin
+            capture_drained &= (starts_q == 2'd2) && (drains_owed_q[proc] == '0);
+          end else if (reaches && !phase_a) begin
+            capture_drained &= (old_drains_owed_q[proc] == '0);
           end
         end
       end
