@@ -1211,7 +1211,8 @@ module tb_model;
       for (int round = 0; round < length; round++) begin
         for (int side = 0; side < NUM_SIDES; side++) begin
           for (int flip = 0; flip < 3; flip++) begin
-            raw[side][$urandom_range(CHECKS - 1)] ^= 1'b1;
+            int check = $urandom_range(CHECKS - 1);
+            raw[side][check] ^= 1'b1;
           end
         end
         seq = (round > 0 && $urandom_range(40) == 0) ? seq + 2 : seq + 1;
