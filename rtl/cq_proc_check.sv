@@ -9,6 +9,7 @@ module cq_proc_check
     input logic [NORM_W-1:0] cfg_check_norm,
 
     input cq_cn_update_t read_check_update,
+    input cq_cn_finish_t read_check_finish,
 
     input  logic          [   CIRC-1:0] writeback_check_acc,
     output cq_cmsg_word_t               check_writeback_word,
@@ -17,6 +18,7 @@ module cq_proc_check
 
   cq_cmsg_word_t [NUM_ACC-1:0]            acc_q;
   cq_cmsg_word_t                          updated;
+  cq_cmsg_word_t                          finished;
   logic          [  MAG_MAX:0][MAG_W-1:0] scaled_table;
 
   // Scale every magnitude ahead, so that the late magnitude only selects its scaled value
@@ -28,8 +30,8 @@ module cq_proc_check
 
   // Update the two minima, index, signs and parity. Entries may arrive out of table order, so a
   // tie with the first minimum goes to the lower entry, as in-order arrival would give. With the
-  // last entry the minima are also scaled, each candidate apart, so that the scaling runs beside
-  // the compare.
+  // finishing entry the minima are also scaled, each candidate apart, so that the scaling runs
+  // beside the compare.
   always_comb begin
     for (int k = 0; k < CIRC; k++) begin
       cq_cmsg_t base;
@@ -55,7 +57,7 @@ module cq_proc_check
       min2_scaled = normalize(base.min2, cfg_check_norm);
 
       updated[k] = base;
-      if (read_check_update.last) begin
+      if (read_check_update.finish) begin
         updated[k].min1 = take_first ? magnitude_scaled : min1_scaled;
         updated[k].min2 = take_first ? min1_scaled : take_second ? magnitude_scaled : min2_scaled;
       end else begin
@@ -67,7 +69,19 @@ module cq_proc_check
       end
       updated[k].signs[read_check_update.entry] = read_check_update.sign[k];
       updated[k].parity = base.parity ^ read_check_update.sign[k] ^
-          (read_check_update.last && read_check_update.syndrome[k]);
+          (read_check_update.finish && read_check_update.syndrome[k]);
+    end
+  end
+
+  // Finish a layer whose last entry was taken earlier
+  always_comb begin
+    for (int k = 0; k < CIRC; k++) begin
+      cq_cmsg_t base;
+      base = acc_q[read_check_finish.acc][k];
+      finished[k] = base;
+      finished[k].min1 = scaled_table[base.min1];
+      finished[k].min2 = scaled_table[base.min2];
+      finished[k].parity = base.parity ^ read_check_finish.syndrome[k];
     end
   end
 
@@ -76,6 +90,8 @@ module cq_proc_check
     for (int a = 0; a < NUM_ACC; a++) begin
       if (read_check_update.valid && (read_check_update.acc == 1'(a))) begin
         acc_q[a] <= updated;
+      end else if (read_check_finish.valid && (read_check_finish.acc == 1'(a))) begin
+        acc_q[a] <= finished;
       end
     end
   end

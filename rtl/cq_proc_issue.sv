@@ -21,8 +21,6 @@ module cq_proc_issue
     input  logic            walk_issue_push,
     output logic            issue_walk_pop,
 
-    input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_issue_fold_busy,
-
     input logic [    NUM_ACC-1:0]      writeback_issue_acc_free,
     input logic [    NUM_ACC-1:0][1:0] writeback_issue_busy_next,
     input logic                        writeback_issue_active_next,
@@ -40,8 +38,6 @@ module cq_proc_issue
     output logic         issue_top_busy,
     output logic         issue_top_open
 );
-
-  localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
 
   // Circulant of one entry with the bank slot and strength of its variable round
   typedef struct packed {
@@ -73,44 +69,42 @@ module cq_proc_issue
     logic [ROW_W-1:0] row;
   } cq_choice_t;
 
-  logic           [  LAYER_MAX-1:0]                issued_q;
-  logic           [ EDGE_DEPTH-1:0]                edge_free_q;
-  logic                                            acc_q;
+  logic           [  LAYER_MAX-1:0] issued_q;
+  logic           [ EDGE_DEPTH-1:0] edge_free_q;
+  logic                             acc_q;
   // Keep a copy of the previous layer's accumulator for the write-back test, because the fan-out
   // of the accumulator register started the longest path of the next choice
-  (* keep *)logic                                            previous_acc_q;
-  cq_choice_t                                      choice_stay_q;
-  cq_choice_t                                      choice_after_q;
-  logic                                            accepted_q;
-  cq_choice_t                                      choice_q;
+  (* keep *)logic                             previous_acc_q;
+  cq_choice_t                       choice_stay_q;
+  cq_choice_t                       choice_after_q;
+  logic                             accepted_q;
+  cq_choice_t                       choice_q;
 
-  cq_layer_info_t [            1:0]                info_queue;
-  cq_choice_t     [            1:0]                stay_queue;
-  cq_choice_t     [            1:0]                after_queue;
-  cq_choice_t     [            1:0]                first_queue;
-  logic           [  LAYER_MAX-1:0]                written_q;
+  cq_layer_info_t [            1:0] info_queue;
+  cq_choice_t     [            1:0] stay_queue;
+  cq_choice_t     [            1:0] after_queue;
+  cq_choice_t     [            1:0] first_queue;
+  logic           [  LAYER_MAX-1:0] written_q;
   // verilator lint_off UNUSEDSIGNAL
   // Only the dependencies of the layers are needed here
-  cq_layer_t                                       stay_layer;
-  cq_layer_t                                       switch_layer;
+  cq_layer_t                        stay_layer;
+  cq_layer_t                        switch_layer;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                            stay_known;
-  logic                                            switch_known;
-  logic           [            1:0]                stay_busy;
-  logic                                            stay_idle;
-  logic                                            stay_writing;
-  logic           [  LAYER_MAX-1:0]                written_stay;
-  logic           [  LAYER_MAX-1:0]                written_switch;
-  logic           [  NUM_SIDES-1:0][SLOT_SPAN-1:0] fold_busy;
-  logic           [  LAYER_MAX-1:0]                written;
-  logic           [  LAYER_MAX-1:0]                issued_after;
-  cq_choice_t                                      choice_stay;
-  cq_choice_t                                      choice_after;
-  logic           [EDGE_ADDR_W-1:0]                edge_slot;
-  logic                                            edge_room;
-  logic                                            fold_clear;
-  logic                                            acc_clear;
-  logic                                            accept;
+  logic                             stay_known;
+  logic                             switch_known;
+  logic           [            1:0] stay_busy;
+  logic                             stay_idle;
+  logic                             stay_writing;
+  logic           [  LAYER_MAX-1:0] written_stay;
+  logic           [  LAYER_MAX-1:0] written_switch;
+  logic           [  LAYER_MAX-1:0] written;
+  logic           [  LAYER_MAX-1:0] issued_after;
+  cq_choice_t                       choice_stay;
+  cq_choice_t                       choice_after;
+  logic           [EDGE_ADDR_W-1:0] edge_slot;
+  logic                             edge_room;
+  logic                             acc_clear;
+  logic                             accept;
 
   // Look up the circulant, bank slot, soft flag and strength of every entry of a layer ahead of
   // the choice, so that the chosen entry only selects among them. The tables and the window are
@@ -256,7 +250,7 @@ module cq_proc_issue
     end
   end
 
-  // Check edge buffer room, fold and accumulator
+  // Check edge buffer room and accumulator
   always_comb begin
     edge_slot = '0;
     for (int e = EDGE_DEPTH - 1; e >= 0; e--) begin
@@ -267,18 +261,12 @@ module cq_proc_issue
   end
 
   assign edge_room = (edge_free_q != '0);
-  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_fold_side
-    assign fold_busy[side] = SLOT_SPAN'(commit_issue_fold_busy[side]);
-  end
-
-  assign fold_clear = !choice_q.first ||
-      !fold_busy[choice_q.check_bank.side][choice_q.check_bank.slot];
   assign acc_clear = !choice_q.first || writeback_issue_acc_free[acc_q];
 
   // Request the column block
   always_comb begin
     issue_store_var_req = '0;
-    issue_store_var_req.valid = choice_q.valid && edge_room && fold_clear && acc_clear;
+    issue_store_var_req.valid = choice_q.valid && edge_room && acc_clear;
     issue_store_var_req.bank = choice_q.var_bank;
     issue_store_var_req.col_block = choice_q.col_block;
   end

@@ -5,9 +5,12 @@ package cq_proc_pkg;
   import cq_pkg::*;
 
   // Edge buffer for two layers in flight. Slots are reused as soon as write-back reads them, and
-  // 14 entries measured no slower than 16 at the largest size, so the buffer is capped there.
+  // 14 entries measured no slower than 16 at the largest size, so the buffer is capped there. The
+  // table check's slot bound reads EDGE_DEPTH for the words left to a layer behind a held finish.
   localparam int unsigned EDGE_FULL_DEPTH = 2 * LAYER_MAX;
-  localparam int unsigned EDGE_DEPTH = (EDGE_FULL_DEPTH < 14) ? EDGE_FULL_DEPTH : 14;
+  localparam int unsigned EDGE_DEPTH_CAP = 14;
+  localparam int unsigned EDGE_DEPTH = (EDGE_FULL_DEPTH < EDGE_DEPTH_CAP) ?
+      EDGE_FULL_DEPTH : EDGE_DEPTH_CAP;
   localparam int unsigned EDGE_ADDR_W = $clog2(EDGE_DEPTH);
 
   // Table indices padded to whole address ranges
@@ -24,6 +27,11 @@ package cq_proc_pkg;
   // Write-backs a layer may still have left when the layer two after it opens on the same
   // accumulator. The opening read reaches the check node in the third stage after it.
   localparam int unsigned ACC_REUSE_LEFT = 3;
+
+  // Finishes that can wait for a fold at once. The layer after the second needs the accumulator of
+  // the first, which is released only once the first is written back.
+  localparam int unsigned FINISH_DEPTH = NUM_ACC;
+  localparam int unsigned FINISH_COUNT_W = $clog2(FINISH_DEPTH + 1);
 
   // Old message of one check lane, as its sign and both minima with the choice between them
   typedef struct packed {
@@ -80,12 +88,13 @@ package cq_proc_pkg;
     logic [SHIFT_W-1:0] shift;
   } cq_edge_side_t;
 
-  // Check node update from the second read stage
+  // Check node update from the third read stage. A finishing update also takes the syndrome and
+  // scales the minima.
   typedef struct packed {
     logic valid;
     logic acc;
     logic first;
-    logic last;
+    logic finish;
     logic [ENTRY_W-1:0] entry;
     logic [CIRC-1:0][MAG_W-1:0] mag;
     logic [CIRC-1:0] sign;
@@ -99,6 +108,13 @@ package cq_proc_pkg;
     logic [ENTRY_W-1:0] rank;
     logic [EDGE_ADDR_W-1:0] edge_slot;
   } cq_slot_map_t;
+
+  // Finish of a layer whose last update has already landed
+  typedef struct packed {
+    logic valid;
+    logic acc;
+    logic [CIRC-1:0] syndrome;
+  } cq_cn_finish_t;
 
   // Layer whose reads have all passed the check node
   typedef struct packed {

@@ -3,9 +3,13 @@
 module cq_proc_read
   import cq_pkg::*;
   import cq_proc_pkg::*;
-(
+#(
+    parameter bit SOFT_PRIORS = 1'b1
+) (
     input logic clk,
     input logic rst_n,
+
+    input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_read_fold_hold,
 
     input logic         issue_read_request,
     input logic         issue_read_accept,
@@ -14,7 +18,10 @@ module cq_proc_read
 
     input cq_var_read_data_t store_read_var_data,
     input cq_prior_t         prior_read_value,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only processor 0 reads FRESH soft blocks, and the others leave the bins out
     input cq_chan_word_t     bin_read_prior,
+    // verilator lint_on UNUSEDSIGNAL
 
     output cq_chan_write_t read_store_chan_write,
 
@@ -30,6 +37,7 @@ module cq_proc_read
     output cq_edge_side_t                   read_edge_side,
 
     output cq_cn_update_t   read_check_update,
+    output cq_cn_finish_t   read_check_finish,
     output cq_slot_map_t    read_writeback_slot,
     output cq_layer_ready_t read_writeback_ready,
     output logic            read_top_busy
@@ -40,49 +48,67 @@ module cq_proc_read
   localparam int unsigned SUM_W = POST_W + 3;
   localparam int unsigned FAR_MIN = 2 * MAG_MAX;
   localparam int unsigned NEAR_W = MAG_W + 3;
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
+  localparam int unsigned FINISH_PTR_W = $clog2(FINISH_DEPTH);
 
-  cq_post_word_t                                   post_first;
-  cq_chan_word_t                                   chan_first;
-  cq_chan_word_t                                   soft_first;
-  logic signed     [    STRENGTH_W+1:0]            prior_weight;
-  logic signed     [PRIOR_SCALED_W-1:0]            prior_scaled;
+  cq_post_word_t                                       post_first;
+  cq_chan_word_t                                       chan_first;
+  logic signed     [    STRENGTH_W+1:0]                prior_weight;
+  logic signed     [PRIOR_SCALED_W-1:0]                prior_scaled;
 
-  logic                                            valid_r1_q;
-  cq_edge_tag_t                                    tag_r1_q;
-  cq_block_state_e                                 state_r1_q;
-  cq_post_word_t                                   post_r1_q;
-  cq_chan_word_t                                   chan_r1_q;
-  logic signed     [PRIOR_SCALED_W-1:0]            prior_scaled_r1_q;
-  cq_chan_word_t                                   soft_prior_r1_q;
-  logic                                            refresh_r1;
+  logic                                                valid_r1_q;
+  cq_edge_tag_t                                        tag_r1_q;
+  cq_block_state_e                                     state_r1_q;
+  cq_post_word_t                                       post_r1_q;
+  cq_chan_word_t                                       chan_r1_q;
+  logic signed     [PRIOR_SCALED_W-1:0]                prior_scaled_r1_q;
+  cq_chan_word_t                                       soft_prior_r1_q;
+  logic                                                refresh_r1;
   // Keep one copy of the strength per lane, because a single register fanning out to every
   // lane's product was the longest part of the refresh path
-  (* keep *)cq_strength_t    [          CIRC-1:0]            strength_r1_q;
-  cq_msg_word_t                                    message_r1;
-  cq_chan_word_t                                   chan_back_r2;
-  logic                                            chan_write_r2_q;
-  logic signed     [          CIRC-1:0][ POST_W:0] base_r1;
-  cq_chan_word_t                                   chan_new_r1;
+  (* keep *)cq_strength_t    [          CIRC-1:0]                strength_r1_q;
+  cq_msg_word_t                                        message_r1;
+  cq_chan_word_t                                       chan_back_r2;
+  logic                                                chan_write_r2_q;
+  logic signed     [          CIRC-1:0][     POST_W:0] base_r1;
+  cq_chan_word_t                                       chan_new_r1;
 
-  logic                                            valid_r2_q;
-  cq_edge_tag_t                                    tag_r2_q;
-  logic signed     [          CIRC-1:0][ POST_W:0] base_r2_q;
-  cq_chan_word_t                                   chan_new_r2_q;
-  cq_msg_word_t                                    message_r2_q;
-  logic            [          CIRC-1:0][MAG_W-1:0] magnitude_r2;
-  cq_post_word_t                                   v2c_r2;
+  logic                                                valid_r2_q;
+  cq_edge_tag_t                                        tag_r2_q;
+  logic signed     [          CIRC-1:0][     POST_W:0] base_r2_q;
+  cq_chan_word_t                                       chan_new_r2_q;
+  cq_msg_word_t                                        message_r2_q;
+  logic            [          CIRC-1:0][    MAG_W-1:0] magnitude_r2;
+  cq_post_word_t                                       v2c_r2;
 
-  logic            [          CIRC-1:0][MAG_W-1:0] mag_r2;
-  logic            [          CIRC-1:0]            sign_r2;
+  logic            [          CIRC-1:0][    MAG_W-1:0] mag_r2;
+  logic            [          CIRC-1:0]                sign_r2;
 
-  logic                                            valid_r3_q;
+  logic                                                valid_r3_q;
   // verilator lint_off UNUSEDSIGNAL
   // The third stage reads only the tag fields of the check node and the layer notice
-  cq_edge_tag_t                                    tag_r3_q;
+  cq_edge_tag_t                                        tag_r3_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic            [          CIRC-1:0][MAG_W-1:0] mag_r3_q;
-  logic            [          CIRC-1:0]            sign_r3_q;
-  logic            [          CIRC-1:0]            syndrome_r3_q;
+  logic            [          CIRC-1:0][    MAG_W-1:0] mag_r3_q;
+  logic            [          CIRC-1:0]                sign_r3_q;
+  logic            [          CIRC-1:0]                syndrome_r3_q;
+
+  logic            [     NUM_SIDES-1:0][SLOT_SPAN-1:0] fold_hold;
+  logic                                                finish_r1;
+  logic                                                finish_r2_q;
+  logic                                                finish_r3_q;
+  logic                                                defer_r2;
+  logic                                                finish_waiting;
+  cq_layer_ready_t [  FINISH_DEPTH-1:0]                pending_q;
+  logic            [  FINISH_PTR_W-1:0]                pending_head_q;
+  logic            [  FINISH_PTR_W-1:0]                pending_tail_q;
+  logic            [FINISH_COUNT_W-1:0]                pending_count_q;
+  cq_layer_ready_t                                     pending_head;
+  logic                                                launch;
+  cq_layer_ready_t                                     launch_q;
+  cq_layer_ready_t                                     finish_q;
+  logic            [          CIRC-1:0]                finish_syndrome_q;
+  cq_layer_ready_t                                     ready_r3;
 
   // Rotate variables onto check lanes as the block arrives, and start a FRESH block from the prior
   always_comb begin
@@ -99,10 +125,22 @@ module cq_proc_read
 
   // Rotate the soft priors with the variables. They stay apart from the block data until the
   // first stage, because a select in this cycle would lengthen the store read path.
-  always_comb begin
-    for (int k = 0; k < CIRC; k++) begin
-      soft_first[k] = bin_read_prior[SHIFT_W'(k)+issue_read_tag.shift];
+  if (SOFT_PRIORS) begin : g_soft_rotate
+    cq_chan_word_t soft_first;
+
+    always_comb begin
+      for (int k = 0; k < CIRC; k++) begin
+        soft_first[k] = bin_read_prior[SHIFT_W'(k)+issue_read_tag.shift];
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (issue_read_request && issue_read_tag.soft_measurement) begin
+        soft_prior_r1_q <= soft_first;
+      end
+    end
+  end else begin : g_soft_none
+    assign soft_prior_r1_q = '0;
   end
 
   // Scale the prior once per block, so that each lane of the refresh adds one product. The
@@ -135,12 +173,6 @@ module cq_proc_read
       post_r1_q <= post_first;
       chan_r1_q <= chan_first;
       prior_scaled_r1_q <= prior_scaled;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_read_request && issue_read_tag.soft_measurement) begin
-      soft_prior_r1_q <= soft_first;
     end
   end
 
@@ -287,12 +319,94 @@ module cq_proc_read
     read_store_chan_write.chan = chan_back_r2;
   end
 
-  // Read the syndrome with the last entry of the layer
+  // Decide the finish with the last entry in the first stage. The layer finishes with that entry
+  // only when no earlier finish waits and no fold is owed to its check round. The hold is looked
+  // at a cycle ahead of the syndrome read, so that a fold written in the cycle the hold falls is
+  // read back.
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_fold_side
+    assign fold_hold[side] = SLOT_SPAN'(commit_read_fold_hold[side]);
+  end
+
+  assign defer_r2 = valid_r2_q && tag_r2_q.last && !finish_r2_q;
+  assign finish_waiting = (pending_count_q != '0) || defer_r2;
+  assign finish_r1 = tag_r1_q.last && !finish_waiting &&
+      !fold_hold[tag_r1_q.check_bank.side][tag_r1_q.check_bank.slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_r2_q <= 1'b0;
+      finish_r3_q <= 1'b0;
+    end else begin
+      if (valid_r1_q) begin
+        finish_r2_q <= finish_r1;
+      end
+      if (valid_r2_q) begin
+        finish_r3_q <= finish_r2_q;
+      end
+    end
+  end
+
+  // Queue the layers whose finish waits, in layer order
+  assign pending_head = pending_q[pending_head_q];
+  assign launch = (pending_count_q != '0) &&
+      !fold_hold[pending_head.check_bank.side][pending_head.check_bank.slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      pending_head_q <= '0;
+      pending_tail_q <= '0;
+      pending_count_q <= '0;
+    end else begin
+      if (defer_r2) begin
+        pending_q[pending_tail_q].valid <= 1'b1;
+        pending_q[pending_tail_q].acc <= tag_r2_q.acc;
+        pending_q[pending_tail_q].retiring <= tag_r2_q.retiring;
+        pending_q[pending_tail_q].live_count <= tag_r2_q.live_count;
+        pending_q[pending_tail_q].check_bank <= tag_r2_q.check_bank;
+        pending_q[pending_tail_q].row <= tag_r2_q.row;
+        pending_tail_q <= pending_tail_q + 1'b1;
+      end
+      if (launch) begin
+        pending_head_q <= pending_head_q + 1'b1;
+      end
+      if (defer_r2 != launch) begin
+        pending_count_q <= defer_r2 ? pending_count_q + 1'b1 : pending_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Read the syndrome of a waiting layer in the cycle after its hold is seen clear, and finish it
+  // in the next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_q <= '0;
+      finish_q <= '0;
+    end else begin
+      launch_q <= launch ? pending_head : '0;
+      finish_q <= launch_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch_q.valid) begin
+      finish_syndrome_q <= store_read_syn_data;
+    end
+  end
+
+  // Read the syndrome with the finishing entry or for a waiting layer. The two never meet, because
+  // a layer finishes with its last entry only while no finish waits.
   always_comb begin
     read_store_syn_req = '0;
-    read_store_syn_req.valid = valid_r2_q && tag_r2_q.last;
-    read_store_syn_req.bank = tag_r2_q.check_bank;
-    read_store_syn_req.row = tag_r2_q.row;
+    if (valid_r2_q && tag_r2_q.last && finish_r2_q) begin
+      read_store_syn_req.valid = 1'b1;
+      read_store_syn_req.bank  = tag_r2_q.check_bank;
+      read_store_syn_req.row   = tag_r2_q.row;
+    end else begin
+      read_store_syn_req.valid = launch_q.valid;
+      read_store_syn_req.bank  = launch_q.check_bank;
+      read_store_syn_req.row   = launch_q.row;
+    end
   end
 
   // Store the edge and note its slot for write-back
@@ -343,23 +457,32 @@ module cq_proc_read
     read_check_update.valid = valid_r3_q;
     read_check_update.acc = tag_r3_q.acc;
     read_check_update.first = tag_r3_q.first;
-    read_check_update.last = tag_r3_q.last;
+    read_check_update.finish = tag_r3_q.last && finish_r3_q;
     read_check_update.entry = tag_r3_q.entry;
     read_check_update.mag = mag_r3_q;
     read_check_update.sign = sign_r3_q;
     read_check_update.syndrome = syndrome_r3_q;
 
-    read_writeback_ready = '0;
-    read_writeback_ready.valid = valid_r3_q && tag_r3_q.last;
-    read_writeback_ready.acc = tag_r3_q.acc;
-    read_writeback_ready.retiring = tag_r3_q.retiring;
-    read_writeback_ready.live_count = tag_r3_q.live_count;
-    read_writeback_ready.check_bank = tag_r3_q.check_bank;
-    read_writeback_ready.row = tag_r3_q.row;
+    read_check_finish = '0;
+    read_check_finish.valid = finish_q.valid;
+    read_check_finish.acc = finish_q.acc;
+    read_check_finish.syndrome = finish_syndrome_q;
+
+    ready_r3 = '0;
+    ready_r3.valid = valid_r3_q && tag_r3_q.last && finish_r3_q;
+    ready_r3.acc = tag_r3_q.acc;
+    ready_r3.retiring = tag_r3_q.retiring;
+    ready_r3.live_count = tag_r3_q.live_count;
+    ready_r3.check_bank = tag_r3_q.check_bank;
+    ready_r3.row = tag_r3_q.row;
   end
 
-  // Leave the third stage out of the issue barrier, because it makes no store access. A layer on
-  // the oldest check round is held by its message write instead.
-  assign read_top_busy = valid_r1_q || valid_r2_q;
+  // Tell write-back that a layer is finished, from the third stage or from a waiting finish
+  assign read_writeback_ready = ready_r3.valid ? ready_r3 : finish_q;
+
+  // Leave the third stage and the finish out of the issue barrier, because they make no store
+  // access. A layer on the oldest check round is held by its message write instead. A waiting
+  // finish holds the barrier, so that no layer of a slot finishes after the shift that ends it.
+  assign read_top_busy = valid_r1_q || valid_r2_q || (pending_count_q != '0) || launch_q.valid;
 
 endmodule

@@ -32,6 +32,7 @@ module cq_proc_walk
   localparam int unsigned ORDER_W = COUPLING_W + CB_W;
   localparam int unsigned REACH_W = $clog2((1 << OFFSET_W) + COUPLING);
   localparam int unsigned REACH = 1 << REACH_W;
+  localparam int unsigned COUPLINGS = 1 << COUPLING_W;
 
   logic                                         walk_active_q;
   cq_phase_e                                    phase_q;
@@ -45,8 +46,8 @@ module cq_proc_walk
   cq_row_table_t                                candidate_table;
   // verilator lint_on UNUSEDSIGNAL
   cq_pos_flags_t [    REACH-1:0]                reach_flags;
-  logic          [ COUPLING+1:0]                coupling_live;
-  logic          [ COUPLING+1:0]                coupling_final;
+  logic          [COUPLINGS-1:0]                coupling_live;
+  logic          [COUPLINGS-1:0]                coupling_final;
   logic          [LAYER_MAX-1:0]                entry_live;
   logic                                         candidate_any;
   logic                                         candidate_last;

@@ -16,7 +16,7 @@ module cq_window_proc
     input  cq_seq_proc_t    seq_proc_ctrl,
     output cq_proc_status_t proc_seq_status,
 
-    input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_busy,
+    input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
 
     output logic              [NUM_BANKS-1:0] proc_store_read_banks,
     output cq_var_read_req_t                  proc_store_var_req,
@@ -35,6 +35,7 @@ module cq_window_proc
     input  logic        [CIRC-1:0] store_proc_syn_data
 );
 
+  localparam bit SOFT_PRIORS = (PROC_INDEX == 0);
   localparam int unsigned FIRST_READ_POS = SPAN * PROC_INDEX;
   localparam int unsigned LAST_READ_POS = (FIRST_READ_POS + SPAN + COUPLING - 1 < WINDOW) ?
       FIRST_READ_POS + SPAN + COUPLING - 1 : WINDOW - 1;
@@ -63,6 +64,7 @@ module cq_window_proc
   cq_post_word_t                            read_edge_v2c;
   cq_edge_side_t                            read_edge_side;
   cq_cn_update_t                            read_check_update;
+  cq_cn_finish_t                            read_check_finish;
   cq_layer_ready_t                          read_writeback_ready;
   logic                                     read_top_busy;
 
@@ -154,7 +156,6 @@ module cq_window_proc
       .walk_issue_queue           (walk_issue_queue),
       .walk_issue_read_ptr        (walk_issue_read_ptr),
       .issue_walk_pop             (issue_walk_pop),
-      .commit_issue_fold_busy     (commit_proc_fold_busy),
       .writeback_issue_acc_free   (writeback_issue_acc_free),
       .writeback_issue_busy_next  (writeback_issue_busy_next),
       .writeback_issue_active_next(writeback_issue_active_next),
@@ -171,10 +172,14 @@ module cq_window_proc
       .issue_top_open             (issue_top_open)
   );
 
-  // Refresh, rotate and subtract
-  cq_proc_read u_read (
+  // Refresh, rotate and subtract. Only processor 0 reads FRESH soft blocks, so only it builds the
+  // soft prior path.
+  cq_proc_read #(
+      .SOFT_PRIORS(SOFT_PRIORS)
+  ) u_read (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .commit_read_fold_hold(commit_proc_fold_hold),
       .issue_read_request   (proc_store_var_req.valid),
       .issue_read_accept    (issue_read_accept),
       .issue_read_tag       (issue_read_tag),
@@ -192,6 +197,7 @@ module cq_window_proc
       .read_edge_v2c        (read_edge_v2c),
       .read_edge_side       (read_edge_side),
       .read_check_update    (read_check_update),
+      .read_check_finish    (read_check_finish),
       .read_writeback_slot  (read_writeback_slot),
       .read_writeback_ready (read_writeback_ready),
       .read_top_busy        (read_top_busy)
@@ -227,6 +233,7 @@ module cq_window_proc
       .clk                      (clk),
       .cfg_check_norm           (cfg_proc_active.norm),
       .read_check_update        (read_check_update),
+      .read_check_finish        (read_check_finish),
       .writeback_check_acc      (writeback_check_acc),
       .check_writeback_word     (check_writeback_word),
       .check_writeback_acc_words(check_writeback_acc_words)

@@ -15,24 +15,31 @@ module cq_window_proc_checker
 
     input cq_seq_proc_t                                seq_proc_ctrl,
     input cq_proc_status_t                             proc_seq_status,
-    input logic            [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_busy,
+    input logic            [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
 
     input logic             [NUM_BANKS-1:0] proc_store_read_banks,
     input cq_var_read_req_t                 proc_store_var_req,
     input logic                             store_proc_var_ready,
     input cq_row_req_t                      proc_store_cmsg_req,
+    input cq_row_req_t                      proc_store_syn_req,
     input cq_post_write_t                   proc_store_post_write,
     input cq_cmsg_write_t                   proc_store_cmsg_write,
 
-    input logic                            issue_top_open,
-    input cq_edge_tag_t                    issue_read_tag,
-    input logic                            read_top_busy,
-    input logic                            read_edge_write,
-    input logic          [EDGE_ADDR_W-1:0] read_edge_addr,
-    input cq_cn_update_t                   read_check_update,
-    input logic          [EDGE_ADDR_W-1:0] writeback_edge_addr,
-    input logic          [       CIRC-1:0] writeback_check_acc,
-    input logic                            writeback_top_done,
+    input logic                                   issue_top_open,
+    input cq_edge_tag_t                           issue_read_tag,
+    input logic                                   read_stage_busy,
+    input logic                                   soft_priors_built,
+    input cq_var_read_data_t                      store_proc_var_data,
+    input logic                                   read_edge_write,
+    input logic              [   EDGE_ADDR_W-1:0] read_edge_addr,
+    input cq_cn_update_t                          read_check_update,
+    input cq_cn_finish_t                          read_check_finish,
+    input cq_layer_ready_t                        read_writeback_ready,
+    input logic                                   read_finish_defer,
+    input logic              [FINISH_COUNT_W-1:0] read_finish_pending,
+    input logic              [   EDGE_ADDR_W-1:0] writeback_edge_addr,
+    input logic              [          CIRC-1:0] writeback_check_acc,
+    input logic                                   writeback_top_done,
 
     input logic [              1:0] drain_count_q,
     input logic [LAYER_COUNT_W-1:0] layers_opened_q,
@@ -80,6 +87,19 @@ module cq_window_proc_checker
   logic        [              1:0]                    drain_owed_q;
   int unsigned                                        issue_wait_q;
   int unsigned                                        drain_wait_q;
+  logic        [    NUM_SIDES-1:0][       WINDOW-1:0] fold_hold_q;
+  logic                                               syn_held;
+
+  // Look up a fold hold by bank tag, a slot past the window reading as clear
+  function automatic logic held(input logic [NUM_SIDES-1:0][WINDOW-1:0] hold, input cq_bank_t bank);
+    logic [(NUM_SIDES << SLOT_W)-1:0] padded;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < (1 << SLOT_W); slot++) begin
+        padded[(side<<SLOT_W)+slot] = (slot < WINDOW) && hold[side][slot];
+      end
+    end
+    return padded[{bank.side, bank.slot}];
+  endfunction
 
   // Look up whether a bank tag is one of the banks claimed for the phase
   function automatic logic claimed(input cq_bank_t bank);
@@ -102,6 +122,21 @@ module cq_window_proc_checker
   assign same_word = proc_store_post_write.valid && (read_word == write_word);
   assign layer_now = issue_read_tag.first ? layer_q + 1'b1 : layer_q;
   assign writeback_layer = done_q + 1'b1;
+
+  // Keep the hold of the previous cycle, when the finish was decided
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_hold_q <= '0;
+    end else begin
+      fold_hold_q <= commit_proc_fold_hold;
+    end
+  end
+
+  assign syn_held = held(
+      commit_proc_fold_hold, proc_store_syn_req.bank
+  ) || held(
+      fold_hold_q, proc_store_syn_req.bank
+  );
 
   // Track own reads, edge slots and layers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,12 +213,17 @@ module cq_window_proc_checker
 
   // Reads
   a_read_into_r1 :
-  assert property (@(posedge clk) disable iff (!checking) read_accept |=> read_top_busy)
+  assert property (@(posedge clk) disable iff (!checking) read_accept |=> read_stage_busy)
   else $error("window_proc: accepted read did not enter the read stages");
   a_no_orphan_edge :
   assert property (@(posedge clk) disable iff (!checking)
-      (!read_accept ##1 !read_accept) |=> !read_top_busy)
+      (!read_accept ##1 !read_accept) |=> !read_stage_busy)
   else $error("window_proc: read stages hold an edge that no read accepted");
+  a_soft_fresh_processor :
+  assert property (@(posedge clk) disable iff (!checking)
+      (read_accept && issue_read_tag.soft_measurement &&
+       (store_proc_var_data.state == BLOCK_FRESH)) |-> soft_priors_built)
+  else $error("window_proc: FRESH soft measurement read by a processor without soft priors");
   a_read_word_range :
   assert property (@(posedge clk) disable iff (!checking) read_accept |-> (read_word < WORDS))
   else $error("window_proc: read of a bank or column block out of range");
@@ -251,12 +291,33 @@ module cq_window_proc_checker
         PROC_DRAIN_LIMIT
     );
 
-  // Fold-busy check round
-  a_fold_idle_at_layer_start :
+  // Finish against the fold hold
+  a_finish_not_held :
+  assert property (@(posedge clk) disable iff (!checking) proc_store_syn_req.valid |-> !syn_held)
+  else $error("window_proc: layer took its syndrome while a fold to its check round is owed");
+  a_finish_queue_room :
   assert property (@(posedge clk) disable iff (!checking)
-      (read_accept && issue_top_open) |->
-      !commit_proc_fold_busy[issue_read_tag.check_bank.side][issue_read_tag.check_bank.slot])
-  else $error("window_proc: first read of a layer while its check round is fold-busy");
+      read_finish_defer |-> (int'(read_finish_pending) < FINISH_DEPTH))
+  else $error("window_proc: more finishes wait than the queue holds");
+  a_finish_alone :
+  assert property (@(posedge clk) disable iff (!checking)
+      (read_check_finish.valid && read_check_update.valid) |->
+      (read_check_finish.acc != read_check_update.acc))
+  else $error("window_proc: finish and update of one accumulator in a cycle");
+  a_finish_after_writeback :
+  assert property (@(posedge clk) disable iff (!checking)
+      (read_check_finish.valid && proc_store_post_write.valid) |->
+      (read_check_finish.acc != writeback_check_acc[0]))
+  else $error("window_proc: accumulator finished while it is written back");
+  a_one_finish :
+  assert property (@(posedge clk) disable iff (!checking)
+      read_check_finish.valid |-> !(read_check_update.valid && read_check_update.finish))
+  else $error("window_proc: two layers finish in one cycle");
+  a_finish_tells_writeback :
+  assert property (@(posedge clk) disable iff (!checking)
+      (read_check_finish.valid || (read_check_update.valid && read_check_update.finish)) |->
+      read_writeback_ready.valid)
+  else $error("window_proc: layer finished without telling write-back");
 
   // Edge buffer
   a_edge_slot_free :

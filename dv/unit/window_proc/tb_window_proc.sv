@@ -5,8 +5,10 @@ module tb_window_proc;
   import cq_pkg::*;
   import tb_window_proc_pkg::*;
 
-  localparam int unsigned PORTS = 2;
+  // Test the two oldest processors, and processor 0 beside them, because only it builds the soft
+  // prior path
   localparam int unsigned FIRST_PROC = NUM_PROC - 2;
+  localparam int unsigned PORTS = (FIRST_PROC > 0) ? 3 : 2;
   localparam int unsigned PHASE_TIMEOUT = 20000;
 
   typedef int int_array_t[];
@@ -15,7 +17,10 @@ module tb_window_proc;
   logic rst_n;
   cq_cfg_active_t cfg;
   cq_seq_proc_t ctrl;
-  logic [NUM_SIDES-1:0][WINDOW-1:0] fold_busy;
+  logic [NUM_SIDES-1:0][WINDOW-1:0] fold_hold;
+  int hold_release[NUM_SIDES][WINDOW];
+  int hold_percent;
+  int held_finishes;
 
   cq_proc_status_t [PORTS-1:0] status;
   cq_var_read_req_t [PORTS-1:0] var_req;
@@ -51,18 +56,24 @@ module tb_window_proc;
   int soft_percent;
   int soft_reads[cq_block_state_e];
   cq_window_t window;
+  logic [PORTS-1:0] finishes;
+
+  // Processor index of a port
+  function automatic int proc_of(input int port);
+    return (port < 2) ? int'(FIRST_PROC) + port : 0;
+  endfunction
 
   // Processors under test
   for (genvar i = 0; i < PORTS; i++) begin : g_proc
     cq_window_proc #(
-        .PROC_INDEX(FIRST_PROC + i)
+        .PROC_INDEX(proc_of(i))
     ) u_proc (
         .clk                  (clk),
         .rst_n                (rst_n),
         .cfg_proc_active      (cfg),
         .seq_proc_ctrl        (ctrl),
         .proc_seq_status      (status[i]),
-        .commit_proc_fold_busy(fold_busy),
+        .commit_proc_fold_hold(fold_hold),
         .proc_store_read_banks(read_banks[i]),
         .proc_store_var_req   (var_req[i]),
         .store_proc_var_ready (var_ready[i]),
@@ -77,6 +88,8 @@ module tb_window_proc;
         .proc_store_syn_req   (syn_req[i]),
         .store_proc_syn_data  (syn_data[i])
     );
+
+    assign finishes[i] = u_proc.read_check_finish.valid;
   end
 
   // Clock
@@ -143,12 +156,26 @@ module tb_window_proc;
     end
   end
 
+  // Release random fold holds when their time comes
+  always @(posedge clk) begin
+    #1;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int w = 0; w < WINDOW; w++) begin
+        if (fold_hold[s][w] && hold_release[s][w] > 0 && cycle >= hold_release[s][w]) begin
+          fold_hold[s][w] = 1'b0;
+          hold_release[s][w] = 0;
+        end
+      end
+    end
+  end
+
   // Apply writes and accepted reads at the edge
   always @(posedge clk) begin
     if (!rst_n) begin
       pending = '{default: 1'b0};
     end else begin
       cycle++;
+      held_finishes += int'($countones(finishes));
       for (int i = 0; i < PORTS; i++) begin
         if (post_write[i].valid) begin
           int side;
@@ -230,15 +257,15 @@ module tb_window_proc;
             int index;
             bit match;
             index = -1;
-            for (int n = 0; n < model.writes[FIRST_PROC+i].size(); n++) begin
-              if (index < 0 && model.writes[FIRST_PROC+i][n].message == (kind == 0)) index = n;
+            for (int n = 0; n < model.writes[proc_of(i)].size(); n++) begin
+              if (index < 0 && model.writes[proc_of(i)][n].message == (kind == 0)) index = n;
             end
             if (index < 0) begin
-              $display("  processor %0d: unexpected write at cycle %0d", FIRST_PROC + i, cycle);
+              $display("  processor %0d: unexpected write at cycle %0d", proc_of(i), cycle);
               store_errors++;
             end else begin
-              write = model.writes[FIRST_PROC+i][index];
-              model.writes[FIRST_PROC+i].delete(index);
+              write = model.writes[proc_of(i)][index];
+              model.writes[proc_of(i)].delete(index);
               match = 1'b1;
               if (kind == 0) begin
                 match = (int'(cmsg_write[i].bank.side) == write.side) &&
@@ -258,7 +285,7 @@ module tb_window_proc;
               end
               if (!match && write_errors < 5) begin
                 $display("  processor %0d cycle %0d: %s write differs from the model (%s)",
-                         FIRST_PROC + i, cycle, (kind == 0) ? "message" : "posterior", write.text);
+                         proc_of(i), cycle, (kind == 0) ? "message" : "posterior", write.text);
               end
               if (!match) write_errors++;
             end
@@ -291,9 +318,15 @@ module tb_window_proc;
   // Wait until every processor has reached the given counts
   task automatic wait_for(input int issued_target, input int drained_target, input string what);
     int waited;
+    bit reached;
     waited = 0;
-    while (!(issued_count[0] >= issued_target && issued_count[1] >= issued_target &&
-             drained_count[0] >= drained_target && drained_count[1] >= drained_target)) begin
+    reached = 1'b0;
+    while (!reached) begin
+      reached = 1'b1;
+      for (int i = 0; i < PORTS; i++) begin
+        if (issued_count[i] < issued_target || drained_count[i] < drained_target) reached = 1'b0;
+      end
+      if (reached) break;
       @(posedge clk);
       waited++;
       if (waited > PHASE_TIMEOUT) begin
@@ -315,11 +348,24 @@ module tb_window_proc;
     ctrl.phase  = phase;
     ctrl.window = window;
     start_cycle = cycle;
+    if (phase == PHASE_A && hold_percent > 0) raise_holds();
     @(posedge clk);
     #1;
     ctrl.start = 1'b0;
     phases_started++;
-    for (int i = 0; i < PORTS; i++) model.run_phase(FIRST_PROC + i, phase, window);
+    for (int i = 0; i < PORTS; i++) model.run_phase(proc_of(i), phase, window);
+  endtask
+
+  // Raise fold holds on random banks, as a shift does, each released after a random time
+  task automatic raise_holds();
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int w = 0; w < WINDOW; w++) begin
+        if (!fold_hold[s][w] && int'($urandom_range(99, 0)) < hold_percent) begin
+          fold_hold[s][w] = 1'b1;
+          hold_release[s][w] = cycle + 1 + int'($urandom_range(120, 0));
+        end
+      end
+    end
   endtask
 
   task automatic drain_all();
@@ -538,10 +584,16 @@ module tb_window_proc;
     run_slots(3, 0, "saturation");
   endtask
 
-  // Case: hold the first layer while its check round is fold-busy
-  task automatic case_fold_busy();
+  // Case: hold the finish of the first layer, check that the next layer reads meanwhile and that
+  // a fold written in the cycle the hold falls is taken
+  task automatic case_finish_hold();
     int start_cycle;
     int held_reads;
+    int held_writes;
+    int first_count;
+    int side;
+    int slot;
+    int row;
     int sizes[] = largest_sizes();
     cfg = '0;
     cq_table_gen::random_settings(cfg, 6);
@@ -549,23 +601,79 @@ module tb_window_proc;
     arrival = 61;
     window  = full_window(arrival);
     load_state(5);
+    side = int'(proc_side(FIRST_PROC, PHASE_A));
+    slot = int'(window[SPAN*FIRST_PROC+int'(phase_offset(PHASE_A, 0))].slot);
+    row = 0;
+    first_count = 0;
+    for (int j = 0; j < int'(cfg.row[side][row].count); j++) begin
+      if (model.edge_live(window, SPAN * FIRST_PROC+int'(phase_offset(PHASE_A, 0)),
+                          int'(cfg.row[side][row].entry[j].coupling),
+                          int'(cfg.row[side][row].entry[j].col_block))) begin
+        first_count++;
+      end
+    end
+    for (int k = 0; k < CIRC; k++) begin
+      expected.syndrome[side][slot][row][k] = !store.syndrome[side][slot][row][k];
+    end
     @(posedge clk);
     #1;
-    fold_busy = '0;
-    fold_busy[proc_side(FIRST_PROC, PHASE_A)][window[SPAN*FIRST_PROC+1].slot] = 1'b1;
+    fold_hold = '0;
+    fold_hold[side][slot] = 1'b1;
     held_reads = reads[0];
+    held_writes = 0;
     start_phase(PHASE_A, start_cycle);
-    repeat (60) @(posedge clk);
-    if (reads[0] != held_reads) begin
-      $display("  processor read %0d blocks while its first layer was fold-busy",
-               reads[0] - held_reads);
+    repeat (80) begin
+      @(posedge clk);
+      if (post_write[0].valid || cmsg_write[0].valid) held_writes++;
+    end
+    $display("  processor %0d read %0d blocks while the finish of its first layer (%0d blocks) was held",
+             FIRST_PROC, reads[0] - held_reads, first_count);
+    if (reads[0] - held_reads <= first_count) begin
+      $display("  the next layer did not read while the finish was held");
       failures++;
     end
+    if (held_writes != 0) begin
+      $display("  processor wrote back %0d words while its first layer was held", held_writes);
+      failures++;
+    end
+
+    // Write the fold in the cycle that the hold falls
     #1;
-    fold_busy = '0;
+    fold_hold = '0;
+    @(posedge clk);
+    for (int k = 0; k < CIRC; k++) begin
+      store.syndrome[side][slot][row][k] = expected.syndrome[side][slot][row][k];
+    end
     start_phase(PHASE_B, start_cycle);
     drain_all();
-    check_state("fold-busy hold");
+    check_state("finish held, fold in the cycle the hold falls");
+  endtask
+
+  // Case: random fold holds raised at each slot's phase A start, on memory-3 and memory-2 tables
+  task automatic case_random_holds(input int rounds, input int limit);
+    int sizes[] = largest_sizes();
+    hold_percent = 25;
+    held_finishes = 0;
+    cq_table_gen::coupling_limit = limit;
+    for (int r = 0; r < rounds; r++) begin
+      cfg = '0;
+      cq_table_gen::random_settings(cfg, int'($urandom_range(15, 0)));
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        sizes.shuffle();
+        cq_table_gen::fill_side(cfg, s, sizes, 1'($urandom()), COL_BLOCKS);
+      end
+      arrival = int'($urandom_range(100, 12));
+      window  = full_window(arrival);
+      load_state(10);
+      run_slots(4, 10, $sformatf("random holds, coupling up to %0d, table %0d", limit, r));
+    end
+    $display("  layers finished after waiting: %0d", held_finishes);
+    if (held_finishes == 0) begin
+      $display("  no finish waited for a hold");
+      failures++;
+    end
+    cq_table_gen::coupling_limit = COUPLING;
+    hold_percent = 0;
   endtask
 
   // Case: short and dead layers, with windows that are mostly empty
@@ -608,11 +716,12 @@ module tb_window_proc;
     for (int i = 0; i < PORTS; i++) begin
       issued_count[i]  = 0;
       drained_count[i] = 0;
-      model.writes[FIRST_PROC+i].delete();
+      model.writes[proc_of(i)].delete();
     end
     phases_started = 0;
     rst_n = 1'b1;
-    if (var_req[0].valid || var_req[1].valid || post_write[0].valid || post_write[1].valid) begin
+    if (var_req[0].valid || var_req[1].valid || var_req[PORTS-1].valid ||
+        post_write[0].valid || post_write[1].valid || post_write[PORTS-1].valid) begin
       $display("  request or write in the first cycle after reset");
       failures++;
     end
@@ -666,6 +775,19 @@ module tb_window_proc;
       end
       load_state(10);
       for (int w = 0; w < WINDOW; w++) random_bins(w);
+
+      // Leave FRESH soft blocks only where processor 0 reads them first, as in the chain
+      for (int p = SPAN; p < WINDOW; p++) begin
+        if (!window[p].soft_round) continue;
+        for (int s = 0; s < NUM_SIDES; s++) begin
+          for (int c = DATA_BLOCKS; c < COL_BLOCKS; c++) begin
+            if (store.state[s][window[p].slot][c] == BLOCK_FRESH) begin
+              store.state[s][window[p].slot][c] = BLOCK_STALE;
+              expected.state[s][window[p].slot][c] = BLOCK_STALE;
+            end
+          end
+        end
+      end
       soft_percent = 50;
       run_slots(3, 10, $sformatf("soft rounds %0d", r));
       soft_percent = 0;
@@ -734,7 +856,10 @@ module tb_window_proc;
     cycle = 0;
     ctrl = '0;
     cfg = '0;
-    fold_busy = '0;
+    fold_hold = '0;
+    hold_release = '{default: 0};
+    hold_percent = 0;
+    held_finishes = 0;
     window = '0;
     for (int i = 0; i < PORTS; i++) begin
       issued_count[i] = 0;
@@ -745,7 +870,7 @@ module tb_window_proc;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
-    $display("window processor unit test, processors %0d and %0d", FIRST_PROC, FIRST_PROC + 1);
+    $display("window processor unit test, processors %0d, %0d and 0", FIRST_PROC, FIRST_PROC + 1);
 
     if (!$value$plusargs("case=%s", only)) only = "";
     if (only == "" || only == "single") case_single_layer();
@@ -760,7 +885,7 @@ module tb_window_proc;
     end
     if (only == "" || only == "dead") case_dead_edges();
     if (only == "" || only == "saturation") case_saturation();
-    if (only == "" || only == "fold") case_fold_busy();
+    if (only == "" || only == "fold") case_finish_hold();
     if (only == "" || only == "measure") measure_cycles(6);
     stall_percent = 30;
     if (only == "" || only == "reset") case_reset();
@@ -771,6 +896,10 @@ module tb_window_proc;
       case_random_largest(2, 1'b1);
     end
     if (only == "" || only == "soft") case_soft(3);
+    if (only == "" || only == "holds") begin
+      case_random_holds(2, COUPLING);
+      case_random_holds(1, COUPLING_MEM2);
+    end
 
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -419,6 +419,9 @@ package tb_window_proc_pkg;
 
   // Table and settings generator
   class cq_table_gen;
+    // Largest coupling index that fill_side draws, 2 for a memory-2 table
+    static int coupling_limit = COUPLING;
+
     // Fill one side with rows of the given sizes, sorted or shuffled
     static function void fill_side(ref cq_cfg_active_t cfg, input int side, input int sizes[],
                                    input bit sorted, input int column_pool);
@@ -429,7 +432,7 @@ package tb_window_proc_pkg;
         count = (row < sizes.size()) ? sizes[row] : 0;
         while (keys.size() < count) begin
           int key;
-          key = int'($urandom_range(COUPLING, 0)) * COL_BLOCKS +
+          key = int'($urandom_range(coupling_limit, 0)) * COL_BLOCKS +
               int'($urandom_range(column_pool - 1, 0));
           if (!(key inside {keys})) keys.push_back(key);
         end
