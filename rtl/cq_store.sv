@@ -6,8 +6,10 @@ module cq_store
     input logic clk,
     input logic rst_n,
 
-    input logic cfg_store_memory3,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the flush of the soft clear is read here
     input cq_clear_t seq_store_clear,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Banks each processor reads in the current phase
     input logic [NUM_PROC-1:0][NUM_BANKS-1:0] proc_store_read_banks,
@@ -163,6 +165,7 @@ module cq_store
       .rst_n         (rst_n),
       .shift_valid   (seq_store_shift.valid),
       .shift_slot    (seq_store_shift.slot),
+      .clear_flush   (seq_store_clear.flush),
       .read_block_set(read_block_set),
       .cmsg_row_write(cmsg_row_write),
       .capture_bank  (commit_store_capture_bank),

@@ -10,6 +10,9 @@ module cq_store_state
     input logic              shift_valid,
     input logic [SLOT_W-1:0] shift_slot,
 
+    // Soft clear flush
+    input logic clear_flush,
+
     // Accepted reads and message writes, one bit per block or row
     input logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_block_set,
     input logic [NUM_BANKS-1:0][BLOCK_ROWS-1:0] cmsg_row_write,
@@ -98,12 +101,16 @@ module cq_store_state
     end
   end
 
-  // Keep the retired round's mask until the next shift. The X capture can follow the shift that
-  // reuses the slot, and by then the slot's blocks are FRESH for the new round.
+  // Keep the retired round's mask of both sides until the next shift. A capture can follow the
+  // shift that reuses the slot (X of a memory-2 bank, both sides of a memory-3 bank), and by
+  // then the slot's blocks are FRESH for the new round. The soft clear's flush drops the mask,
+  // because it cancels every capture still owed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retired_fresh_q <= '0;
       retired_slot_q  <= '0;
+      retired_valid_q <= 1'b0;
+    end else if (clear_flush) begin
       retired_valid_q <= 1'b0;
     end else if (shift_valid) begin
       retired_fresh_q <= retired_fresh_next;

@@ -253,7 +253,6 @@ module cq_top
   cq_store u_store (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
-      .cfg_store_memory3          (cfg_core_active.memory3),
       .seq_store_clear            (seq_core_clear),
       .proc_store_read_banks      (proc_store_read_banks),
       .proc_store_var_req         (proc_store_var_req),

@@ -16,7 +16,9 @@ bind cq_store cq_store_checker u_store_checker (
     .commit_store_fold       (commit_store_fold),
     .commit_store_block_valid(commit_store_block_valid),
     .commit_store_block_slot (commit_store_block_slot),
-    .pending                 (pending)
+    .pending                 (pending),
+    .clear_flush             (seq_store_clear.flush),
+    .kept_mask_valid         (u_state.retired_valid_q)
 );
 
 // Bin buffer checker binding

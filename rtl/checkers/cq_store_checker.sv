@@ -18,16 +18,22 @@ module cq_store_checker
     input cq_syn_folds_t                                    commit_store_fold,
     input logic             [NUM_SIDES-1:0]                 commit_store_block_valid,
     input logic             [NUM_SIDES-1:0][    SLOT_W-1:0] commit_store_block_slot,
-    input logic             [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending
+    input logic             [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending,
+    input logic                                             clear_flush,
+    input logic                                             kept_mask_valid
 );
 
-  logic [ NUM_PROC-1:0]                 read_accept;
-  logic [ NUM_PROC-1:0]                 write_pending;
-  logic [ NUM_PROC-1:0]                 write_blocked;
-  logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift_q;
-  logic [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift;
-  logic                                 newest_valid_q;
-  logic [   SLOT_W-1:0]                 newest_slot_q;
+  logic     [ NUM_PROC-1:0]                 read_accept;
+  logic     [ NUM_PROC-1:0]                 write_pending;
+  logic     [ NUM_PROC-1:0]                 write_blocked;
+  logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift_q;
+  logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift;
+  logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_before_shift_q;
+  logic     [ NUM_PROC-1:0]                 write_retired;
+  logic     [ NUM_PROC-1:0]                 write_retired_q;
+  cq_bank_t [ NUM_PROC-1:0]                 write_bank_q;
+  logic                                     newest_valid_q;
+  logic     [   SLOT_W-1:0]                 newest_slot_q;
 
   function automatic int unsigned bank_index(input cq_bank_t bank);
     return int'(bank.side) * WINDOW + int'(bank.slot);
@@ -55,6 +61,7 @@ module cq_store_checker
 
       for (genvar block = 0; block < COL_BLOCKS; block++) begin : g_block
         logic read_here;
+        logic write_here;
 
         always_comb begin
           read_here = 1'b0;
@@ -76,6 +83,27 @@ module cq_store_checker
 
         // Reads before a shift in this cycle belong to the old round
         assign read_since_shift[BANK][block] = read_since_shift_q[BANK][block] && !shift_here;
+
+        // Keep the reads of the retired round whose write-back is still owed after the shift
+        always_comb begin
+          write_here = 1'b0;
+          for (int proc = 0; proc < NUM_PROC; proc++) begin
+            write_here |= proc_store_post_write[proc].valid &&
+                (proc_store_post_write[proc].bank.side == 1'(side)) &&
+                (proc_store_post_write[proc].bank.slot == SLOT_W'(slot)) &&
+                (proc_store_post_write[proc].col_block == CB_W'(block));
+          end
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            read_before_shift_q[BANK][block] <= 1'b0;
+          end else if (shift_here) begin
+            read_before_shift_q[BANK][block] <= pending[BANK][block] && !write_here;
+          end else if (write_here) begin
+            read_before_shift_q[BANK][block] <= 1'b0;
+          end
+        end
       end
     end
 
@@ -185,6 +213,64 @@ module cq_store_checker
           proc_store_post_write[proc].bank.slot
       );
 
+    // A write-back of the retired round into its refilled slot lands while the slot is held
+    // and before its capture. The hold lasts through the capture cycle, so a write in the last
+    // held cycle would miss the capture.
+    assign write_retired[proc] = proc_store_post_write[proc].valid &&
+        read_before_shift_q[write_bank][proc_store_post_write[proc].col_block];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_retired_q[proc] <= 1'b0;
+        write_bank_q[proc] <= '0;
+      end else begin
+        write_retired_q[proc] <= write_retired[proc];
+        write_bank_q[proc] <= proc_store_post_write[proc].bank;
+      end
+    end
+
+    a_retired_write_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_retired[proc] |->
+        commit_store_block_valid[proc_store_post_write[proc].bank.side] &&
+        (commit_store_block_slot[proc_store_post_write[proc].bank.side] ==
+         proc_store_post_write[proc].bank.slot))
+    else
+      $error(
+          "store: processor %0d writes retired bank %0d.%0d after its shift while it is not held",
+          proc,
+          proc_store_post_write[proc].bank.side,
+          proc_store_post_write[proc].bank.slot
+      );
+
+    a_retired_write_before_capture :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_retired_q[proc] |->
+        commit_store_block_valid[write_bank_q[proc].side] &&
+        (commit_store_block_slot[write_bank_q[proc].side] == write_bank_q[proc].slot))
+    else
+      $error(
+          "store: processor %0d wrote retired bank %0d.%0d in the cycle of its capture",
+          proc,
+          write_bank_q[proc].side,
+          write_bank_q[proc].slot
+      );
+
+    // No channel word of a held bank is written before its capture
+    a_chan_write_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        proc_store_chan_write[proc].valid |->
+        !commit_store_block_valid[proc_store_chan_write[proc].bank.side] ||
+        (commit_store_block_slot[proc_store_chan_write[proc].bank.side] !=
+         proc_store_chan_write[proc].bank.slot))
+    else
+      $error(
+          "store: processor %0d writes channel words of held bank %0d.%0d",
+          proc,
+          proc_store_chan_write[proc].bank.side,
+          proc_store_chan_write[proc].bank.slot
+      );
+
     // Only processor 0 owns check rows of the newest round
     if (proc != 0) begin : g_newest
       a_cmsg_newest :
@@ -272,6 +358,11 @@ module cq_store_checker
       else $error("store: folds %0d and %0d of one cycle collide", k + 1, other + 1);
     end
   end
+
+  // The soft clear's flush drops the kept FRESH mask
+  a_clear_drops_kept_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_flush |=> !kept_mask_valid)
+  else $error("store: the kept FRESH mask outlived a soft clear");
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n) shift_valid |-> (int'(shift_slot) < WINDOW))

@@ -7,6 +7,7 @@ interface cq_store_if
 );
 
   logic                                           rst_n;
+  cq_clear_t                                      seq_store_clear;
 
   logic               [ NUM_PROC-1:0][NUM_BANKS-1:0] proc_store_read_banks;
   cq_var_read_req_t   [ NUM_PROC-1:0]             proc_store_var_req;
@@ -24,7 +25,7 @@ interface cq_store_if
   logic               [     VARS-1:0]             store_commit_capture_faults;
   logic               [   SLOT_W-1:0]             commit_store_syn_slot;
   logic               [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn;
-  cq_syn_fold_t                                   commit_store_fold;
+  cq_syn_folds_t                                  commit_store_fold;
   logic               [NUM_SIDES-1:0]             commit_store_block_valid;
   logic               [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot;
 

@@ -13,9 +13,10 @@ package cq_store_model_pkg;
     cq_cmsg_write_t [NUM_PROC-1:0]    cmsg_write;
     cq_row_req_t [NUM_PROC-1:0]       syn_req;
     cq_store_shift_t                  shift;
+    cq_clear_t                        clear;
     cq_bank_t                         capture_bank;
     logic [SLOT_W-1:0]                syn_slot;
-    cq_syn_fold_t                     fold;
+    cq_syn_folds_t                    fold;
     logic [NUM_SIDES-1:0]             block_valid;
     logic [NUM_SIDES-1:0][SLOT_W-1:0] block_slot;
   } store_inputs_t;
@@ -211,10 +212,17 @@ package cq_store_model_pkg;
         end
       end
 
-      // Fold
-      if (in.fold.valid) begin
-        int unsigned bank = bank_of(in.fold.bank);
-        syn[bank][in.fold.row] = syn[bank][in.fold.row] ^ in.fold.mask;
+      // Folds, one row of up to three slots
+      for (int k = 0; k < COUPLING; k++) begin
+        if (in.fold[k].valid) begin
+          int unsigned bank = bank_of(in.fold[k].bank);
+          syn[bank][in.fold[k].row] = syn[bank][in.fold[k].row] ^ in.fold[k].mask;
+        end
+      end
+
+      // A soft clear cancels the captures still owed, so the kept states go
+      if (in.clear.flush) begin
+        retired_valid = 1'b0;
       end
 
       // Shift

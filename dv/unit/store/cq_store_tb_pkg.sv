@@ -336,27 +336,36 @@ package cq_store_tb_pkg;
     int unsigned        newest_slot;
     bit                 shift_request;
     bit                 reset_request;
+    bit                 clear_request;
+    bit                 triple_request;
+    int unsigned        triple_slots_left;
+    cq_bank_t           triple_bank;
 
-    // Capture interlock of one bank
-    bit                 block_active;
-    logic               block_side;
+    // Capture interlock of the reused slot, per side
+    bit                 block_active        [NUM_SIDES];
     int unsigned        block_slot;
     int unsigned        block_phase;
-    longint unsigned    block_release_min;
+    longint unsigned    block_release_min   [NUM_SIDES];
+    longint unsigned    block_last_write    [NUM_SIDES];
 
     // Scenario counters
     int unsigned        count_write_cycle_stall;
     int unsigned        count_pending_stall;
     int unsigned        count_cross_parity;
     int unsigned        count_block_stall;
-    int unsigned        count_blocked_drain;
+    int unsigned        count_blocked_drain [NUM_SIDES];
+    int unsigned        count_both_held;
     int unsigned        count_dual_port;
-    int unsigned        count_snapshot;
+    int unsigned        count_snapshot      [NUM_SIDES];
     int unsigned        count_state_read    [       3];
     int unsigned        count_fresh_row;
     int unsigned        count_fresh_kept;
     int unsigned        count_fresh_masked;
     int unsigned        count_fold;
+    int unsigned        count_fold_triple;
+    int unsigned        count_triple_copy;
+    int unsigned        count_clear;
+    int unsigned        count_clear_kept;
     int unsigned        count_shift;
     int unsigned        count_reset;
     int unsigned        count_reads;
@@ -378,19 +387,28 @@ package cq_store_tb_pkg;
       newest_slot = 0;
       shift_request = 1'b0;
       reset_request = 1'b0;
-      block_active = 1'b0;
+      clear_request = 1'b0;
+      triple_request = 1'b0;
+      triple_slots_left = 0;
+      block_active = '{1'b0, 1'b0};
+      block_last_write = '{0, 0};
       count_write_cycle_stall = 0;
       count_pending_stall = 0;
       count_cross_parity = 0;
       count_block_stall = 0;
-      count_blocked_drain = 0;
+      count_blocked_drain = '{0, 0};
+      count_both_held = 0;
       count_dual_port = 0;
-      count_snapshot = 0;
+      count_snapshot = '{0, 0};
       count_state_read = '{0, 0, 0};
       count_fresh_row = 0;
       count_fresh_kept = 0;
       count_fresh_masked = 0;
       count_fold = 0;
+      count_fold_triple = 0;
+      count_triple_copy = 0;
+      count_clear = 0;
+      count_clear_kept = 0;
       count_shift = 0;
       count_reset = 0;
       count_reads = 0;
@@ -418,6 +436,7 @@ package cq_store_tb_pkg;
       vif.proc_store_cmsg_write = '0;
       vif.proc_store_syn_req = '0;
       vif.seq_store_shift = '0;
+      vif.seq_store_clear = '0;
       vif.commit_store_capture_bank = '0;
       vif.commit_store_syn_slot = '0;
       vif.commit_store_fold = '0;
@@ -437,32 +456,65 @@ package cq_store_tb_pkg;
         end
       end
 
-      if ($urandom_range(99) < 10) begin
-        in.fold.valid = 1'b1;
-        in.fold.bank  = random_bank();
-        in.fold.row   = ROW_W'($urandom_range(BLOCK_ROWS - 1));
-        in.fold.mask  = CIRC'($urandom());
-        if (in.shift.valid && in.fold.bank.slot == in.shift.slot) begin
-          in.fold.valid = 1'b0;
+      in.clear.active = clear_request;
+      in.clear.flush  = clear_request;
+
+      // Fold one row of one side into the three rounds after a committed one, as the walk does.
+      // A directed request sends all three elements in one cycle.
+      for (int k = 0; k < COUPLING; k++) begin
+        in.fold[k].bank = random_bank();
+        in.fold[k].row  = ROW_W'($urandom());
+        in.fold[k].mask = CIRC'($urandom());
+      end
+      if (triple_request || $urandom_range(99) < 10) begin
+        cq_bank_t         base = random_bank();
+        logic [ROW_W-1:0] row = ROW_W'($urandom_range(BLOCK_ROWS - 1));
+        if (triple_request) begin
+          base = triple_bank;
+        end
+        for (int k = 0; k < COUPLING; k++) begin
+          in.fold[k].valid = triple_request || ($urandom_range(99) < 60);
+          in.fold[k].bank.side = base.side;
+          in.fold[k].bank.slot = SLOT_W'((int'(base.slot) + k + 1) % WINDOW);
+          in.fold[k].row = row;
+          if (in.shift.valid && in.fold[k].bank.slot == in.shift.slot) begin
+            in.fold[k].valid = 1'b0;
+          end
         end
       end
+      if (triple_request) begin
+        triple_request = 1'b0;
+        triple_slots_left = COUPLING;
+      end
 
-      // Look at the bank that waits for capture, else at the retired slot or any bank
-      if (block_active) begin
-        in.capture_bank = '{side: block_side, slot: SLOT_W'(block_slot)};
+      // Look at the bank that waits for capture, Z first, else at the retired slot or any bank
+      if (block_active[SIDE_Z]) begin
+        in.capture_bank = '{side: 1'(SIDE_Z), slot: SLOT_W'(block_slot)};
+      end else if (block_active[SIDE_X]) begin
+        in.capture_bank = '{side: 1'(SIDE_X), slot: SLOT_W'(block_slot)};
       end else if (newest_valid && $urandom_range(99) < 40) begin
         in.capture_bank = '{side: 1'($urandom()), slot: SLOT_W'(newest_slot)};
       end else begin
         in.capture_bank = random_bank();
       end
-      in.syn_slot = SLOT_W'($urandom_range(WINDOW - 1));
 
-      if (block_active) begin
-        in.block_valid[block_side] = 1'b1;
-        in.block_slot[block_side]  = SLOT_W'(block_slot);
+      // Copy the syndromes of each slot that a directed triple fold hit
+      if (triple_slots_left != 0) begin
+        in.syn_slot = SLOT_W'((int'(triple_bank.slot) + COUPLING + 1 - triple_slots_left) % WINDOW);
+        triple_slots_left--;
+        count_triple_copy++;
+      end else begin
+        in.syn_slot = SLOT_W'($urandom_range(WINDOW - 1));
       end
-      in.block_slot[0] |= in.block_valid[0] ? '0 : SLOT_W'($urandom());
-      in.block_slot[1] |= in.block_valid[1] ? '0 : SLOT_W'($urandom());
+
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (block_active[side]) begin
+          in.block_valid[side] = 1'b1;
+          in.block_slot[side]  = SLOT_W'(block_slot);
+        end else begin
+          in.block_slot[side] = SLOT_W'($urandom());
+        end
+      end
     endfunction
 
     function void apply(store_inputs_t in);
@@ -479,6 +531,7 @@ package cq_store_tb_pkg;
       vif.proc_store_cmsg_write = in.cmsg_write;
       vif.proc_store_syn_req = in.syn_req;
       vif.seq_store_shift = in.shift;
+      vif.seq_store_clear = in.clear;
       vif.commit_store_capture_bank = in.capture_bank;
       vif.commit_store_syn_slot = in.syn_slot;
       vif.commit_store_fold = in.fold;
@@ -618,7 +671,7 @@ package cq_store_tb_pkg;
           end
         end
         if (differs) begin
-          count_snapshot++;
+          count_snapshot[in.capture_bank.side]++;
         end
       end
 
@@ -652,29 +705,45 @@ package cq_store_tb_pkg;
         end
       end
       for (int proc = 0; proc < NUM_PROC; proc++) begin
+        logic side = in.post_write[proc].bank.side;
         count_writes += in.post_write[proc].valid;
-        if (in.post_write[proc].valid && in.block_valid[in.post_write[proc].bank.side] &&
-            in.block_slot[in.post_write[proc].bank.side] == in.post_write[proc].bank.slot) begin
-          count_blocked_drain++;
+        if (in.post_write[proc].valid && in.block_valid[side] &&
+            in.block_slot[side] == in.post_write[proc].bank.slot) begin
+          count_blocked_drain[side]++;
+          block_last_write[side] = now;
         end
       end
-      count_fold += in.fold.valid;
+      if (in.block_valid == '1) begin
+        count_both_held++;
+      end
+      begin
+        int unsigned live = 0;
+        for (int k = 0; k < COUPLING; k++) begin
+          live += in.fold[k].valid;
+        end
+        count_fold += live;
+        count_fold_triple += (live == COUPLING);
+      end
       count_shift += in.shift.valid;
     endfunction
 
-    // Release the capture interlock once the old round's writes into the bank have landed
+    // Release each side's interlock once the old round's writes into its bank have landed. The
+    // capture may take the cycle after the last write, so the hold lasts one cycle longer.
     function void update_block();
-      if (!block_active || now < block_release_min) begin
-        return;
-      end
-      for (int proc = 0; proc < NUM_PROC; proc++) begin
-        if (agents[proc].writes_pending_into(
-                '{side: block_side, slot: SLOT_W'(block_slot)}, block_phase
-            )) begin
-          return;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        bit pending_write = 1'b0;
+        if (!block_active[side] || now < block_release_min[side] ||
+            now <= block_last_write[side] + 1) begin
+          continue;
+        end
+        for (int proc = 0; proc < NUM_PROC; proc++) begin
+          pending_write |= agents[proc].writes_pending_into(
+              '{side: 1'(side), slot: SLOT_W'(block_slot)}, block_phase);
+        end
+        if (!pending_write) begin
+          block_active[side] = 1'b0;
         end
       end
-      block_active = 1'b0;
     endfunction
 
     // One clock cycle: drive, let the logic settle, compare, then take the edge
@@ -713,11 +782,12 @@ package cq_store_tb_pkg;
       count_reset++;
       #1;
       vif.rst_n = 1'b0;
+      vif.seq_store_clear = '0;
       model.reset();
       for (int proc = 0; proc < NUM_PROC; proc++) begin
         agents[proc].restart();
       end
-      block_active = 1'b0;
+      block_active = '{1'b0, 1'b0};
       newest_valid = 1'b0;
       @(posedge vif.clk);
       #1;
@@ -753,10 +823,12 @@ package cq_store_tb_pkg;
         fail("phase plan could not be randomized");
       end
 
-      // Give the oldest processor the X bank that the next shift reuses, as at position 11
+      // Give the two oldest processors both banks that the next shift reuses, as processors 2
+      // and 3 hold position 11 with a memory-3 bank
       if (phase == PHASE_B && $urandom_range(99) < 70) begin
         plan.slot_used[next_slot] = 1'b1;
         plan.owner_odd[next_slot] = 1'b1;
+        plan.owner_even[next_slot] = 1'b1;
         plan.slow_tail = 1'b1;
       end
       phase_id++;
@@ -819,26 +891,40 @@ package cq_store_tb_pkg;
       end
     endtask
 
-    // Shift a new round into the next slot
-    task shift();
-      bit block_wanted;
+    // Shift a new round into the next slot, optionally with a soft clear before the captures
+    task shift(bit clear_inside);
+      bit block_wanted[NUM_SIDES];
       bit block_early;
+      bit both_sides;
 
-      while (block_active) begin
+      while (block_active[SIDE_X] || block_active[SIDE_Z]) begin
         cycle();
       end
 
-      // Hold reads of the reused bank until its capture, as the commit unit does. The block
-      // normally rises in the cycle after the shift and sometimes in the shift cycle itself.
-      block_wanted = ($urandom_range(99) < 60);
-      block_early  = block_wanted && ($urandom_range(99) < 30);
-      if (block_wanted) begin
-        block_side = ($urandom_range(99) < 80) ? 1'(SIDE_X) : 1'(SIDE_Z);
-        block_slot = next_slot;
-        block_phase = phase_id + 1;
-        block_release_min = now + 64'($urandom_range(1, 30));
+      // Hold reads of each reused bank until its capture, as the commit unit does. A side that
+      // still owes write-backs of the retired round is always held. Both sides are held as with
+      // a memory-3 bank, or one side as with a memory-2 bank. The block normally rises in the
+      // cycle after the shift and sometimes in the shift cycle itself.
+      both_sides  = clear_inside || ($urandom_range(99) < 40);
+      block_early = ($urandom_range(99) < 30);
+      block_slot  = next_slot;
+      block_phase = phase_id + 1;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        bit owed = 1'b0;
+        for (int proc = 0; proc < NUM_PROC; proc++) begin
+          owed |= agents[proc].writes_pending_into(
+              '{side: 1'(side), slot: SLOT_W'(next_slot)}, block_phase);
+        end
+        block_wanted[side] = owed || both_sides || ($urandom_range(99) < 30);
+        block_release_min[side] = now + 64'($urandom_range(1, 30));
+        if (clear_inside) begin
+          block_release_min[side] += 64'(1000);
+        end
       end
-      block_active  = block_early;
+      block_release_min[SIDE_X] += 64'($urandom_range(1, 8));
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        block_active[side] = block_early && block_wanted[side];
+      end
       shift_request = 1'b1;
       cycle();
       shift_request = 1'b0;
@@ -846,6 +932,35 @@ package cq_store_tb_pkg;
       newest_slot   = next_slot;
       block_active  = block_wanted;
       next_slot     = (next_slot + 1) % WINDOW;
+
+      if (clear_inside) begin
+        wait_cycles_until_drained(int'(phase_id));
+        soft_clear();
+      end
+    endtask
+
+    // Flush a soft clear while both captures are still owed, then release the holds
+    task soft_clear();
+      $display("tb_store: cycle %0d: soft clear with the captures of slot %0d owed", now,
+               block_slot);
+      count_clear++;
+      if (model.retired_valid) begin
+        count_clear_kept++;
+      end
+      clear_request = 1'b1;
+      cycle();
+      clear_request = 1'b0;
+      block_active  = '{1'b0, 1'b0};
+      repeat (2) cycle();
+    endtask
+
+    // Fold one row into the three slots after a retired one in a single cycle, then copy the
+    // syndromes of those slots one at a time
+    task directed_triple_fold();
+      $display("tb_store: cycle %0d: directed triple fold", now);
+      triple_bank = '{side: 1'($urandom()), slot: SLOT_W'((next_slot + WINDOW - 1) % WINDOW)};
+      triple_request = 1'b1;
+      repeat (COUPLING + 2) cycle();
     endtask
 
     task run(int unsigned slots, int unsigned reset_slot);
@@ -859,11 +974,15 @@ package cq_store_tb_pkg;
 
       // Read at once after reset, before any shift
       run_phase(PHASE_A, 1'b0);
-      shift();
+      shift(1'b0);
       directed_drain_overlap();
+      directed_triple_fold();
 
       for (slot_count = 0; slot_count < slots; slot_count++) begin
-        shift();
+        shift(slot_count % 20 == 11);
+        if (slot_count % 10 == 5) begin
+          directed_drain_overlap();
+        end
         run_phase(PHASE_A, slot_count == reset_slot);
         run_phase(PHASE_B, 1'b0);
         if ($urandom_range(99) < 40) begin
@@ -875,7 +994,7 @@ package cq_store_tb_pkg;
         end
       end
       wait_cycles_until_drained(int'(phase_id));
-      while (block_active) begin
+      while (block_active[SIDE_X] || block_active[SIDE_Z]) begin
         cycle();
       end
       repeat (2) cycle();
@@ -903,13 +1022,20 @@ package cq_store_tb_pkg;
       require("reads stalled on a pending write", count_pending_stall);
       require("stalls on the other parity's drain", count_cross_parity);
       require("reads refused for capture", count_block_stall);
-      require("old-round drains into a blocked bank", count_blocked_drain);
+      require("old-round drains into a blocked X bank", count_blocked_drain[SIDE_X]);
+      require("old-round drains into a blocked Z bank", count_blocked_drain[SIDE_Z]);
+      require("cycles with both sides held", count_both_held);
       require("both write ports on one bank", count_dual_port);
-      require("captures with the kept mask", count_snapshot);
+      require("X captures with the kept mask", count_snapshot[SIDE_X]);
+      require("Z captures after the shift, kept mask", count_snapshot[SIDE_Z]);
       require("FRESH blocks read after a later shift", count_fresh_kept);
       require("captures with FRESH blocks masked", count_fresh_masked);
       require("reads of FRESH check rows", count_fresh_row);
       require("folds", count_fold);
+      require("cycles with three folds", count_fold_triple);
+      require("syndrome copies after a triple fold", count_triple_copy);
+      require("soft clears", count_clear);
+      require("soft clears dropping a kept mask", count_clear_kept);
       require("shifts", count_shift);
       require("resets in traffic", count_reset);
       $display("tb_store: %0d cycles, %0d checks, %0d errors", now, checks, errors);

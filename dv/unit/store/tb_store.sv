@@ -23,6 +23,7 @@ module tb_store;
   cq_store u_store (
       .clk                        (clk),
       .rst_n                      (store_if.rst_n),
+      .seq_store_clear            (store_if.seq_store_clear),
       .proc_store_read_banks      (store_if.proc_store_read_banks),
       .proc_store_var_req         (store_if.proc_store_var_req),
       .store_proc_var_ready       (store_if.store_proc_var_ready),
