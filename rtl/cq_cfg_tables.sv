@@ -74,6 +74,8 @@ module cq_cfg_tables
   cq_count_table_t active_count_q;
   cq_count_table_t check_count_q;
   logic active_obs_bank_q;
+  logic active_memory3_q;
+  logic shadow_memory3_q;
 
 
   // Table access
@@ -125,7 +127,10 @@ module cq_cfg_tables
   logic [COUNT_W-1:0] row_count_q;
   logic [COUNT_W-1:0] row_count_next;
   logic [NUM_MATRICES-1:0][COL_BLOCKS-1:0] row_pair_seen_q;
+  logic check_memory3_q;
+  logic check_pass;
   logic col_block_bad;
+  logic coupling_bad;
   logic pair_repeat;
   logic entry_bad;
   logic swap_now;
@@ -336,6 +341,19 @@ module cq_cfg_tables
     end
   end
 
+  // Keep each bank's memory-3 flag as its last passing check found it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_memory3_q <= 1'b0;
+      shadow_memory3_q <= 1'b0;
+    end else if (swap_now) begin
+      active_memory3_q <= shadow_memory3_q;
+      shadow_memory3_q <= active_memory3_q;
+    end else if (check_pass) begin
+      shadow_memory3_q <= check_memory3_q;
+    end
+  end
+
   // Observable arrays, one per bank and 32-bit word
   for (genvar bank = 0; bank < 2; bank++) begin : g_obs_bank
     logic bank_active;
@@ -439,8 +457,15 @@ module cq_cfg_tables
 
   assign row_count_next = row_count_q + COUNT_W'(walk_entry.valid);
 
+  // Refuse couplings past the memory only when the field can hold one
+  if (COUPLING < (1 << COUPLING_W) - 1) begin : g_coupling_range
+    assign coupling_bad = (walk_entry.coupling > COUPLING_W'(COUPLING));
+  end else begin : g_coupling_full
+    assign coupling_bad = 1'b0;
+  end
+
   assign entry_bad = walk_entry.valid && (row_invalid_seen_q ||
-      (walk_entry.coupling > COUPLING_W'(COUPLING)) || col_block_bad ||
+      coupling_bad || col_block_bad ||
       ({1'b0, walk_entry.shift} >= 5'(CIRC)) || pair_repeat ||
       (side_count_q >= SIDE_COUNT_W'(SIDE_CIRC_MAX)));
 
@@ -462,12 +487,13 @@ module cq_cfg_tables
   end
 
   cq_cfg_slot_check u_slot_check (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_slot_table(slot_table),
-      .cfg_slot_start(slot_start_q),
-      .slot_cfg_done (slot_done),
-      .slot_cfg_over (slot_over)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_slot_table  (slot_table),
+      .cfg_slot_memory3(check_memory3_q),
+      .cfg_slot_start  (slot_start_q),
+      .slot_cfg_done   (slot_done),
+      .slot_cfg_over   (slot_over)
   );
 
   // Register the request first, because the walk start fans out to every accumulator
@@ -486,6 +512,7 @@ module cq_cfg_tables
       row_invalid_seen_q <= 1'b0;
       row_count_q <= '0;
       row_pair_seen_q <= '0;
+      check_memory3_q <= 1'b0;
       check_count_q <= '0;
       slot_start_q <= 1'b0;
     end else begin
@@ -504,12 +531,16 @@ module cq_cfg_tables
             row_invalid_seen_q <= 1'b0;
             row_count_q <= '0;
             row_pair_seen_q <= '0;
+            check_memory3_q <= 1'b0;
           end
         end
         CHECK_WALK: begin
           check_error_q <= check_error_q || entry_bad;
           if (walk_entry.valid) begin
             side_count_q <= side_count_q + SIDE_COUNT_W'(1);
+            if (walk_entry.coupling == COUPLING_W'(COUPLING)) begin
+              check_memory3_q <= 1'b1;
+            end
             for (int unsigned coupling = 0; coupling < NUM_MATRICES; coupling++) begin
               for (int unsigned block = 0; block < COL_BLOCKS; block++) begin
                 if (walk_entry.coupling == COUPLING_W'(coupling) &&
@@ -555,6 +586,8 @@ module cq_cfg_tables
     end
   end
 
+  assign check_pass = (check_state_q == CHECK_SLOT) && slot_done && !slot_over;
+
   // Report the check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,6 +602,8 @@ module cq_cfg_tables
   assign cfg_regs_status.check_busy = (check_state_q == CHECK_WALK) ||
       (check_state_q == CHECK_SLOT) || check_request_q;
   assign cfg_seq_swap_pending = (check_state_q == CHECK_PENDING);
+  assign cfg_regs_status.active_memory3 = active_memory3_q;
+  assign cfg_regs_status.shadow_memory3 = shadow_memory3_q;
 
   // Present the active bank
   always_comb begin
@@ -578,6 +613,7 @@ module cq_cfg_tables
     cfg_core_active.prior_class = active_scalar_q.prior_class;
     cfg_core_active.prior_value = active_scalar_q.prior_value;
     cfg_core_active.soft_prior = active_soft_prior_q;
+    cfg_core_active.memory3 = active_memory3_q;
     for (int unsigned side = 0; side < NUM_SIDES; side++) begin
       for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
         cfg_core_active.row[side][row].count = active_count_q[side][row];

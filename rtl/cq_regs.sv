@@ -53,6 +53,12 @@ module cq_regs
   localparam int unsigned IRQ_W = 2;
   localparam int unsigned IRQ_ERROR = 0;
   localparam int unsigned IRQ_RECORD = 1;
+  localparam int unsigned FEATURE_COUPLING_W = 4;
+
+  // Build options shown in FEATURES
+  localparam logic [APB_DATA_W-1:0] FEATURES_VALUE = (APB_DATA_W'(1) << FEATURE_SOFT) |
+      (APB_DATA_W'(COUPLING > COUPLING_MEM2) << FEATURE_MEM3) |
+      (APB_DATA_W'(FEATURE_COUPLING_W'(COUPLING)) << FEATURE_COUPLING_LSB);
 
   typedef enum logic [3:0] {
     SEL_NONE,
@@ -68,6 +74,7 @@ module cq_regs
     SEL_RING_SIZE,
     SEL_RING_HEAD,
     SEL_RING_TAIL,
+    SEL_FEATURES,
     SEL_COUNTER
   } cq_reg_sel_e;
 
@@ -157,6 +164,7 @@ module cq_regs
       REG_RING_SIZE[APB_ADDR_W-1:2]: decode_sel = SEL_RING_SIZE;
       REG_RING_HEAD[APB_ADDR_W-1:2]: decode_sel = SEL_RING_HEAD;
       REG_RING_TAIL[APB_ADDR_W-1:2]: decode_sel = SEL_RING_TAIL;
+      REG_FEATURES[APB_ADDR_W-1:2]: decode_sel = SEL_FEATURES;
       14'b0000_0000_10????: begin
         if (access_addr_q[2+:COUNTER_INDEX_W] < COUNTER_INDEX_W'(NUM_COUNTERS)) begin
           decode_sel = SEL_COUNTER;
@@ -178,7 +186,9 @@ module cq_regs
   assign clear_busy = seq_regs_clear.active || ctrl_soft_clear_q;
 
   assign status_value = {
-    27'd0,
+    25'd0,
+    cfg_regs_status.shadow_memory3,
+    cfg_regs_status.active_memory3,
     dma_regs_status.idle,
     cfg_regs_status.check_busy || ctrl_swap_req_q,
     clear_busy,
@@ -228,6 +238,9 @@ module cq_regs
     end
     if (address_is(REG_RING_TAIL[APB_ADDR_W-1:2])) begin
       decode_rdata = decode_rdata | APB_DATA_W'(dma_regs_status.tail);
+    end
+    if (address_is(REG_FEATURES[APB_ADDR_W-1:2])) begin
+      decode_rdata = decode_rdata | FEATURES_VALUE;
     end
     if (access_addr_q[APB_ADDR_W-1:2+COUNTER_INDEX_W] ==
         REG_COUNTER_BASE[APB_ADDR_W-1:2+COUNTER_INDEX_W]) begin

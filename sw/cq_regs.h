@@ -24,6 +24,7 @@
 #define CQ_REG_RING_SIZE       0x048u
 #define CQ_REG_RING_HEAD       0x04Cu
 #define CQ_REG_RING_TAIL       0x050u
+#define CQ_REG_FEATURES        0x054u
 #define CQ_REG_COUNTER(n)      (0x080u + 4u * (uint32_t)(n))
 #define CQ_REG_CIRC(side, row, pos) \
   (0x400u + 4u * (((uint32_t)(side) * 8u + (uint32_t)(row)) * 16u + (uint32_t)(pos)))
@@ -47,6 +48,17 @@
 #define CQ_STATUS_CLEAR_BUSY   (1u << 2)
 #define CQ_STATUS_CHECK_BUSY   (1u << 3)
 #define CQ_STATUS_RING_IDLE    (1u << 4)
+#define CQ_STATUS_ACTIVE_MEM3  (1u << 5)
+#define CQ_STATUS_SHADOW_MEM3  (1u << 6)
+
+/* FEATURES fields */
+#define CQ_FEATURE_SOFT        (1u << 0)
+#define CQ_FEATURE_MEM3        (1u << 1)
+#define CQ_FEATURE_COUPLING_SHIFT 4u
+#define CQ_FEATURE_COUPLING_MASK  0xFu
+#define CQ_FEATURE_COUPLING(v) \
+  (((uint32_t)(v) >> CQ_FEATURE_COUPLING_SHIFT) & CQ_FEATURE_COUPLING_MASK)
+#define CQ_COUPLING_MAX        3u
 
 /* CODE_DIM fields */
 #define CQ_CODE_DIM(rows, data, meas, obs) \
