@@ -316,6 +316,12 @@ class cq_code_table;
     end
   endfunction
 
+  // A table with an H3 entry is a memory-3 bank
+  function bit memory3();
+    foreach (circ_word[s, b, j]) if (circ_word[s][b][j][31] && circ_word[s][b][j][9:8] == 2'd3) return 1;
+    return 0;
+  endfunction
+
   function int unsigned count_entries(int side);
     int unsigned total = 0;
     foreach (circ_word[s, b, j]) if (s == side && circ_word[s][b][j][31]) total++;

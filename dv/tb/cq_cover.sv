@@ -57,7 +57,18 @@ module cq_cover
     // Commit results
     input logic       commit_obs_valid,
     input logic       obs_commit_ready,
-    input cq_commit_t commit_obs_data
+    input cq_commit_t commit_obs_data,
+
+    // Memory-3 captures, folds and late bin reads
+    input logic                                     active_memory3,
+    input logic                                     seq_commit_drain_z,
+    input logic                                     seq_commit_drain_x,
+    input logic              [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
+    input cq_row_req_t       [ NUM_PROC-1:0]        proc_store_cmsg_req,
+    input cq_syn_folds_t                            commit_store_fold,
+    input cq_store_shift_t                          seq_store_shift,
+    input cq_var_read_data_t [ NUM_PROC-1:0]        store_proc_var_data,
+    input logic                                     bin_proc_hit
 );
 
   logic entry_round;
@@ -107,6 +118,11 @@ module cq_cover
   logic [SEQ_W-1:0] last_seq_q;
   logic stream_gap;
   logic [SOFT_BINS-1:0] bin_seen;
+  logic memory3_q;
+  logic [NUM_PROC-1:0] held_layer;
+  logic [WINDOW-1:0] slot_known_q;
+  logic [WINDOW-1:0][POS_W:0] slot_position_q;
+  logic position3_bin_read;
 
   // Classify the round entering the chain
   assign entry_round = seq_ingest_pop && !ingest_seq_head.abort_marker;
@@ -434,6 +450,64 @@ module cq_cover
       beat_fire && dropping_q && !round_soft_q && s_axis_tlast &&
       (beat_index_q == 5'(BEATS_PER_SOFT_ROUND - 1)));
 
+  // Late captures of a memory-3 bank
+  cov_m3_late_captures :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active_memory3 && seq_commit_drain_z && seq_commit_drain_x);
+
+  // Check rows read for a layer on a check round that still owes its fold
+  always_comb begin
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      held_layer[proc] = proc_store_cmsg_req[proc].valid &&
+          commit_proc_fold_hold[proc_store_cmsg_req[proc].bank.side][proc_store_cmsg_req[proc].bank.slot];
+    end
+  end
+
+  cov_m3_fold_hold_layer :
+  cover property (@(posedge clk) disable iff (!rst_n) |held_layer);
+
+  cov_m3_fold_position_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_store_fold[COUPLING-1].valid);
+
+  // Follow the window position of every slot from the shifts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_known_q <= '0;
+      slot_position_q <= '0;
+    end else if (seq_store_shift.valid) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        if (SLOT_W'(slot) == seq_store_shift.slot) begin
+          slot_known_q[slot] <= 1'b1;
+          slot_position_q[slot] <= '0;
+        end else if (slot_position_q[slot] != (POS_W + 1)'(WINDOW)) begin
+          slot_position_q[slot] <= slot_position_q[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign position3_bin_read = proc_store_var_req[0].valid && store_proc_var_ready[0] && bin_proc_hit &&
+      (store_proc_var_data[0].state == BLOCK_FRESH) && slot_known_q[proc_store_var_req[0].bank.slot] &&
+      (slot_position_q[proc_store_var_req[0].bank.slot] == (POS_W + 1)'(COUPLING));
+
+  cov_m3_bin_position_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) position3_bin_read);
+
+  // Swaps that change the capture mode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      memory3_q <= 1'b0;
+    end else begin
+      memory3_q <= active_memory3;
+    end
+  end
+
+  cov_m3_swap_to_memory3 :
+  cover property (@(posedge clk) disable iff (!rst_n) active_memory3 && !memory3_q);
+
+  cov_m3_swap_to_memory2 :
+  cover property (@(posedge clk) disable iff (!rst_n) !active_memory3 && memory3_q);
+
 endmodule
 
 // Leave the block untouched in the port-level mode
@@ -483,6 +557,15 @@ bind cq_top cq_cover u_cover (
     .store_read_blocked  (u_store.read_blocked),
     .commit_obs_valid    (commit_obs_valid),
     .obs_commit_ready    (obs_commit_ready),
-    .commit_obs_data     (commit_obs_data)
+    .commit_obs_data     (commit_obs_data),
+    .active_memory3      (cfg_core_active.memory3),
+    .seq_commit_drain_z  (seq_commit_drain_z),
+    .seq_commit_drain_x  (seq_commit_drain_x),
+    .commit_proc_fold_hold(commit_proc_fold_hold),
+    .proc_store_cmsg_req (proc_store_cmsg_req),
+    .commit_store_fold   (commit_store_fold),
+    .seq_store_shift     (seq_store_shift),
+    .store_proc_var_data (store_proc_var_data),
+    .bin_proc_hit        (bin_proc_hit)
 );
 `endif

@@ -84,9 +84,9 @@ class cq_env;
   bit [31:0] accept_order[$];
   bit closed[int];
   int history_experiment = -1;
-  bit [SEQ_W-1:0] history_seq[2];
-  bit history_valid[2];
-  bit [VARS-1:0] history_faults[2][NUM_SIDES];
+  bit [SEQ_W-1:0] history_seq[COUPLING];
+  bit history_valid[COUPLING];
+  bit [VARS-1:0] history_faults[COUPLING][NUM_SIDES];
   bit [NUM_OBS-1:0] frame_of_experiment[int][NUM_SIDES];
   cq_ff_payload_t ff_from_commit[$];
   cq_record_t records_from_commit[$];
@@ -633,14 +633,16 @@ class cq_env;
       // Check the residual invariant
       code = r.code;
       if (c.first_round || history_experiment != c.experiment) begin
-        history_valid[0] = 0;
-        history_valid[1] = 0;
+        foreach (history_valid[k]) history_valid[k] = 0;
         history_experiment = c.experiment;
       end
       for (int s = 0; s < NUM_SIDES; s++) begin
         bit [CHECKS-1:0] rebuilt = c.residual[s] ^ code.apply(s, 0, c.faults[s]);
-        if (history_valid[0] && history_seq[0] == c.seq - 1'b1) rebuilt ^= code.apply(s, 1, history_faults[0][s]);
-        if (history_valid[1] && history_seq[1] == c.seq - 2'd2) rebuilt ^= code.apply(s, 2, history_faults[1][s]);
+        for (int k = 1; k <= COUPLING; k++) begin
+          if (history_valid[k-1] && history_seq[k-1] == c.seq - SEQ_W'(k)) begin
+            rebuilt ^= code.apply(s, k, history_faults[k-1][s]);
+          end
+        end
         if (rebuilt !== r.events[s]) begin
           fail($sformatf("residual invariant fails for %s side %0d: events %h, rebuilt %h", r.describe(), s,
                          r.events[s], rebuilt));
@@ -652,9 +654,11 @@ class cq_env;
           fail($sformatf("zero syndrome stream: %s side %0d commits faults or residual", r.describe(), s));
         end
       end
-      history_seq[1] = history_seq[0];
-      history_valid[1] = history_valid[0];
-      history_faults[1] = history_faults[0];
+      for (int k = COUPLING - 1; k > 0; k--) begin
+        history_seq[k] = history_seq[k-1];
+        history_valid[k] = history_valid[k-1];
+        history_faults[k] = history_faults[k-1];
+      end
       history_seq[0] = c.seq;
       history_valid[0] = 1;
       history_faults[0][SIDE_X] = c.faults[SIDE_X];

@@ -18,4 +18,9 @@ interface cq_probe_if (
   logic       clear_active;
   logic       clear_flush;
   logic [RING_INDEX_W-1:0] ring_tail;
+
+  logic       memory3;
+  logic       drain_z;
+  logic       drain_x;
+  logic [COUPLING-1:0] fold_valid;
 endinterface

@@ -99,6 +99,10 @@ module cq_tb;
   assign probe_if.clear_active = 1'b0;
   assign probe_if.clear_flush  = 1'b0;
   assign probe_if.ring_tail    = '0;
+  assign probe_if.memory3      = 1'b0;
+  assign probe_if.drain_z      = 1'b0;
+  assign probe_if.drain_x      = 1'b0;
+  assign probe_if.fold_valid   = '0;
 `else
   // Internal observation points
   assign probe_if.commit_valid = dut.commit_obs_valid;
@@ -112,6 +116,12 @@ module cq_tb;
   assign probe_if.clear_active = dut.seq_core_clear.active;
   assign probe_if.clear_flush  = dut.seq_core_clear.flush;
   assign probe_if.ring_tail    = dut.dma_regs_status.tail;
+  assign probe_if.memory3      = dut.cfg_core_active.memory3;
+  assign probe_if.drain_z      = dut.seq_commit_drain_z;
+  assign probe_if.drain_x      = dut.seq_commit_drain_x;
+  for (genvar k = 0; k < COUPLING; k++) begin : g_fold_valid
+    assign probe_if.fold_valid[k] = dut.commit_store_fold[k].valid;
+  end
 `endif
 
   // Run the selected test

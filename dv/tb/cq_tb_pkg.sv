@@ -22,4 +22,5 @@ package cq_tb_pkg;
   `include "cq_tests_slot.svh"
   `include "cq_tests_soft.svh"
   `include "cq_tests_codes.svh"
+  `include "cq_tests_mem3.svh"
 endpackage

@@ -3,6 +3,7 @@
 typedef class cq_boundary_tests;
 typedef class cq_slot_tests;
 typedef class cq_code_tests;
+typedef class cq_mem3_tests;
 
 class cq_tests;
   cq_env env;
@@ -81,6 +82,11 @@ class cq_tests;
         cq_code_tests codes;
         codes = new(env);
         codes.run_case();
+      end
+      "mem3_short", "mem3_swaps", "mem3_clear_sweep", "mem3_reset_sweep": begin
+        cq_mem3_tests memory3;
+        memory3 = new(env);
+        memory3.run_case();
       end
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
@@ -549,8 +555,9 @@ class cq_tests;
         broken.circ_word[SIDE_Z][1][1][9:0] = broken.circ_word[SIDE_Z][1][0][9:0];
       end
       1: begin
-        broken = good.copy("coupling 3");
-        broken.circ_word[SIDE_X][2%BLOCK_ROWS][0][9:8] = 2'd3;
+        broken = good.copy("two H3 entries on one column block");
+        broken.circ_word[SIDE_X][2%BLOCK_ROWS][0][9:4] = {2'd3, 4'd0};
+        broken.circ_word[SIDE_X][2%BLOCK_ROWS][1][9:4] = {2'd3, 4'd0};
       end
       2: begin
         broken = good.copy("data column block beyond CODE_DIM");
