@@ -63,7 +63,6 @@ module cq_chain_seq
   logic            [    FF_CREDIT_W-1:0]             ff_credit_q;
   logic            [RECORD_CREDIT_W-1:0]             record_credit_q;
   logic                                              store_shift_valid_q;
-  logic                                              store_shift_soft_q;
   logic            [         SLOT_W-1:0]             store_shift_slot_q;
   logic            [      NUM_SIDES-1:0][CHECKS-1:0] store_shift_events_q;
   logic                                              retire_push_q;
@@ -73,6 +72,7 @@ module cq_chain_seq
   logic                                              clear_busy;
   logic                                              clear_flush;
   logic                                              phase_idle;
+  logic                                              phase_settled;
 
   logic                                              head_round;
   logic                                              head_marker;
@@ -179,7 +179,8 @@ module cq_chain_seq
   assign credit_reserve = shift_fire && credit_needed;
   assign seq_ingest_pop = entry_fire;
 
-  // Swap once the old experiment has left the chain
+  // Swap once the old experiment has left the chain. Waiting for the started phases to drain
+  // keeps the bank kind, and with it the capture rule, fixed for every drain of a slot.
   always_comb begin
     window_idle = 1'b1;
     for (int pos = 0; pos < WINDOW; pos++) begin
@@ -189,7 +190,8 @@ module cq_chain_seq
     end
   end
 
-  assign swap_fire = head_held && window_idle && commit_seq_idle && obs_seq_idle && !clear_hold;
+  assign swap_fire = head_held && window_idle && commit_seq_idle && obs_seq_idle &&
+      phase_settled && !clear_hold;
 
   // Build the entering position
   always_comb begin
@@ -313,14 +315,14 @@ module cq_chain_seq
   always_ff @(posedge clk) begin
     if (shift_fire) begin
       store_shift_slot_q   <= next_slot_q;
-      store_shift_soft_q   <= entry_fire && head_round && ingest_seq_head.soft_round;
       store_shift_events_q <= (entry_fire && head_round) ? ingest_seq_head.events : '0;
     end
   end
 
-  assign seq_store_shift.valid  = store_shift_valid_q;
-  assign seq_store_shift.soft_round = store_shift_soft_q;
-  assign seq_store_shift.slot   = store_shift_slot_q;
+  // Take the soft flag from position 0, which the shift has just loaded
+  assign seq_store_shift.valid = store_shift_valid_q;
+  assign seq_store_shift.soft_round = window_q[0].soft_round;
+  assign seq_store_shift.slot = store_shift_slot_q;
   assign seq_store_shift.events = store_shift_events_q;
 
   // Retiring round as seen after the shift
@@ -337,6 +339,8 @@ module cq_chain_seq
     seq_commit_retire.fold_live_1 = window_q[WINDOW-2].valid && !window_q[WINDOW-2].first_round;
     seq_commit_retire.fold_live_2 = window_q[WINDOW-3].valid && !window_q[WINDOW-3].first_round &&
         !window_q[WINDOW-2].first_round;
+    seq_commit_retire.fold_live_3 = window_q[WINDOW-4].valid && !window_q[WINDOW-4].first_round &&
+        !window_q[WINDOW-3].first_round && !window_q[WINDOW-2].first_round;
   end
 
   assign seq_commit_retire_push = retire_push_q;
@@ -349,11 +353,13 @@ module cq_chain_seq
       .seq_phase_hold         (clear_hold),
       .seq_phase_clear        (clear_flush),
       .seq_phase_retire_valid (window_d[WINDOW-1].valid),
+      .seq_phase_memory3      (cfg_seq_memory3),
       .seq_phase_timer        (timer_q),
       .proc_seq_status        (proc_seq_status),
       .commit_seq_shift_ready (commit_seq_shift_ready),
       .phase_seq_shift_allowed(shift_allowed),
       .phase_seq_idle         (phase_idle),
+      .phase_seq_settled      (phase_settled),
       .phase_proc_start_q     (phase_start),
       .phase_proc_phase_q     (phase_current),
       .seq_commit_drain_z_q   (seq_commit_drain_z),

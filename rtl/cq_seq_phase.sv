@@ -10,12 +10,14 @@ module cq_seq_phase
     input logic                           seq_phase_hold,
     input logic                           seq_phase_clear,
     input logic                           seq_phase_retire_valid,
+    input logic                           seq_phase_memory3,
     input logic            [ TIMER_W-1:0] seq_phase_timer,
     input cq_proc_status_t [NUM_PROC-1:0] proc_seq_status,
     input logic                           commit_seq_shift_ready,
 
     output logic      phase_seq_shift_allowed,
     output logic      phase_seq_idle,
+    output logic      phase_seq_settled,
     output logic      phase_proc_start_q,
     output cq_phase_e phase_proc_phase_q,
 
@@ -24,6 +26,8 @@ module cq_seq_phase
     output logic               seq_regs_slot_done_q,
     output logic [TIMER_W-1:0] seq_regs_slot_cycles_q
 );
+
+  localparam logic [NUM_PROC-1:0] CAPTURE_PROCS = '1 << CAPTURE_PROC_FIRST;
 
   typedef enum logic {
     STAGE_A = 1'b0,
@@ -49,6 +53,9 @@ module cq_seq_phase
   logic      [         1:0][NUM_PROC-1:0] drain_wait_d;
   logic                                   drain_z;
   logic                                   drain_x;
+  logic                                   mem2_drain_z;
+  logic                                   mem2_drain_x;
+  logic                                   pair_b_drained;
   cq_phase_e                              z_phase;
   logic                                   slot_done;
 
@@ -63,9 +70,11 @@ module cq_seq_phase
   assign drain_clear[PHASE_A] = ((drain_wait_q[PHASE_A] & ~drain_hit[PHASE_A]) == '0);
   assign drain_clear[PHASE_B] = ((drain_wait_q[PHASE_B] & ~drain_hit[PHASE_B]) == '0);
 
-  // Hold the shift while a due Z capture has not been taken. Phase B need not wait, because
-  // no layer of phase B touches side Z of the oldest round.
-  assign z_block = (z_due_q && !commit_seq_shift_ready) || (drain_z && retire_valid_q);
+  // Hold the shift while a due Z capture of a memory-2 bank has not been taken. Phase B need
+  // not wait, because no layer of phase B touches side Z of the oldest round. A memory-3 bank
+  // holds the retired Z bank in the store instead, so its shift never waits for a capture.
+  assign z_block = !seq_phase_memory3 &&
+      ((z_due_q && !commit_seq_shift_ready) || (drain_z && retire_valid_q));
 
   // Phase A starts with the shift itself
   assign phase_seq_shift_allowed = (stage_q == STAGE_B) && issue_clear &&
@@ -93,25 +102,35 @@ module cq_seq_phase
     end
   end
 
-  // Derive the capture points
+  // Derive the capture points of a memory-2 bank
   if (MEM2_Z_AFTER_A) begin : g_z_after_a
-    assign drain_z = drain_hit[PHASE_A][NUM_PROC-1];
-    assign drain_x = drain_hit[PHASE_B][NUM_PROC-1];
+    assign mem2_drain_z = drain_hit[PHASE_A][NUM_PROC-1];
+    assign mem2_drain_x = drain_hit[PHASE_B][NUM_PROC-1];
     assign z_phase = PHASE_A;
   end else begin : g_z_after_b
     logic all_b_drained;
 
     assign all_b_drained = (drain_wait_q[PHASE_B] != '0) &&
         ((drain_wait_q[PHASE_B] & ~drain_hit[PHASE_B]) == '0);
-    assign drain_z = all_b_drained;
-    assign drain_x = all_b_drained;
+    assign mem2_drain_z = all_b_drained;
+    assign mem2_drain_x = all_b_drained;
     assign z_phase = PHASE_B;
   end
+
+  // Capture both sides of a memory-3 bank once the two oldest processors have drained phase B
+  assign pair_b_drained = ((drain_wait_q[PHASE_B] & CAPTURE_PROCS) != '0) &&
+      ((drain_wait_q[PHASE_B] & ~drain_hit[PHASE_B] & CAPTURE_PROCS) == '0);
+
+  // The active bank changes only while every started phase has drained, so one rule covers
+  // every drain of a slot
+  assign drain_z = seq_phase_memory3 ? pair_b_drained : mem2_drain_z;
+  assign drain_x = seq_phase_memory3 ? pair_b_drained : mem2_drain_x;
 
   assign slot_done = phase_seq_shift_allowed && !slot_reported_q;
 
   // Every started phase has issued and drained
   assign phase_seq_idle = (issue_wait_q == '0) && (drain_wait_q == '0);
+  assign phase_seq_settled = phase_seq_idle && (stage_q == STAGE_B);
 
   // Slot stage and phase
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,7 +186,7 @@ module cq_seq_phase
       z_due_q <= 1'b0;
     end else if (seq_phase_clear) begin
       z_due_q <= 1'b0;
-    end else if (drain_z && retire_valid_q) begin
+    end else if (drain_z && retire_valid_q && !seq_phase_memory3) begin
       z_due_q <= 1'b1;
     end else if (commit_seq_shift_ready) begin
       z_due_q <= 1'b0;

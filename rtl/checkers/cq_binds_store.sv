@@ -26,6 +26,7 @@ bind cq_store cq_store_checker u_store_checker (
 bind cq_bin_buffer cq_bin_buffer_checker u_bin_buffer_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .cfg_bin_active  (cfg_bin_active),
     .seq_bin_shift   (seq_bin_shift),
     .seq_bin_clear   (seq_bin_clear),
     .ingest_bin_bins (ingest_bin_bins),

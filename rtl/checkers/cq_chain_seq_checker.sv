@@ -9,12 +9,16 @@ module cq_chain_seq_checker
     input cq_round_entry_t                                    ingest_seq_head,
     input logic                                               seq_ingest_pop,
     input logic                                               cfg_seq_swap_pending,
+    input logic                                               cfg_seq_memory3,
     input logic                                               seq_cfg_swap,
     input cq_seq_proc_t                                       seq_proc_ctrl,
     input cq_proc_status_t [                    NUM_PROC-1:0] proc_seq_status,
     input cq_store_shift_t                                    seq_store_shift,
     input logic                                               seq_commit_retire_push,
     input cq_retire_t                                         seq_commit_retire,
+    input logic                                               seq_commit_drain_z,
+    input logic                                               seq_commit_drain_x,
+    input logic                                               z_due,
     input logic                                               commit_seq_idle,
     input logic                                               obs_seq_idle,
     input logic                                               obs_seq_ff_taken,
@@ -50,6 +54,7 @@ module cq_chain_seq_checker
     logic             valid;
     logic             first_round;
     logic             final_round;
+    logic             soft_round;
     logic             abort_marker;
     logic [EXP_W-1:0] experiment;
     logic [SEQ_W-1:0] seq;
@@ -77,15 +82,32 @@ module cq_chain_seq_checker
   logic                        phases_drained;
   logic                        start_barrier_ok;
 
+  // Capture points from the drained pulses. Each start takes a ring entry, which records
+  // its phase and the processors that have drained it.
+  localparam int unsigned RING = 4;
+
+  typedef logic [NUM_PROC-1:0] cq_proc_mask_t;
+
+  localparam cq_proc_mask_t PAIR_PROCS = '1 << CAPTURE_PROC_FIRST;
+  localparam cq_proc_mask_t OLDEST_PROC = 1 << (NUM_PROC - 1);
+
+  cq_phase_e                ring_phase_q    [RING];
+  logic      [NUM_PROC-1:0] ring_drained_q  [RING];
+  logic      [NUM_PROC-1:0] ring_drained_now[RING];
+  logic                     expected_z;
+  logic                     expected_x;
+  logic                     expected_z_q;
+  logic                     expected_x_q;
+
   // Output reservations
-  int                          ff_reserved_q;
-  int                          record_groups_q;
+  int                       ff_reserved_q;
+  int                       record_groups_q;
 
   // Soft clear progress
-  logic                        clear_request;
-  logic                        clear_flushed_q;
+  logic                     clear_request;
+  logic                     clear_flushed_q;
 
-  logic                        unused_fields;
+  logic                     unused_fields;
 
   // Payloads are checked by the store and commit checkers
   assign unused_fields = ^{ingest_seq_head.events, ingest_seq_head.cause, seq_store_shift.events,
@@ -102,6 +124,7 @@ module cq_chain_seq_checker
       shadow_entry.valid = !ingest_seq_head.abort_marker;
       shadow_entry.first_round = !ingest_seq_head.abort_marker && ingest_seq_head.first_round;
       shadow_entry.final_round = !ingest_seq_head.abort_marker && ingest_seq_head.final_round;
+      shadow_entry.soft_round = !ingest_seq_head.abort_marker && ingest_seq_head.soft_round;
       shadow_entry.abort_marker = ingest_seq_head.abort_marker;
       shadow_entry.experiment = ingest_seq_head.experiment;
       shadow_entry.seq = ingest_seq_head.seq;
@@ -164,6 +187,7 @@ module cq_chain_seq_checker
       window_mismatch |= (seq_proc_ctrl.window[pos].valid != shadow_q[pos].valid) ||
           (seq_proc_ctrl.window[pos].first_round != shadow_q[pos].first_round) ||
           (seq_proc_ctrl.window[pos].final_round != shadow_q[pos].final_round) ||
+          (seq_proc_ctrl.window[pos].soft_round != shadow_q[pos].soft_round) ||
           (seq_proc_ctrl.window[pos].abort_marker != shadow_q[pos].abort_marker);
     end
   end
@@ -229,6 +253,67 @@ module cq_chain_seq_checker
     end
   end
 
+  // Attribute each drained pulse to its start, in phase order
+  always_comb begin
+    for (int entry = 0; entry < RING; entry++) begin
+      ring_drained_now[entry] = '0;
+    end
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_seq_status[proc].drained) begin
+        ring_drained_now[drained_count_q[proc]%RING][proc] = 1'b1;
+      end
+    end
+  end
+
+  // Find the drains that complete a capture rule in this cycle
+  function automatic logic rule_met(input cq_proc_mask_t seen, input cq_proc_mask_t now,
+                                    input cq_proc_mask_t needed);
+    return ((seen & needed) != needed) && (((seen | now) & needed) == needed);
+  endfunction
+
+  always_comb begin
+    expected_z = 1'b0;
+    expected_x = 1'b0;
+    for (int entry = 0; entry < RING; entry++) begin
+      if (cfg_seq_memory3) begin
+        if (ring_phase_q[entry] == PHASE_B) begin
+          expected_z |= rule_met(ring_drained_q[entry], ring_drained_now[entry], PAIR_PROCS);
+          expected_x |= rule_met(ring_drained_q[entry], ring_drained_now[entry], PAIR_PROCS);
+        end
+      end else if (MEM2_Z_AFTER_A) begin
+        if (ring_phase_q[entry] == PHASE_A) begin
+          expected_z |= rule_met(ring_drained_q[entry], ring_drained_now[entry], OLDEST_PROC);
+        end else begin
+          expected_x |= rule_met(ring_drained_q[entry], ring_drained_now[entry], OLDEST_PROC);
+        end
+      end else if (ring_phase_q[entry] == PHASE_B) begin
+        expected_z |= rule_met(ring_drained_q[entry], ring_drained_now[entry], '1);
+        expected_x |= rule_met(ring_drained_q[entry], ring_drained_now[entry], '1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_z_q <= 1'b0;
+      expected_x_q <= 1'b0;
+      for (int entry = 0; entry < RING; entry++) begin
+        ring_phase_q[entry]   <= PHASE_A;
+        ring_drained_q[entry] <= '1;
+      end
+    end else begin
+      expected_z_q <= expected_z;
+      expected_x_q <= expected_x;
+      for (int entry = 0; entry < RING; entry++) begin
+        ring_drained_q[entry] <= ring_drained_q[entry] | ring_drained_now[entry];
+      end
+      if (seq_proc_ctrl.start) begin
+        ring_phase_q[start_count_q%RING]   <= seq_proc_ctrl.phase;
+        ring_drained_q[start_count_q%RING] <= '0;
+      end
+    end
+  end
+
   // Track reserved outputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,8 +371,44 @@ module cq_chain_seq_checker
        (shadow_q[WINDOW-2].valid && !shadow_q[WINDOW-2].first_round)) &&
       (seq_commit_retire.fold_live_2 ==
        (shadow_q[WINDOW-3].valid && !shadow_q[WINDOW-3].first_round &&
-        !shadow_q[WINDOW-2].first_round)))
+        !shadow_q[WINDOW-2].first_round)) &&
+      (seq_commit_retire.fold_live_3 ==
+       (shadow_q[WINDOW-4].valid && !shadow_q[WINDOW-4].first_round &&
+        !shadow_q[WINDOW-3].first_round && !shadow_q[WINDOW-2].first_round)))
   else $error("chain_seq: fold_live flags do not follow the live-edge rule");
+
+  // Capture points of the active bank kind
+  a_drain_z_point :
+  assert property (@(posedge clk) disable iff (!checking) seq_commit_drain_z == expected_z_q)
+  else
+    $error(
+        "chain_seq: Z drain pulse %0d where the %s rule gives %0d",
+        seq_commit_drain_z,
+        cfg_seq_memory3 ? "memory-3" : "memory-2",
+        expected_z_q
+    );
+
+  a_drain_x_point :
+  assert property (@(posedge clk) disable iff (!checking) seq_commit_drain_x == expected_x_q)
+  else
+    $error(
+        "chain_seq: X drain pulse %0d where the %s rule gives %0d",
+        seq_commit_drain_x,
+        cfg_seq_memory3 ? "memory-3" : "memory-2",
+        expected_x_q
+    );
+
+  a_memory3_no_z_hold :
+  assert property (@(posedge clk) disable iff (!checking) $rose(z_due) |-> !$past(cfg_seq_memory3))
+  else $error("chain_seq: a memory-3 bank set the Z capture hold");
+
+  a_bank_kind_settled :
+  assert property (@(posedge clk) disable iff (!checking) $changed(
+      cfg_seq_memory3
+  ) |-> $past(
+      phases_drained
+  ))
+  else $error("chain_seq: bank kind changed while a started phase had not drained");
 
   a_shift_push :
   assert property (@(posedge clk) disable iff (!checking)
@@ -300,6 +421,11 @@ module cq_chain_seq_checker
       (seq_store_shift.slot == expected_slot_q) &&
       (seq_proc_ctrl.window[0].slot == expected_slot_q))
   else $error("chain_seq: new round not in slot arrival index mod WINDOW");
+
+  a_shift_soft :
+  assert property (@(posedge clk) disable iff (!checking)
+      seq_store_shift.valid |-> (seq_store_shift.soft_round == shadow_q[0].soft_round))
+  else $error("chain_seq: soft flag of the store shift differs from the entered round");
 
   a_shift_barrier :
   assert property (@(posedge clk) disable iff (!checking) shift_fire |-> shift_barrier_ok)
@@ -322,7 +448,7 @@ module cq_chain_seq_checker
   assert property (@(posedge clk) disable iff (!checking) seq_cfg_swap |-> $past(
       shadow_idle && commit_seq_idle && obs_seq_idle && cfg_seq_swap_pending &&
             ingest_seq_head_valid && !ingest_seq_head.abort_marker &&
-            ingest_seq_head.first_round
+            ingest_seq_head.first_round && phases_drained
   ))
   else $error("chain_seq: table swap with live rounds or busy units");
 
