@@ -5,7 +5,7 @@
 Every code is a two-block construction H_X = [A | B], H_Z = [B^T | A^T] over
 16 x 16 circulants, with A and B commuting, so H_X H_Z^T = AB + BA = 0. The
 static code (data part of H0 + H1 + H2) is checked over GF(2) with galois and
-the script stops on any failure. Its monomials are spread over H0, H1 and H2.
+the script stops on any failure. Its monomials are spread over H0 to H3.
 Measurement faults are phenomenological: the identity circulant on measurement
 column block 10 + b sits in H0 and H1 of block row b.
 
@@ -67,6 +67,38 @@ outside 1 to 16. Codes with an even seed keep the reference order. Codes
 with an odd seed shuffle the issue order of every row, which the table check
 also accepts.
 
+With --memory3 the script writes only the memory-3 codes, as .json and .apb:
+
+    largest_m3     the largest limits with H2 and H3, built from the
+                   circuit-level fault model below, k = 2
+    row_h3         group algebra of Z5 x Z16 whose data rows hold one H0 and
+                   seven H3 entries, rows 0 to 3 with measurement entries
+    h3_meas        largest_m3 with measurement entries in H3 only, two a row
+                   (its own block unshifted and the next block shifted)
+    reduced_m3     the reduced build's code with one entry of each side moved
+                   from H2 to H3
+
+In the circuit-level fault model every monomial of A and B is one gate layer
+of the extraction circuit (M3_A_TERMS, M3_B_TERMS and M3_B_EXTRAS give each
+monomial's layer). Data faults strike before FAULT_LAYER, so a check that
+touches the qubit in an earlier layer sees the fault one round late, and the
+ancillas of each block row are read out READOUT_LATENCY rounds late. The
+coupling of an entry is the sum of the two delays, so one data fault can flip
+detectors of its own round and of the round three later. Measurement faults
+flip their check in H0 and H1.
+
+Memory-3 codes order their rows as the reference codes do, and then move the
+entries of row 0 that share a round and column block with the last row across
+a phase barrier (coupling k in row 0 and k + 3 or k - 3 in the last row) to
+the end of row 0, so that the first layer of a phase reads them last. The
+write-back order is the processors' own.
+
+With --random-memory3 the script writes random_m3_01 to random_m3_20 (.apb
+only) from seeds 301 to 320, drawn like the random codes with couplings 0 to
+3 for A and B and two couplings per row for the measurement entries. A draw
+is taken again when H2 or H3 is empty on a side. Odd numbers shuffle the
+issue order.
+
 With --worst, --slot-accepted or --slot-refused the script writes only one
 timing table for the slot-time bound of the table check (microarchitecture
 specification, Window processor, Worst-case slot time). These are not codes:
@@ -83,7 +115,8 @@ the project.
     slot_refused   slot_accepted with entries 2 and 8 of row 0 exchanged,
                    which puts the bound at 321 cycles
 
-Usage: cq_codes.py [--output DIR] [--reduced | --random | --meas-shift | --worst | --slot-accepted | --slot-refused]
+Usage: cq_codes.py [--output DIR] [--reduced | --random | --meas-shift | --memory3 | --random-memory3
+                    | --worst | --slot-accepted | --slot-refused]
 """
 
 import argparse
@@ -239,29 +272,61 @@ def logical_basis(kernel_of, rowspace_of):
     return GF2(np.array(logicals)) if logicals else GF2(np.zeros((0, kernel_of.shape[1]), dtype=np.uint8))
 
 
+def barrier_shared(rows):
+    """Keys (k, c) of row 0 that share a round and column block with the last row across a barrier.
+
+    A first layer at check position q meets the last layers of its neighbours at positions
+    q - SPAN and q + SPAN, so its entry (k, c) shares a word with their entry (k + SPAN, c)
+    or (k - SPAN, c).
+    """
+    last = {(coupling, block) for coupling, block, _ in rows[-1]}
+    shared = set()
+    for coupling, block, _ in rows[0]:
+        if (coupling + common.SPAN, block) in last or (coupling - common.SPAN, block) in last:
+            shared.add((coupling, block))
+    return shared
+
+
+def reference_order(rows):
+    """Rows in ascending (k, c), with the entries of row 0 shared across a barrier moved last."""
+    ordered = [sorted(entries) for entries in rows]
+    if len(rows) > 1:
+        shared = barrier_shared(rows)
+        ordered[0] = ([entry for entry in ordered[0] if tuple(entry[:2]) not in shared]
+                      + [entry for entry in ordered[0] if tuple(entry[:2]) in shared])
+    return ordered
+
+
 def check_limits(name, rows, data_blocks, meas_blocks, sorted_rows=True):
     """Fail on any entry list that the hardware table check would refuse."""
     total = sum(len(entries) for entries in rows)
     if total > common.SIDE_CIRC_MAX:
         sys.exit("{}: {} circulants on one side".format(name, total))
+    expected = reference_order([[tuple(entry) for entry in entries] for entries in rows])
     for row, entries in enumerate(rows):
         keys = [(coupling, block) for coupling, block, _ in entries]
-        if len(entries) > common.LAYER_MAX or len(set(keys)) != len(keys) or (sorted_rows and keys != sorted(keys)):
+        in_order = [tuple(entry) for entry in entries] == expected[row]
+        if len(entries) > common.LAYER_MAX or len(set(keys)) != len(keys) or (sorted_rows and not in_order):
             sys.exit("{}: block row {} breaks the row rules: {}".format(name, row, entries))
         for coupling, block, shift in entries:
             in_data = block < data_blocks
             in_meas = common.DATA_BLOCKS <= block < common.DATA_BLOCKS + meas_blocks
-            if coupling > 2 or not 0 <= shift < CIRC or not (in_data or in_meas):
+            if coupling > common.MEMORY or not 0 <= shift < CIRC or not (in_data or in_meas):
                 sys.exit("{}: bad entry {} in block row {}".format(name, (coupling, block, shift), row))
     return total
 
 
 def build_code(name, builder, strength, title, shuffle=None, strict=True):
     block_rows, a_blocks, b_blocks = builder()
-    data_blocks = 2 * block_rows
-    meas_blocks = block_rows
     rows_x = add_measurement(block_matrix_x(block_rows, a_blocks, b_blocks))
     rows_z = add_measurement(block_matrix_z(block_rows, a_blocks, b_blocks))
+    return build_rows(name, block_rows, rows_x, rows_z, strength, title, shuffle, strict)
+
+
+def build_rows(name, block_rows, rows_x, rows_z, strength, title, shuffle=None, strict=True):
+    """Check the rows of both sides with galois, find the observables and return the code."""
+    data_blocks = 2 * block_rows
+    meas_blocks = block_rows
     print("code {}: {} block rows, {} data and {} measurement column blocks".format(
         name, block_rows, data_blocks, meas_blocks))
 
@@ -309,8 +374,9 @@ def build_code(name, builder, strength, title, shuffle=None, strict=True):
         per_row.append([(sum(1 for _, b, _ in entries if b < data_blocks),
                          sum(1 for _, b, _ in entries if b >= common.DATA_BLOCKS)) for entries in rows])
     h2_count = sum(1 for rows in (rows_x, rows_z) for entries in rows for entry in entries if entry[0] == 2)
-    print("  circulants per side {}, data and measurement per row X {} Z {}, H2 entries {}".format(
-        totals, per_row[0], per_row[1], h2_count))
+    h3_count = sum(1 for rows in (rows_x, rows_z) for entries in rows for entry in entries if entry[0] == 3)
+    print("  circulants per side {}, data and measurement per row X {} Z {}, H2 entries {}{}".format(
+        totals, per_row[0], per_row[1], h2_count, ", H3 entries {}".format(h3_count) if h3_count else ""))
 
     prior = common.quantized_prior(DESIGN_RATE)
     prior_class = [0] * data_blocks + [0] * (common.DATA_BLOCKS - data_blocks) + [1] * common.MEAS_BLOCKS
@@ -465,6 +531,229 @@ def random_codes(output):
         check_largest(code)
         write_table(code, output, "python3 dv/scripts/cq_codes.py --random")
     print("all random codes pass")
+
+
+# Circuit-level fault model of the memory-3 codes. Each monomial of A and B is one gate layer of
+# the extraction circuit, and a data fault strikes between layers 3 and 4, so the checks that
+# touch the qubit in layers 0 to 3 see it one round late. The ancillas of a block row are read out
+# READOUT_LATENCY rounds after their round, which delays every detector of that row.
+FAULT_LAYER = 4
+READOUT_LATENCY = ([0, 2, 1, 0, 2], [1, 0, 2, 2, 0])
+M3_A_TERMS = [(0, 4), (15, 0)]
+M3_B_TERMS = [(0, 3, 5), (1, 13, 1), (2, 12, 6), (3, 14, 2), (4, 11, 7)]
+M3_B_EXTRAS = [((4, 2), 2, 6), ((2, 0), 12, 7), ((3, 3), 11, 3)]
+
+
+def delay(side, row, layer):
+    return READOUT_LATENCY[side][row] + int(layer < FAULT_LAYER)
+
+
+def circuit_rows():
+    """Rows of both sides of largest_m3, each entry's coupling the delay of its detector."""
+    block_rows = common.BLOCK_ROWS
+    a_blocks = {(row, row): [(shift, layer) for shift, layer in M3_A_TERMS] for row in range(block_rows)}
+    b_blocks = {}
+    for offset, shift, layer in M3_B_TERMS:
+        for row in range(block_rows):
+            b_blocks.setdefault((row, (row + offset) % block_rows), []).append((shift, layer))
+    for place, shift, layer in M3_B_EXTRAS:
+        b_blocks[place].append((shift, layer))
+
+    # Place X rows [A | B] and Z rows [B^T | A^T], each monomial at its row's delay
+    rows_x = [[] for _ in range(block_rows)]
+    rows_z = [[] for _ in range(block_rows)]
+    for first, blocks in ((0, a_blocks), (block_rows, b_blocks)):
+        for (row, col), terms in blocks.items():
+            for shift, layer in terms:
+                rows_x[row].append((delay(0, row, layer), first + col, shift % CIRC))
+    for first, blocks in ((0, b_blocks), (block_rows, a_blocks)):
+        for (row, col), terms in blocks.items():
+            for shift, layer in terms:
+                rows_z[col].append((delay(1, col, layer), first + row, (-shift) % CIRC))
+
+    # Measurement faults flip their check in the record round and the next
+    for rows in (rows_x, rows_z):
+        for row, entries in enumerate(rows):
+            entries += [(0, common.DATA_BLOCKS + row, 0), (1, common.DATA_BLOCKS + row, 0)]
+    return block_rows, reference_order(rows_x), reference_order(rows_z)
+
+
+H3_MEAS_SHIFTS = ([0, 5, 9, 14, 3], [7, 0, 12, 2, 10])
+
+
+def h3_meas_rows():
+    """largest_m3 with each row's measurement entries in H3 only, on its own block and the next."""
+    block_rows, rows_x, rows_z = circuit_rows()
+    for rows, shifts in zip((rows_x, rows_z), H3_MEAS_SHIFTS):
+        for row, entries in enumerate(rows):
+            entries[:] = [entry for entry in entries if entry[1] < common.DATA_BLOCKS]
+            entries += [(3, common.DATA_BLOCKS + row, 0),
+                        (3, common.DATA_BLOCKS + (row + 1) % block_rows, shifts[row])]
+    return block_rows, reference_order(rows_x), reference_order(rows_z)
+
+
+ROW_H3_SEED = 33
+ROW_H3_MEAS_ROWS = 4
+
+
+def row_h3_rows(rng):
+    """Group-algebra rows with one H0 and seven H3 data entries each, or None when k is out of range.
+
+    A = y^a0 (H0) + y^a1 + x y^a2 + x^2 y^a3 and B is four monomials x^i y^bi on four of the five
+    block offsets, all but the first in H3. Both vanish at x = y = 1, so the code keeps logical
+    qubits. Rows 0 to 3 carry the measurement entries, row 4 none, which keeps 48 circulants a side.
+    """
+    block_rows = common.BLOCK_ROWS
+    shifts = rng.choice(CIRC, size=2, replace=False).tolist() + rng.integers(CIRC, size=6).tolist()
+    offsets = sorted(rng.choice(block_rows, size=4, replace=False).tolist())
+    a_blocks = group_algebra(block_rows, [(0, shifts[0], 0), (0, shifts[1], 3), (1, shifts[2], 3), (2, shifts[3], 3)])
+    b_blocks = group_algebra(block_rows, [(offset, shifts[4 + index], 3) for index, offset in enumerate(offsets)])
+    rows_x = block_matrix_x(block_rows, a_blocks, b_blocks)
+    rows_z = block_matrix_z(block_rows, a_blocks, b_blocks)
+    for rows in (rows_x, rows_z):
+        for row in range(ROW_H3_MEAS_ROWS):
+            rows[row] += [(0, common.DATA_BLOCKS + row, 0), (1, common.DATA_BLOCKS + row, 0)]
+    static_x = static_matrix(rows_x, 2 * block_rows)
+    static_z = static_matrix(rows_z, 2 * block_rows)
+    dimension = 2 * block_rows * CIRC - np.linalg.matrix_rank(static_x) - np.linalg.matrix_rank(static_z)
+    if not 1 <= dimension <= common.NUM_OBS:
+        return None
+    return block_rows, reference_order(rows_x), reference_order(rows_z)
+
+
+def check_memory3(code):
+    """Stop unless both sides of a memory-3 code hold an H3 entry."""
+    for key in ("rows_x", "rows_z"):
+        if not any(entry[0] == 3 for entries in code[key] for entry in entries):
+            sys.exit("{}: H3 is empty on side {}".format(code["name"], key))
+
+
+def check_row_h3(code):
+    """Stop unless every row of row_h3 has one H0 and seven H3 data entries."""
+    for key in ("rows_x", "rows_z"):
+        for row, entries in enumerate(code[key]):
+            couplings = sorted(entry[0] for entry in entries if entry[1] < common.DATA_BLOCKS)
+            if couplings != [0] + [3] * 7:
+                sys.exit("row_h3: {} row {} has data couplings {}".format(key, row, couplings))
+
+
+def long_delays(code):
+    """Data columns of a side whose detectors are 0 and 3 rounds after the fault."""
+    found = []
+    for side, key in enumerate(("rows_x", "rows_z")):
+        seen = {}
+        for entries in code[key]:
+            for coupling, block, _ in entries:
+                if block < common.DATA_BLOCKS:
+                    seen.setdefault(block, set()).add(coupling)
+        found.append(sorted(block for block, couplings in seen.items() if {0, 3} <= couplings))
+    return found
+
+
+def memory3_codes(output):
+    """Build, check and write largest_m3, row_h3, h3_meas and reduced_m3."""
+    command = "python3 dv/scripts/cq_codes.py --memory3"
+    block_rows, rows_x, rows_z = circuit_rows()
+    largest = build_rows("largest_m3", block_rows, rows_x, rows_z, STRENGTH_ON,
+                         "largest configuration from the circuit-level fault model, memory 3, memory term g = 2")
+    print("  readout latency X {} Z {}, data faults before gate layer {}".format(
+        READOUT_LATENCY[0], READOUT_LATENCY[1], FAULT_LAYER))
+    print("  column blocks with detectors 0 and 3 rounds after a fault: X {} Z {}".format(*long_delays(largest)))
+    check_largest(largest)
+    check_memory3(largest)
+
+    # Draw the row_h3 shifts until the code keeps logical qubits that fit the table
+    rng = np.random.default_rng(ROW_H3_SEED)
+    for attempt in range(100):
+        drawn = row_h3_rows(rng)
+        if drawn is not None:
+            break
+    else:
+        sys.exit("row_h3: no draw in 100 attempts")
+    row_h3 = build_rows("row_h3", drawn[0], drawn[1], drawn[2], STRENGTH_ON,
+                        "rows of one H0 and seven H3 data entries, seed {}, draw {}".format(ROW_H3_SEED, attempt))
+    check_row_h3(row_h3)
+
+    block_rows, rows_x, rows_z = h3_meas_rows()
+    h3_meas = build_rows("h3_meas", block_rows, rows_x, rows_z, STRENGTH_ON,
+                         "largest_m3 with measurement entries in H3 only, memory term g = 2")
+    check_largest(h3_meas)
+    check_memory3(h3_meas)
+
+    for code in (largest, row_h3, h3_meas):
+        code["generated_by"] = "dv/scripts/cq_codes.py --memory3, do not edit"
+        write_files(code, output, command)
+    write_reduced(output, memory3=True)
+    print("all memory-3 codes pass")
+
+
+RANDOM_M3_SEEDS = range(301, 321)
+
+
+def random_m3_rows(rng):
+    """One draw of a random memory-3 code at the largest limits, or None to draw again."""
+    block_rows = common.BLOCK_ROWS
+    couplings = rng.choice(common.COUPLINGS, size=2, replace=False)
+    shifts = rng.choice(CIRC, size=2, replace=False)
+    a_blocks = {(row, row): [(int(shifts[0]), int(couplings[0])), (int(shifts[1]), int(couplings[1]))]
+                for row in range(block_rows)}
+
+    # Place B on distinct (row, column, coupling) places, at most six in a block row or column
+    places = [(row, col, coupling) for row in range(block_rows) for col in range(block_rows)
+              for coupling in range(common.COUPLINGS)]
+    row_count = [0] * block_rows
+    col_count = [0] * block_rows
+    b_blocks = {}
+    placed = 0
+    for index in rng.permutation(len(places)):
+        row, col, coupling = places[index]
+        if row_count[row] == RANDOM_LINE_MAX or col_count[col] == RANDOM_LINE_MAX:
+            continue
+        b_blocks.setdefault((row, col), []).append((int(rng.integers(CIRC)), coupling))
+        row_count[row] += 1
+        col_count[col] += 1
+        placed += 1
+        if placed == RANDOM_B_CIRCULANTS:
+            break
+    else:
+        return None
+
+    # Give the measurement entries of every row two couplings of their own
+    rows_x = block_matrix_x(block_rows, a_blocks, b_blocks)
+    rows_z = block_matrix_z(block_rows, a_blocks, b_blocks)
+    for rows in (rows_x, rows_z):
+        for row, entries in enumerate(rows):
+            for coupling in rng.choice(common.COUPLINGS, size=2, replace=False):
+                entries.append((int(coupling), common.DATA_BLOCKS + row, 0))
+    for rows in (rows_x, rows_z):
+        used = {entry[0] for entries in rows for entry in entries}
+        if not {2, 3} <= used:
+            return None
+    return block_rows, reference_order(rows_x), reference_order(rows_z)
+
+
+def random_m3_codes(output):
+    """Draw, check and write random_m3_01 to random_m3_20."""
+    for number, seed in enumerate(RANDOM_M3_SEEDS, start=1):
+        name = "random_m3_{:02d}".format(number)
+        rng = np.random.default_rng(seed)
+        order = "reference order" if number % 2 == 0 else "shuffled issue order"
+        for attempt in range(100):
+            drawn = random_m3_rows(rng)
+            if drawn is None:
+                continue
+            code = build_rows(name, drawn[0], drawn[1], drawn[2], STRENGTH_ON,
+                              "random memory-3 code from seed {}, draw {}, largest limits, {}".format(
+                                  seed, attempt, order),
+                              shuffle=rng if number % 2 else None, strict=False)
+            if code is not None:
+                break
+        else:
+            sys.exit("{}: no legal draw in 100 attempts".format(name))
+        check_largest(code)
+        check_memory3(code)
+        write_table(code, output, "python3 dv/scripts/cq_codes.py --random-memory3")
+    print("all random memory-3 codes pass")
 
 
 MIXED_SEEDS = range(1013, 1021)
@@ -718,7 +1007,7 @@ REDUCED_SIDE_CIRC_MAX = 8
 REDUCED_NUM_OBS = 4
 
 
-def reduced_code():
+def reduced_code(memory3=False):
     """Code of the reduced build, with p = 1 + y^2 over circulants of 4.
 
     H_X = diag(p, p) and H_Z = [[p, y p], [y p, p]], so every product of an X
@@ -726,6 +1015,10 @@ def reduced_code():
     block (column block 2) in H0 and H1 of both block rows. Side Z has four
     data entries a row and no room for measurement entries. Each side fills
     its 8 circulants, and H1 and H2 both appear on both sides. k = 2.
+
+    With memory3 set, the last entry of X row 1 and of Z row 0 moves from H2 to
+    H3 (code reduced_m3), which leaves the static code as it is and keeps H2
+    on side Z.
     """
     rows_x = [
         [(0, 0, 0), (0, 2, 0), (1, 0, 2), (1, 2, 0)],
@@ -735,10 +1028,15 @@ def reduced_code():
         [(0, 0, 0), (0, 1, 1), (1, 0, 2), (2, 1, 3)],
         [(0, 0, 1), (0, 1, 0), (1, 1, 2), (2, 0, 3)],
     ]
+    name = "reduced"
+    if memory3:
+        name = "reduced_m3"
+        rows_x[1][3] = (3, 1, 2)
+        rows_z[0][3] = (3, 1, 3)
     circ = REDUCED_CIRC
     data_blocks = REDUCED_DATA_BLOCKS
-    print("code reduced: {} block rows, {} data and {} measurement column blocks, circulants of {}".format(
-        REDUCED_BLOCK_ROWS, data_blocks, REDUCED_MEAS_BLOCKS, circ))
+    print("code {}: {} block rows, {} data and {} measurement column blocks, circulants of {}".format(
+        name, REDUCED_BLOCK_ROWS, data_blocks, REDUCED_MEAS_BLOCKS, circ))
 
     # Check the table limits of the reduced build
     for side, rows in (("x", rows_x), ("z", rows_z)):
@@ -749,7 +1047,7 @@ def reduced_code():
             if len(entries) > REDUCED_LAYER_MAX or len(set(keys)) != len(keys) or keys != sorted(keys):
                 sys.exit("reduced: side {} breaks the row rules: {}".format(side, entries))
             for coupling, block, shift in entries:
-                if coupling > 2 or not 0 <= shift < circ or block >= data_blocks + REDUCED_MEAS_BLOCKS:
+                if coupling > common.MEMORY or not 0 <= shift < circ or block >= data_blocks + REDUCED_MEAS_BLOCKS:
                     sys.exit("reduced: bad entry {} on side {}".format((coupling, block, shift), side))
 
     # Check H_X H_Z^T = 0 over GF(2) on the static code
@@ -780,9 +1078,9 @@ def reduced_code():
 
     prior = common.quantized_prior(DESIGN_RATE)
     return {
-        "name": "reduced",
-        "generated_by": "dv/scripts/cq_codes.py --reduced, do not edit",
-        "title": "reduced build, two block rows, circulants of 4",
+        "name": name,
+        "generated_by": "dv/scripts/cq_codes.py --{}, do not edit".format("memory3" if memory3 else "reduced"),
+        "title": "reduced build, two block rows, circulants of 4{}".format(", H3 on both sides" if memory3 else ""),
         "error_rate": DESIGN_RATE,
         "prior_scale": common.PRIOR_SCALE,
         "block_rows": REDUCED_BLOCK_ROWS,
@@ -802,9 +1100,9 @@ def reduced_code():
     }
 
 
-def write_reduced(output):
-    """Write reduced.json and reduced.apb, which load only the rows and words of the reduced build."""
-    code = reduced_code()
+def write_reduced(output, memory3=False):
+    """Write the .json and .apb of a reduced-build code, which load only the rows and words of that build."""
+    code = reduced_code(memory3)
     writes = []
     for address, data, group in register_writes(code):
         word = (address - REG_CIRC_BASE) // 4
@@ -816,13 +1114,14 @@ def write_reduced(output):
             if word // 16 % 8 >= REDUCED_BLOCK_ROWS or word % 16 >= REDUCED_LAYER_MAX:
                 continue
         writes.append((address, data, group))
-    json_path = output / "reduced.json"
+    json_path = output / "{}.json".format(code["name"])
     with open(json_path, "w") as handle:
         json.dump(code, handle, indent=1)
         handle.write("\n")
-    apb_path = output / "reduced.apb"
+    apb_path = output / "{}.apb".format(code["name"])
     with open(apb_path, "w") as handle:
-        handle.write("# Generated by dv/scripts/cq_codes.py --reduced, do not edit: shadow bank load for code reduced\n")
+        handle.write("# Generated by {}, do not edit: shadow bank load for code {}\n".format(
+            code["generated_by"].split(",")[0], code["name"]))
         handle.write("# {}, error rate {}, priors {}, norm {}\n".format(
             code["title"], code["error_rate"], code["prior_x"][0], code["norm"]))
         handle.write("# format: address data, both hexadecimal, one APB write a line\n")
@@ -847,6 +1146,8 @@ def main():
     parser.add_argument("--slot-refused", action="store_true", help="write the table just over the bound")
     parser.add_argument("--review-layers", action="store_true", help="write the design review's accumulator table")
     parser.add_argument("--review-shared", action="store_true", help="write the design review's shared-row table")
+    parser.add_argument("--memory3", action="store_true", help="write the memory-3 reference codes")
+    parser.add_argument("--random-memory3", action="store_true", help="write the random memory-3 codes")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
@@ -861,6 +1162,12 @@ def main():
         return
     if args.meas_shift:
         meas_shift_code(output)
+        return
+    if args.memory3:
+        memory3_codes(output)
+        return
+    if args.random_memory3:
+        random_m3_codes(output)
         return
     for name, (option, _, _) in SLOT_TABLES.items():
         if getattr(args, option.replace("-", "_")):

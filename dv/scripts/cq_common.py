@@ -6,7 +6,8 @@ of every block row in table order as [coupling, column block, shift], the
 observable rows as hexadecimal strings over the 160 data variables, and the
 settings that the register file loads (priors, normalization, strength table).
 Circulant entry (coupling k, column block c, shift s) of block row b places a
-one at check b*16 + lane and variable c*16 + (lane + s) mod 16 of H_k.
+one at check b*16 + lane and variable c*16 + (lane + s) mod 16 of H_k, with
+k from 0 to MEMORY.
 """
 
 import json
@@ -27,7 +28,8 @@ VARS = COL_BLOCKS * CIRC
 NUM_OBS = 16
 NUM_SIDES = 2
 SIDE_NAMES = ("x", "z")
-COUPLINGS = 3
+MEMORY = 3
+COUPLINGS = MEMORY + 1
 LAYER_MAX = 10
 SIDE_CIRC_MAX = 48
 NUM_PROC = 4
