@@ -5,7 +5,10 @@
 Every slot is a shift, then phase A and phase B, each running processors 0 to
 3 in turn over their layers (block rows ascending, check offsets 1, 0, 2 in
 phase A and 2, 1, 0 in phase B), then the commit of the round at position 11
-with its residual, fold and observable flips. Two modes share the schedule:
+with its residual, folds and observable flips. A check round at position p
+sees variable positions p to p + 3 through H0 to H3, and the commit folds
+H1, H2 and H3 of the retiring round into positions 10, 9 and 8 before the
+next shift. Two modes share the schedule:
 
     fixed  the integer arithmetic of the hardware, bit for bit
     float  no quantization or saturation, normalization norm/8, priors
@@ -22,7 +25,8 @@ takes no memory refresh afterwards.
 The model runs a batch of streams that share one round pattern (all flags
 equal), so an accuracy run decodes thousands of experiments at once. Every run
 checks the residual invariant per experiment: the detection events equal
-H0 e(t) ^ H1 e(t-1) ^ H2 e(t-2) ^ residual(t) over the committed faults.
+H0 e(t) ^ H1 e(t-1) ^ H2 e(t-2) ^ H3 e(t-3) ^ residual(t) over the committed
+faults.
 A stimulus run also decodes the stream a second time with idle slots between
 experiments and requires the same results.
 
@@ -274,7 +278,8 @@ class WindowModel:
             fault = ((self.post[side, slot] < 0) & read).astype(np.int32)
             faults[:, side] = fault
             residual[:, side] = self.syn[side, slot] ^ ((fault @ self.h[side, 0].T) % 2).astype(np.uint8)
-            for coupling, target in ((1, WINDOW - 2), (2, WINDOW - 3)):
+            for coupling in range(1, common.COUPLINGS):
+                target = WINDOW - 1 - coupling
                 receiver = self.window[target]
                 if receiver is None or not receiver["valid"] or self.first_between(target, WINDOW - 1):
                     continue
@@ -347,12 +352,12 @@ def decode_stream(code, mode, rounds, idle_between=0):
 
 
 def check_invariant(code, events, faults, residual):
-    """Per experiment, events == H0 e(t) ^ H1 e(t-1) ^ H2 e(t-2) ^ residual; arrays [E, R, side, ...]."""
+    """Per experiment, events == sum over k of Hk e(t-k), XOR residual; arrays [E, R, side, ...]."""
     rounds = events.shape[1]
     expected = residual.astype(np.int32).copy()
     h = code.h.astype(np.int32)
     for side in range(NUM_SIDES):
-        for coupling in range(3):
+        for coupling in range(common.COUPLINGS):
             if rounds <= coupling:
                 continue
             product = np.einsum("erv,cv->erc", faults[:, : rounds - coupling, side].astype(np.int32), h[side, coupling])
