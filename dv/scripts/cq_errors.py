@@ -5,7 +5,7 @@
 Each experiment of R rounds draws data faults (160 per side, used column
 blocks only) and measurement faults (one per check) independently at rate p,
 with no measurement faults in the final round. Detection events are
-ev(t) = H0 e(t) ^ H1 e(t-1) ^ H2 e(t-2), truncated at the experiment start,
+ev(t) = H0 e(t) ^ H1 e(t-1) ^ H2 e(t-2) ^ H3 e(t-3), truncated at the experiment start,
 and the stream carries the raw syndromes s(t) = ev(t) ^ s(t-1). The true
 observable flips are L times the sum of the data faults over the experiment.
 
@@ -14,6 +14,16 @@ instead. Every measurement reads as its true outcome (+1 or -1) plus noise of
 deviation sigma, chosen so that the sign is wrong with probability p. A wrong
 sign is the fault, and the magnitude picks the bin (cq_common.BIN_THRESHOLDS).
 Data faults are drawn as in the hard model.
+
+The memory-3 codes take the circuit-level fault model of cq_codes.py, whose
+fault classes are the code's columns: a data fault flips the detectors of
+its entries k rounds after it, and a measurement fault those of its own
+entries. Every fault is drawn at rate p, but only where all of its detectors
+fall inside the experiment, so a variable whose entries reach k rounds ahead
+takes no fault in the last k rounds. For measurement faults in H0 and H1
+this is the rule of the final round above. Soft rounds take their
+measurement faults and bins from readout noise as before, with the same
+restriction.
 
 A stimulus file (.stim) holds one round a line:
 
@@ -26,9 +36,10 @@ hexadecimal digits, nibble i at bits 4i+3:4i, as the stream carries them.
 Comment lines start with #. A comment "# experiment N flips x XXXX z ZZZZ"
 after an experiment's last round gives its true flips.
 
-Without arguments the script writes the committed hard stimulus set, and with
---soft the committed soft set. With --code it writes one file of its own, for
-longer runs in the build folder.
+Without arguments the script writes the committed hard stimulus set, with
+--soft the committed soft set, and with --memory3 the memory-3 set. With
+--code it writes one file of its own, for longer runs in the build folder
+(with --circuit under the circuit-level fault model).
 """
 
 import argparse
@@ -44,6 +55,7 @@ from cq_common import CHECKS, COUPLINGS, DATA_VARS, NUM_SIDES, VARS
 
 REGENERATE = "python3 dv/scripts/cq_errors.py"
 REGENERATE_SOFT = "python3 dv/scripts/cq_errors.py --soft"
+REGENERATE_M3 = "python3 dv/scripts/cq_errors.py --memory3"
 BIN_DIGITS = common.MEAS_VARS
 
 
@@ -137,6 +149,53 @@ def sample_soft(code, rate, rounds, experiments, seed, verbose=True):
     return dict(outcomes(code, faults), bins=bins)
 
 
+def fault_reach(code):
+    """Largest coupling among each variable's entries, per side, or -1 for a variable with none."""
+    reach = np.full((NUM_SIDES, VARS), -1)
+    for side in range(NUM_SIDES):
+        for coupling in range(COUPLINGS):
+            reach[side, code.h[side, coupling].any(axis=0)] = coupling
+    return reach
+
+
+def circuit_mask(code, rounds):
+    """Variables [R, side, 240] whose detectors all fall inside an experiment of R rounds."""
+    reach = fault_reach(code)
+    mask = np.zeros((rounds, NUM_SIDES, VARS), dtype=bool)
+    for index in range(rounds):
+        mask[index] = (reach >= 0) & (index + reach <= rounds - 1)
+    return mask
+
+
+def sample_circuit(code, rate, rounds, experiments, seed, soft=False, verbose=True):
+    """Draw as sample() or sample_soft() under the circuit-level fault model."""
+    rng = np.random.default_rng(seed)
+    mask = circuit_mask(code, rounds)
+    data = rng.random((experiments, rounds, NUM_SIDES, DATA_VARS)) < rate
+    sigma = common.readout_sigma(rate) if soft and rate > 0 else 0.0
+    if soft:
+        reading = 1.0 + sigma * rng.standard_normal((experiments, rounds, NUM_SIDES, common.MEAS_VARS))
+        bins = np.searchsorted(common.BIN_THRESHOLDS, np.abs(reading), side="right").astype(np.uint8)
+        measurement = reading < 0
+    else:
+        measurement = rng.random((experiments, rounds, NUM_SIDES, common.MEAS_VARS)) < rate
+    faults = (np.concatenate([data, measurement], axis=-1) & mask).astype(np.uint8)
+
+    # Check the fault count against the binomial spread
+    trials = experiments * int(mask.sum())
+    count = int(faults.sum())
+    low, high = scipy.stats.binom.interval(0.999999, trials, rate)
+    if rate > 0 and not low <= count <= high:
+        sys.exit("fault count {} outside the binomial interval [{}, {}]".format(count, low, high))
+    if verbose:
+        print("sampled {} circuit-level {}experiments of {} rounds at p = {}: {} faults (expected {:.0f})".format(
+            experiments, "soft " if soft else "", rounds, rate, count, trials * rate))
+    drawn = outcomes(code, faults)
+    if soft:
+        drawn["bins"] = bins
+    return drawn
+
+
 def bins_hex(bins, reserved=None):
     value = 0
     for nibble, level in enumerate(bins):
@@ -150,11 +209,12 @@ def flip_hex(bits):
 
 
 def write_stim(path, code, rate, seed, lengths, first_seq=0, title=None, soft=None, reserved=False,
-               regenerate=REGENERATE, notes=()):
+               regenerate=REGENERATE, notes=(), circuit=False):
     """Write back-to-back experiments of the given lengths into one stimulus file.
 
     soft gives each experiment's soft flags, one per round, and switches to the readout-noise
-    model. With reserved set, the top bit of every bin nibble is drawn at random.
+    model. With reserved set, the top bit of every bin nibble is drawn at random. With circuit
+    set, faults follow the circuit-level fault model.
     """
     seq = first_seq
     lines = []
@@ -162,7 +222,9 @@ def write_stim(path, code, rate, seed, lengths, first_seq=0, title=None, soft=No
     soft_rounds = 0
     spare = np.random.default_rng([seed, 1])
     for index, length in enumerate(lengths):
-        if soft is None:
+        if circuit:
+            drawn = sample_circuit(code, rate, length, 1, seed + index, soft is not None, verbose=False)
+        elif soft is None:
             drawn = sample(code, rate, length, 1, seed + index, verbose=False)
         else:
             drawn = sample_soft(code, rate, length, 1, seed + index, verbose=False)
@@ -271,10 +333,39 @@ def soft_set(output):
                regenerate=REGENERATE_SOFT, soft=pattern)
 
 
+def memory3_set(output):
+    largest = common.Code(output / "largest_m3.json")
+    h3_meas = common.Code(output / "h3_meas.json")
+    rng = np.random.default_rng(701)
+    model = ["circuit-level fault model"]
+
+    # Write hard, zero and mixed streams on the largest memory-3 code
+    write_stim(output / "largest_m3_p.stim", largest, 0.01, 601, [16, 16, 16],
+               title="Three experiments on the largest memory-3 code", regenerate=REGENERATE_M3,
+               notes=model, circuit=True)
+    write_stim(output / "largest_m3_zero.stim", largest, 0.0, 602, [16, 16],
+               title="All-zero syndrome stream on the largest memory-3 code", regenerate=REGENERATE_M3,
+               notes=model, circuit=True)
+    lengths = [16, 16, 12, 4, 1, 16]
+    pattern = [list(rng.random(length) < 0.25) for length in lengths]
+    write_stim(output / "largest_m3_soft.stim", largest, 0.01, 603, lengths, first_seq=0xFFF4,
+               title="Hard and soft rounds mixed on the largest memory-3 code", regenerate=REGENERATE_M3,
+               soft=pattern, notes=model + ["each round soft with probability 0.25"], circuit=True)
+
+    # Write soft rounds whose measurement blocks are first read at position 3
+    lengths = [16, 16, 16]
+    pattern = [[True] * 16, [True] * 16, list(rng.random(16) < 0.5)]
+    write_stim(output / "h3_meas_soft.stim", h3_meas, 0.01, 604, lengths,
+               title="Soft rounds on the code with measurement entries in H3 only", regenerate=REGENERATE_M3,
+               soft=pattern, notes=model, circuit=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--code", help="code file; without it the committed set is written")
     parser.add_argument("--soft", action="store_true", help="write the committed soft set, or soft rounds only")
+    parser.add_argument("--memory3", action="store_true", help="write the committed memory-3 set")
+    parser.add_argument("--circuit", action="store_true", help="draw under the circuit-level fault model")
     parser.add_argument("--rate", type=float)
     parser.add_argument("--rounds", type=int, default=16)
     parser.add_argument("--experiments", type=int, default=1)
@@ -283,7 +374,9 @@ def main():
     args = parser.parse_args()
 
     if args.code is None:
-        if args.soft:
+        if args.memory3:
+            memory3_set(Path(args.output) if args.output else common.CASES)
+        elif args.soft:
             soft_set(Path(args.output) if args.output else common.CASES)
         else:
             committed_set(Path(args.output) if args.output else common.CASES)
@@ -293,7 +386,7 @@ def main():
     output = Path(args.output) if args.output else common.BUILD / "{}_{}.stim".format(code.name, args.seed)
     output.parent.mkdir(parents=True, exist_ok=True)
     soft = [[True] * args.rounds] * args.experiments if args.soft else None
-    write_stim(output, code, rate, args.seed, [args.rounds] * args.experiments, soft=soft)
+    write_stim(output, code, rate, args.seed, [args.rounds] * args.experiments, soft=soft, circuit=args.circuit)
 
 
 if __name__ == "__main__":
