@@ -118,12 +118,12 @@ package cq_pkg;
   // soft clear request to its flush. The checkers assert them and the chain proofs assume the
   // first two.
 `ifdef CQ_REDUCED
-  localparam int unsigned PROC_ISSUE_LIMIT = 33;
-  localparam int unsigned PROC_DRAIN_LIMIT = 17;
+  localparam int unsigned PROC_ISSUE_LIMIT = 39;
+  localparam int unsigned PROC_DRAIN_LIMIT = 8;
   localparam int unsigned CLEAR_FLUSH_LIMIT = 94;
 `else
-  localparam int unsigned PROC_ISSUE_LIMIT = 498;
-  localparam int unsigned PROC_DRAIN_LIMIT = 13;
+  localparam int unsigned PROC_ISSUE_LIMIT = 407;
+  localparam int unsigned PROC_DRAIN_LIMIT = 14;
   localparam int unsigned CLEAR_FLUSH_LIMIT = 513;
 `endif
 
