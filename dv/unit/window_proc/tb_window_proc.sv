@@ -46,6 +46,7 @@ module tb_window_proc;
   int issued_count[PORTS];
   int drained_count[PORTS];
   int issued_cycle[PORTS];
+  int drained_cycle[PORTS];
   int reads[PORTS];
   int scoreboard_stalls;
   int store_errors;
@@ -240,6 +241,7 @@ module tb_window_proc;
         end
         if (status[i].drained) begin
           drained_count[i]++;
+          drained_cycle[i] = cycle;
         end
       end
     end
@@ -649,6 +651,42 @@ module tb_window_proc;
     check_state("finish held, fold in the cycle the hold falls");
   endtask
 
+  // Case: hold the finishes of the only two layers of a phase until both are read, so that the
+  // edge buffer is full at the issue barrier, and measure the drain
+  task automatic case_full_drain();
+    int start_cycle;
+    int side;
+    int count;
+    int drain;
+    count = cq_proc_pkg::EDGE_DEPTH / 2;
+    side = int'(proc_side(FIRST_PROC, PHASE_A));
+    cfg = '0;
+    cq_table_gen::random_settings(cfg, 6);
+    for (int j = 0; j < count; j++) cq_table_gen::set_entry(cfg, side, 0, j, 0, j, j % CIRC);
+    arrival = 83;
+    window = full_window(arrival);
+    window[SPAN*FIRST_PROC+int'(phase_offset(PHASE_A, SPAN-1))].valid = 1'b0;
+    load_state(5);
+    @(posedge clk);
+    #1;
+    fold_hold = '0;
+    for (int step = 0; step < SPAN - 1; step++) begin
+      fold_hold[side][window[SPAN*FIRST_PROC+int'(phase_offset(PHASE_A, step))].slot] = 1'b1;
+    end
+    start_phase(PHASE_A, start_cycle);
+    repeat (100) @(posedge clk);
+    #1;
+    fold_hold = '0;
+    wait_for(phases_started, phases_started, "full drain");
+    drain = drained_cycle[0] - issued_cycle[0];
+    $display("  processor %0d: %0d edges held, drained %0d cycles after issued (limit %0d)",
+             FIRST_PROC, 2 * count, drain, PROC_DRAIN_LIMIT);
+    if (drain > int'(PROC_DRAIN_LIMIT)) failures++;
+    start_phase(PHASE_B, start_cycle);
+    drain_all();
+    check_state("full edge buffer at the barrier");
+  endtask
+
   // Case: random fold holds raised at each slot's phase A start, on memory-3 and memory-2 tables
   task automatic case_random_holds(input int rounds, input int limit);
     int sizes[] = largest_sizes();
@@ -885,7 +923,10 @@ module tb_window_proc;
     end
     if (only == "" || only == "dead") case_dead_edges();
     if (only == "" || only == "saturation") case_saturation();
-    if (only == "" || only == "fold") case_finish_hold();
+    if (only == "" || only == "fold") begin
+      case_finish_hold();
+      case_full_drain();
+    end
     if (only == "" || only == "measure") measure_cycles(6);
     stall_percent = 30;
     if (only == "" || only == "reset") case_reset();
