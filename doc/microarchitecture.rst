@@ -292,14 +292,19 @@ data by tag. All reads are combinational.
      - Pulse one cycle after the shift decision with the new slot and events. Writes both
        sides' syndromes, sets the slot's blocks and rows FRESH, turns CURRENT blocks of
        other slots STALE.
+   * - ``seq_store_clear``
+     - Soft clear (``cq_clear_t``). Only ``flush`` is used, and it drops the kept FRESH
+       mask.
    * - ``commit_store_capture_bank``, ``store_commit_capture_faults``
      - Combinational sign bits of one bank, 0 for FRESH blocks
    * - ``commit_store_syn_slot``, ``store_commit_syn``
      - Combinational syndromes of both sides of one slot
    * - ``commit_store_fold``
-     - XOR of a 16-bit mask into one syndrome row, lands at the clock edge
+     - Three fold elements (``cq_syn_folds_t``) of one side and row. Element ``k - 1``
+       XORs its 16-bit mask into the row of slot ``r + k``, and lands at the clock edge.
    * - ``commit_store_block_valid``, ``commit_store_block_slot``
-     - Reads of the named bank are refused while valid
+     - Per side, reads of the named bank are refused while valid. The hold lasts through
+       the capture cycle.
 
 At its start pulse each processor claims the banks of the valid rounds that its phase can
 read: positions ``3i`` to ``3i + 4`` (``2i`` to ``2i + 3`` in the reduced build), clipped to
@@ -322,10 +327,25 @@ The bank outputs, block states and row flags are indexed by the raw tag bits and
 whole address ranges, and ``cq_ram_1r1w`` and ``cq_ram_1r2w`` read zero past their last
 word, so no read passes the end of an array.
 
+The three elements of a fold name three different slots, so each syndrome row takes at
+most one of them in a cycle. A row XORs the mask of the element that names it, and the
+sequencer never shifts into a slot that a fold names in the same cycle.
+
 The capture mask of FRESH blocks has one exception. At every shift the store keeps the
-FRESH mask of the slot being refilled (``retired_fresh_q``), and a capture of that slot
-uses the kept mask. This is what lets the X capture of the retired round follow the shift
-that reuses its slot.
+FRESH masks of both sides of the slot being refilled (``retired_fresh_q``), and a capture
+of either side of that slot uses the kept mask. This is what lets a capture of the retired
+round follow the shift that reuses its slot, which is the X capture of a memory-2 bank and
+both captures of a memory-3 bank. The mask is kept until the next shift. That shift cannot
+come before both captures, because the commit unit's ``commit_seq_shift_ready`` needs the
+newest descriptor's Z capture (memory-2 bank) or syndrome copy (memory-3 bank), so the
+retired round has left its engine by then. The flush of a soft clear drops the mask,
+because the clear cancels every capture still owed.
+
+The store checker follows each read of the retired round that is still owed its write-back
+when the slot is refilled. Such a write-back must land while the commit unit holds that
+side's bank, and not in the last cycle of the hold, which is the capture cycle. No channel
+word of a held bank is written, and a posterior write whose read followed the shift waits
+for the end of the hold. These rules apply to side Z exactly as to side X.
 
 .. list-table::
    :header-rows: 1
@@ -734,10 +754,12 @@ Chain and termination sequencer
      - Meaning and timing
    * - ``seq_commit_retire_push``, ``seq_commit_retire``
      - Pulse one cycle after every shift with the round now at position 11, valid or not,
-       and its ``fold_live_1`` and ``fold_live_2`` flags from the flags after the shift
+       and its ``fold_live_1`` to ``fold_live_3`` flags from the flags after the shift
    * - ``seq_commit_drain_z``, ``seq_commit_drain_x``
      - Registered pulses, one of each per slot, whether or not the round at position 11 is
-       valid
+       valid, at the capture points of the active bank kind
+   * - ``cfg_seq_memory3``
+     - The active bank is a memory-3 bank (``cfg_core_active.memory3``)
    * - ``commit_seq_shift_ready``, ``commit_seq_idle``
      - Levels from the commit unit
    * - ``obs_seq_ff_taken``, ``obs_seq_records_taken``, ``obs_seq_idle``
@@ -765,7 +787,7 @@ phase B, and no Z capture owed. A shift needs all of these:
 
 * ``CTRL.enable`` set, and no soft clear requested or running,
 * stage B, every processor's ``issued`` of phase B, and every drain of phase A,
-* no Z capture owed,
+* no Z capture owed (memory-2 bank only),
 * ``commit_seq_shift_ready``,
 * output credits when the round at position 10 is valid (and not cleared by an entering
   marker) or is a marker, one feed-forward credit out of 4 and five record credits out of
@@ -773,9 +795,15 @@ phase B, and no Z capture owed. A shift needs all of these:
 * something to shift in, which is a head that may enter or a flush shift.
 
 ``issued`` pulses of the deciding cycle count, so a shift can follow the last processor's
-pulse in the same cycle. The Z capture owed is set by the drain that triggers the Z
-capture when the round at position 11 is valid, and it holds the next start until the
-commit unit shows ``commit_seq_shift_ready``.
+pulse in the same cycle. With a memory-2 bank the Z capture owed is set by the drain that
+triggers the Z capture when the round at position 11 is valid, and it holds the next shift
+until the commit unit shows ``commit_seq_shift_ready``. A memory-3 bank never sets it, so
+its shift waits for no capture. The commit unit holds the retired Z bank in the store
+instead.
+
+``fold_live_k`` is set when the round at position ``11 - k`` after the shift is valid and
+no round at positions ``11 - k`` to 10 is a first round. The soft flag of the store shift
+is taken from position 0 of the window, which the shift has just loaded.
 
 A flush starts when a final round or a marker enters and ends when any other round
 enters. While flushing, and while no head may enter, the sequencer shifts an empty round
@@ -791,31 +819,50 @@ after the shift whose round belongs to the marker's experiment loses its valid f
 
 A first round at the head is held while a validated swap is pending and not yet done
 (``head_held``). A held head does not count as waiting, so a flush goes on. The swap fires
-when no position holds a valid round or a marker and the commit and frame units are idle.
+when no position holds a valid round or a marker, the commit and frame units are idle, and
+``cq_seq_phase`` is in stage B with every started phase issued and drained
+(``phase_seq_settled``). The last condition keeps the bank kind, and with it the capture
+rule, fixed for every drain of a slot, so each slot gives exactly one Z and one X pulse.
+The commit unit's wait for the retired round normally outlasts the drains of the empty
+slot behind it, so the condition rarely delays a swap.
 ``seq_cfg_swap`` follows one cycle later, in the cycle that the round may enter, and the
 active bank changes at the end of that cycle, before the processors' start pulse.
 ``swap_done_q`` keeps the round free to enter and clears when a first round enters or at a
 soft clear's flush. A soft-clear request in the cycle of ``seq_cfg_swap`` masks the pulse,
 so the banks do not swap and the swap stays pending.
 
-The drain pulses are derived from the processors' ``drained`` pulses as follows.
+The drain pulses are derived from the processors' ``drained`` pulses as follows. Each
+pulse is registered, so it reaches the commit unit one cycle after the drain.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
+   * - Bank
+     - Build
      - Z capture
      - X capture
-   * - shipped (``CAPTURE_Z_AFTER_A``)
+   * - memory 2
+     - shipped (``MEM2_Z_AFTER_A``)
      - processor 3's ``drained`` of phase A
      - processor 3's ``drained`` of phase B
-   * - reduced
+   * - memory 2
+     - reduced
      - every processor's ``drained`` of phase B
      - the same cycle as Z
+   * - memory 3
+     - both
+     - the later ``drained`` of phase B of processors ``CAPTURE_PROC_FIRST`` and
+       ``NUM_PROC - 1`` (2 and 3 shipped, 0 and 1 reduced)
+     - the same cycle as Z
 
-In the shipped build only processor 3 writes variables at position 11, so the Z capture
-comes a phase early and the X capture can follow the next shift. In the reduced build the
-span does not exceed the coupling memory, so processor 0 also writes position 3.
+With a memory-2 bank only processor 3 of the shipped build writes variables at position
+11, so the Z capture comes a phase early and the X capture can follow the next shift. In
+the reduced build the span does not exceed the memory, so processor 0 also writes position
+3. With a memory-3 bank processor 2 also reaches position 11 through H3. It works the other
+side from processor 3 in each phase, so each side of the retired round is written by both
+processors in the slot, and a processor's drains come in phase order. Both captures
+therefore wait for the phase B drains of both processors, and they usually follow the
+shift. In the reduced build this is its memory-2 rule.
 
 Soft clear
 ~~~~~~~~~~
@@ -849,17 +896,24 @@ The frame unit keeps the feed-forward transfer that it presents, so the feed-for
 becomes 4 minus one when ``obs_seq_ff_valid`` is high and ``obs_seq_ff_taken`` low in
 that cycle. The transfer returns that credit when it is taken.
 
-The store is not cleared. Once every started phase has drained, each read of the
-processors has had its write-back, so no scoreboard bit is set. A round that enters a slot
-later sets the slot's column blocks and check rows FRESH and writes its syndromes at its
-shift, as after reset. A fold that leaves the commit walk in the flush cycle still lands,
-in a slot that no round holds after the flush, and the walk sends none after it.
+The store keeps its arrays and states and drops only its kept FRESH mask, because the
+flush cancels every capture and walk still owed, and the commit unit releases the held
+banks and its fold-owed bits in the same cycle. The sequencer's own share is the Z capture
+owed, the wait bits and the drain pulses, all returned to reset above. Once every started
+phase has drained, each read of the processors has had its write-back, so no scoreboard
+bit is set. A round that enters a slot later sets the slot's column blocks and check rows
+FRESH and writes its syndromes at its shift, as after reset. A fold that leaves the commit
+walk in the flush cycle still lands, in a slot that no round holds after the flush, and the
+walk sends none after it.
 
 The time from the request to the flush is set by the longest phase of one processor,
 because no phase starts after the request and the wait ends two cycles after the last
 drained pulse. The bound below adds the stalls that the processor can meet at the largest
 table of each build: 48 circulants per side and rows of ten in the shipped build, 8
-circulants per side and rows of four in the reduced one.
+circulants per side and rows of four in the reduced one. A phase can also wait once for a
+fold, because a layer's finish waits while its check round is a live fold target of the
+round that owes the fold. The walk of one side takes one block row a cycle, which the
+bound counts as the rows plus five cycles of pipeline (10 shipped, 7 reduced).
 
 .. list-table::
    :header-rows: 1
@@ -878,19 +932,18 @@ circulants per side and rows of four in the reduced one.
        one write-back per entry), 14 layers shipped and 3 reduced
      - 196
      - 24
-   * - Wait of the first layer for the other side's write-back of the previous phase
+   * - Wait of the first layer for the neighbours' write-back of the previous phase
      - 14
      - 8
    * - Walk stalls, one cycle per layer at most
      - 15
      - 4
-   * - Commit unit, which the fold-busy flags and the capture interlock wait for: the rest of
-       the older round's Z walk, its X drain, its X capture and its X walk. A walk takes
-       N + 5 cycles (53 shipped, 13 reduced), and the X drain is processor 3's last
-       write-back and drained pulse plus the registered drain pulse (16 shipped). The
-       reduced build's X drain comes with its Z drain.
-     - 123 (53 + 16 + 1 + 53)
-     - 27 (13 + 0 + 1 + 13)
+   * - Fold wait of one layer's finish: the older round's last phase B drains with one
+       held layer's write-back and the registered drain pulse (30 shipped, 18 reduced),
+       the Z capture, the Z walk, the start of the X walk and the X walk. This also covers
+       a memory-2 bank, whose Z walk starts before the shift.
+     - 52 (30 + 1 + 10 + 1 + 10)
+     - 34 (18 + 1 + 7 + 1 + 7)
    * - Last write-back and the drained pulse
      - 15
      - 9
@@ -898,8 +951,8 @@ circulants per side and rows of four in the reduced one.
      - 2
      - 2
    * - Total, request to flush (``CLEAR_FLUSH_LIMIT``)
-     - 513
-     - 94
+     - 442
+     - 101
 
 ``cq_pkg`` holds the total of each build, and the chain property checker asserts it on
 every clear. The processor checker asserts the processor's own share of the table on every
@@ -909,9 +962,11 @@ build these are 498 cycles, the rows up to the last read plus two, and 13 cycles
 write-back less those two. In the reduced build they are the latencies that the chain
 proofs assume, 33 and 17 cycles (:doc:`formal`). The first is tighter than the reduced
 table, which allows 85 cycles to ``issued``, so a reduced-build phase that issues later
-fails its test. The commit unit never waits for the
-frame unit here, because a shift needs the Z capture of the newest round, so the round
-before it has already left the engine. After the flush the clear lasts as long as
+fails its test. The commit unit never waits for the frame unit here, because a shift needs
+the newest round's Z capture (memory-2 bank) or syndrome copy (memory-3 bank), so the round
+before it has already left the engine. The longest request to flush seen in the memory-3
+clear sweeps on the largest memory-3 code was 160 cycles, and 29 cycles in the reduced
+build's soft clear and reset test. After the flush the clear lasts as long as
 ``dma_seq_busy`` stays high, and with no burst in flight ``active`` falls two cycles after
 the flush.
 
@@ -1236,7 +1291,8 @@ its FRESH reads. Everything else sees only the soft flag.
        measurement-variable order; undefined after a hard round or a marker
    * - ``seq_store_shift.soft_round``
      - sequencer, store and bin buffer
-     - with ``valid``, a valid soft round entered at the shift of the previous cycle
+     - with ``valid``, a valid soft round entered at the shift of the previous cycle (the
+       soft flag of window position 0)
    * - ``seq_proc_ctrl.window[p].soft_round``
      - sequencer, processors
      - the round at position ``p`` is a soft round
@@ -1247,7 +1303,7 @@ its FRESH reads. Everything else sees only the soft flag.
      - bin buffer, processor 0
      - in the cycle of processor 0's variable read request, the soft priors of the
        requested block in variable order (a ``cq_chan_word_t``), 0 where the request is
-       not a measurement block of a soft round at positions 0 to 2
+       not a measurement block of a soft round at positions 0 to 3
    * - ``bin_proc_hit``
      - bin buffer, checkers
      - the request names a measurement block of a soft round that the buffer holds
@@ -1272,12 +1328,15 @@ macros with 16 of their 32 words used and the top 26 bits of the last macro unus
 reduced build's bin queue (16 x 24 bits) is flops. The macro model for simulation is in
 ``dv/models/``, and synthesis lint keeps the macro as a black box.
 
-The bin buffer (``cq_bin_buffer``) has one entry for each of positions 0, 1 and 2, with the
-physical slot and soft flag of its round and, for a soft round, the round's bins. At each
-``seq_store_shift.valid`` the entries move one older, the entry of position 2 is dropped,
-and entry 0 takes the shift's slot and soft flag. It takes ``ingest_bin_bins`` only when
-``seq_store_shift.soft_round`` is set, and bins move on only behind a soft entry. The flush
-of a soft clear clears every soft flag.
+The bin buffer (``cq_bin_buffer``) has one entry for each of positions 0 to 3
+(``BIN_POSITIONS``, the coupling memory plus one), with the physical slot and soft flag of
+its round and, for a soft round, the round's bins. At each ``seq_store_shift.valid`` the
+entries move one older, the entry of position 3 is dropped, and entry 0 takes the shift's
+slot and soft flag. It takes ``ingest_bin_bins`` only when ``seq_store_shift.soft_round``
+is set, and bins move on only behind a soft entry. The flush of a soft clear clears every
+soft flag. A measurement block whose only entries are in H3 is first read when its round
+is at position 3, by a layer of processor 0 at position 0, and finds its bins in the last
+entry. In the reduced build the four entries cover the whole window.
 
 .. list-table::
    :header-rows: 1
@@ -1288,17 +1347,17 @@ of a soft clear clears every soft flag.
      - Bits
      - Reset
    * - Soft flag and slot (``entry_q``)
-     - 3 x 5
-     - 15
+     - 4 x 5
+     - 20
      - yes, to 0
    * - Bins (``bins_q``)
-     - 3 x 480
-     - 1,440
+     - 4 x 480
+     - 1,920
      - no
 
 The lookup is combinational on processor 0's variable read request and, like the store's
 read address, ignores its valid. A soft entry matches when its slot equals the request's
-bank slot. The three positions always hold three different slots, so at most one entry
+bank slot. The four positions always hold four different slots, so at most one entry
 matches and a read finds only the bins of the round that owns the slot. When an entry
 matches and the column block is a measurement block (10 to 14, or 2 in the reduced build),
 ``bin_proc_hit`` is set and lane ``t`` of ``bin_proc_prior`` is ``soft_prior[side][bin]``
@@ -1320,7 +1379,10 @@ they never read a FRESH block of a soft round.
 ``cq_bin_buffer_checker`` asserts that the soft entries hold distinct slots, that a
 request matches at most one entry, that the entries move one older at a shift and hold
 between shifts, that a soft clear empties them, that the hit flag and a zero word follow
-the match, and that the bins loaded for a soft round are known. ``cq_boundary_props_checker``
+the match, and that the bins loaded for a soft round are known. It also keeps its own copy
+of the four newest rounds from the shift and the ingest's bins, and asserts that the hit
+and every lane of the prior equal the copy's, with a cover point for a hit at each
+position. ``cq_boundary_props_checker``
 asserts in every test that each FRESH read of a soft measurement block is processor 0's,
 that it hits the entry of its variable round's position, loaded at that round's own shift
 with the same experiment and sequence number (``a_soft_read_bins``), and that its layer
@@ -1405,6 +1467,18 @@ capture follows without waiting for the Z walk, and the walks then run in order.
 
 With a memory-3 bank the store keeps the FRESH masks of both sides of the slot that a
 shift refills, and a capture of either side of that slot uses its kept mask.
+
+Sequencer, store and bin buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer reads ``cfg_core_active.memory3`` as ``cfg_seq_memory3`` and raises the drain
+pulses of that bank kind, as the sequencer's capture table gives. With a memory-3 bank it
+never sets the Z capture owed, so a shift waits for neither capture. A swap waits until the
+started phases have drained, so the kind never changes under the drains of a slot. The
+store XORs all three fold elements in one cycle, refuses reads of a held bank of either
+side alike, and keeps the FRESH masks of both sides of the refilled slot until the next
+shift or a soft clear. The bin buffer holds positions 0 to 3, and only processor 0 reads
+it.
 
 Storage count
 -------------

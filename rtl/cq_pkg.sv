@@ -120,11 +120,11 @@ package cq_pkg;
 `ifdef CQ_REDUCED
   localparam int unsigned PROC_ISSUE_LIMIT = 39;
   localparam int unsigned PROC_DRAIN_LIMIT = 8;
-  localparam int unsigned CLEAR_FLUSH_LIMIT = 94;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 101;
 `else
   localparam int unsigned PROC_ISSUE_LIMIT = 407;
   localparam int unsigned PROC_DRAIN_LIMIT = 14;
-  localparam int unsigned CLEAR_FLUSH_LIMIT = 513;
+  localparam int unsigned CLEAR_FLUSH_LIMIT = 442;
 `endif
 
   // Bus widths
