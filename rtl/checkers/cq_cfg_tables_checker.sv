@@ -13,6 +13,7 @@ module cq_cfg_tables_checker
     input logic           seq_cfg_swap,
     input cq_cfg_active_t cfg_core_active,
     input logic           table_write_q,
+    input cq_slot_table_t slot_table,
 
     // Soft prior tables
     input logic [APB_ADDR_W-1:2]                             table_addr_q,
@@ -26,10 +27,32 @@ module cq_cfg_tables_checker
   logic swap_taken;
   logic soft_write;
   cq_soft_table_t soft_written;
+  logic active_has_h3;
+  logic shadow_has_h3;
 
   assign swap_taken = seq_cfg_swap && cfg_seq_swap_pending;
   assign soft_write = table_write_q &&
       (table_addr_q[APB_ADDR_W-1:6] == REG_SOFT_BASE[APB_ADDR_W-1:6]);
+
+  // Find coupling-3 entries in both banks
+  always_comb begin
+    active_has_h3 = 1'b0;
+    shadow_has_h3 = 1'b0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          if (cfg_core_active.row[side][row].entry[entry].valid &&
+              (cfg_core_active.row[side][row].entry[entry].coupling == COUPLING_W'(COUPLING))) begin
+            active_has_h3 = 1'b1;
+          end
+          if (slot_table[side][row][entry].valid &&
+              (slot_table[side][row][entry].coupling == COUPLING_W'(COUPLING))) begin
+            shadow_has_h3 = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // Model the shadow table after a landed write
   always_comb begin
@@ -95,6 +118,37 @@ module cq_cfg_tables_checker
       shadow_soft_prior_q
   ))
   else $error("shadow soft prior table changed without a write or a swap");
+
+  // Check the memory-3 flags
+  assert_memory3_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_core_active.memory3 == cfg_regs_status.active_memory3)
+  else $error("active memory-3 flag not presented to the core");
+
+  assert_memory3_active_table :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_core_active.memory3 == active_has_h3)
+  else $error("active memory-3 flag does not match the active table");
+
+  assert_memory3_shadow_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_regs_status.swap_pending |-> cfg_regs_status.shadow_memory3 == shadow_has_h3)
+  else $error("shadow memory-3 flag does not match the checked table");
+
+  assert_memory3_swap_exchanges :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_taken |=> (cfg_regs_status.active_memory3 == $past(
+      cfg_regs_status.shadow_memory3
+  )) && (cfg_regs_status.shadow_memory3 == $past(
+      cfg_regs_status.active_memory3
+  )))
+  else $error("swap did not exchange the memory-3 flags");
+
+  assert_memory3_shadow_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !swap_taken && !cfg_regs_status.check_busy |=> $stable(
+      cfg_regs_status.shadow_memory3
+  ))
+  else $error("shadow memory-3 flag changed outside a check or a swap");
 
   assert_refusal_only_write :
   assert property (@(posedge clk) disable iff (!rst_n)

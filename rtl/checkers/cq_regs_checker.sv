@@ -10,6 +10,7 @@ module cq_regs_checker
     input logic                  apb_pwrite,
     input logic [APB_ADDR_W-1:0] apb_paddr,
     input logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_DATA_W-1:0] apb_prdata,
     input logic                  apb_pready,
     input logic                  apb_pslverr,
     input logic                  table_req_valid,
@@ -21,6 +22,8 @@ module cq_regs_checker
     input logic                  ring_idle,
     input logic                  dma_response_error,
     input logic                  regs_cfg_swap_req,
+    input logic                  active_memory3,
+    input logic                  shadow_memory3,
     input logic [           1:0] irq_status_q,
     input logic [           1:0] irq_enable_q,
     input logic                  irq
@@ -102,6 +105,23 @@ module cq_regs_checker
       (apb_paddr[APB_ADDR_W-1:2] == REG_ERR_STATUS[APB_ADDR_W-1:2]) &&
       apb_pwdata[ERR_DMA_RESPONSE] && !dma_response_error)
   else $error("DMA error clear without a write of ERR_STATUS bit 6");
+
+  // Check the build options and the memory-3 status bits
+  assert_features_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && !apb_pwrite && (apb_paddr[APB_ADDR_W-1:2] == REG_FEATURES[APB_ADDR_W-1:2]) |->
+      !apb_pslverr && (apb_prdata[FEATURE_SOFT] == 1'b1) &&
+      (apb_prdata[FEATURE_MEM3] == (COUPLING > COUPLING_MEM2)) &&
+      (apb_prdata[FEATURE_COUPLING_LSB+:4] == 4'(COUPLING)))
+  else $error("FEATURES does not read the build options");
+
+  assert_status_memory3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && !apb_pwrite && (apb_paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]) |->
+      apb_prdata[6:5] == $past(
+      {shadow_memory3, active_memory3}
+  ))
+  else $error("STATUS memory-3 bits do not follow the table banks");
 
   assert_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
