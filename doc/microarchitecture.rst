@@ -406,11 +406,13 @@ commit unit are these.
    * - ``proc_seq_status``
      - ``issued`` pulse once per started phase, ``drained`` pulse once per started phase,
        in phase order
-   * - ``commit_proc_fold_busy``
-     - Level per side and slot, the first read of a layer on a busy check round waits
+   * - ``commit_proc_fold_hold``
+     - Level per side and slot. A layer's finish waits while it is set for the layer's
+       check bank (see Hazards)
    * - ``bin_proc_prior``
      - Soft priors of the requested block in variable order, combinational in the request
-       cycle, from the bin buffer for processor 0 and tied to 0 for the others
+       cycle, from the bin buffer. Only processor 0 builds the soft prior path
+       (``SOFT_PRIORS``), and the top ties the input to 0 for the others
 
 The processor's store groups are listed under the store.
 
@@ -437,27 +439,40 @@ Pipeline
      - ``choice_q`` drives the block request. The store answers in the same cycle. The
        block is rotated onto the check lanes, or replaced by the prior when FRESH, and the
        prior is scaled by ``8 - g`` for the refresh. The soft priors of a soft measurement
-       block are rotated the same way into a register of their own (``soft_prior_r1_q``).
-       The r1 registers load on every request, and ``valid_r1_q`` only on acceptance.
+       block are rotated the same way into a register of their own (``soft_prior_r1_q``),
+       in processor 0 only. The r1 registers load on every request, and ``valid_r1_q`` only
+       on acceptance.
    * - r1
      - I + 1
      - Requests the check-message row from the r1 tag. A STALE block forms the new channel
        term and ``P - L`` apart, a FRESH block passes its prior the same way, and a CURRENT
        block passes ``P``. A FRESH soft measurement block passes its soft priors with
        ``P - L = 0``, and a STALE one passes ``P`` like a CURRENT block. For the old message each lane registers its sign, both minima
-       (0 when the row is FRESH) and whether the entry is the row's index.
+       (0 when the row is FRESH) and whether the entry is the row's index. With the last
+       entry of a layer it decides whether the layer finishes with that entry, which it does
+       when no earlier finish waits and ``commit_proc_fold_hold`` is clear for the check
+       bank.
    * - r2
      - I + 2
      - Selects the old message's minimum, adds ``P - L``, the new channel term and
        ``-c2v_old`` with one saturation, writes L back for FRESH and refreshed STALE blocks,
        forms magnitude and sign, writes the edge buffer and notes the edge slot of the
-       entry's rank for write-back. With the last entry the syndrome row is read.
+       entry's rank for write-back. With the last entry of a finishing layer the syndrome
+       row is read. A last entry that does not finish puts its layer in the finish queue.
    * - r3
      - I + 3
      - Registers the magnitude, sign and syndrome bits (``mag_r3_q``, ``sign_r3_q``,
-       ``syndrome_r3_q``) and updates the layer's accumulator. With the last entry the
-       parity is completed, the minima are scaled through a 16-entry table built from the
-       normalization factor, and write-back is told that the layer is ready.
+       ``syndrome_r3_q``) and updates the layer's accumulator. With the last entry of a
+       finishing layer the parity is completed, the minima are scaled through a 16-entry
+       table built from the normalization factor, and write-back is told that the layer is
+       ready.
+   * - finish
+     - F to F + 2
+     - The oldest layer of the finish queue leaves it in the first cycle F in which the
+       hold of its check bank is clear. Its syndrome row is read in F + 1. In F + 2 its
+       accumulator takes the syndrome bits into the parity and scales both minima
+       (``read_check_finish``), and write-back is told that the layer is ready. Two queued
+       layers can leave in consecutive cycles.
    * - write-back
      - I + 4 on
      - The message row is written with the first posterior. One posterior per cycle in
@@ -467,6 +482,7 @@ Pipeline
        pick among them last.
 
 The r3 stage makes no store access, so the issue barrier waits for r1 and r2 of every read.
+It also waits until the finish queue is empty and no queued layer is reading its syndrome.
 For the layers on the check round at position 11 it also waits for the message-row write,
 which comes with the layer's first write-back (see Hazards).
 
@@ -511,7 +527,7 @@ Storage
      - 16 x 4
      - 64
      - yes
-   * - R1 soft priors
+   * - R1 soft priors, processor 0 only
      - 16 x 6
      - 96
      - no
@@ -535,6 +551,14 @@ Storage
      - 2 x 10 x 4
      - 80
      - no
+   * - Finish queue and finish stages (``cq_layer_ready_t``)
+     - 4 x 15
+     - 60
+     - yes
+   * - Syndrome bits of a queued finish
+     - 16
+     - 16
+     - no
    * - Walk queue, choice, edge free mask, counters
      - 
      - 
@@ -545,6 +569,13 @@ freed in the cycle that write-back reads it. Back-to-back layers of ten hold at 
 slots when the next read asks for one, because the first write-back comes four cycles after
 the previous layer's last read. A layer that opens while the layer two before it still has
 three write-backs left finds 13 slots held as well, so no read waits for room.
+
+A layer whose finish waits keeps its words in the buffer until its write-back. The next
+layer therefore reads only as many circulants as slots are free (four behind a layer of
+ten), and the layer after that waits for the held layer's accumulator. The table check's
+slot bound takes the depth from ``EDGE_DEPTH`` in ``cq_proc_pkg``. The largest memory-3 code
+runs at 306 cycles a slot with 14 entries, so the buffer was not grown, and the storage
+count is unchanged.
 
 Hazards
 ~~~~~~~
@@ -571,9 +602,14 @@ Hazards
    * - Edge buffer room
      - A read waits while no edge slot is free. Write-back frees a slot in the cycle it
        reads it.
-   * - Fold busy
-     - The first read of a layer waits while ``commit_proc_fold_busy`` is set for its
-       check round. Later reads of an opened layer do not wait.
+   * - Fold hold
+     - A layer's finish waits while ``commit_proc_fold_hold`` is set for its check bank,
+       and every later layer's finish waits behind it, so layers finish and are written
+       back in layer order. Reads and check-node updates do not wait. The finish queue
+       holds two layers, because the layer after the second needs the first one's
+       accumulator. The hold is looked at in the cycle before the syndrome read, so a fold
+       written in the cycle that the hold falls is read. The checker asserts that no
+       syndrome read meets a hold in that cycle or the one before.
    * - Capture interlock
      - Reads of a bank named by ``commit_store_block_*`` are refused. This holds the new
        round's X bank at position 0 until the retired round's X capture.
@@ -581,6 +617,11 @@ Hazards
      - ``issued`` waits until every layer opened on the check round at position 11 has
        written its message row. A shift right after the barrier sets that slot's rows
        FRESH, and a later message write would clear the flag of the new round.
+   * - Finish across a shift
+     - ``issued`` waits until every finish of the phase has read its syndrome. A shift
+       raises the hold for the next slot on the same check banks, and a finish of the old
+       slot that waited for it would wait for a walk that needs this processor's own
+       drain.
 
 Schedule as built
 ~~~~~~~~~~~~~~~~~
@@ -624,14 +665,25 @@ figures below were measured with the r3 stage and the write-back order above:
    * - ten random codes at the largest limits, shuffled rows
      - ``top_random_01`` to ``top_random_19``, odd numbers
      - 307 to 319 cycles
+   * - largest memory-3 code, at the nominal rate and with a backlog
+     - ``top_m3_nominal``, ``top_m3_backlog``
+     - 306 cycles
 
 The shuffled code of ``top_random_19`` comes within one cycle of the limit.
+
+A waiting finish costs nothing when its hold falls before the layer would finish anyway.
+Otherwise the next layer reads into the free edge slots, and the processor then stalls until
+the hold falls and the finish has taken two more cycles. In the shipped build only
+processor 3 owns fold targets. Its phase A layers work side Z, whose hold falls first, and
+its phase B layers start long after both holds have fallen, so the largest memory-3 code
+keeps the slot time of the largest code.
 
 The issue stalls in these cases:
 
 * the store refuses the read (pending word, also in the cycle of its write-back, or a blocked bank),
 * no edge slot is free,
-* at the first read of a layer, the accumulator is not free or its check round is fold-busy,
+* at the first read of a layer, the accumulator is not free, which holds the layer two after
+  a waiting finish until that finish's write-back has started,
 * the walk has not yet queued a live layer.
 
 A start pulse comes one cycle after the shift or the phase B start decision, and the first
@@ -639,6 +691,72 @@ read follows four cycles after the start pulse. ``issued`` comes two cycles afte
 read of the phase, later if a layer at position 11 has not yet written its message.
 Between the last read of one phase and the first read of the next on the slowest
 processor there are therefore at least six idle cycles.
+
+Phase latency
+~~~~~~~~~~~~~
+
+The processor checker asserts two latencies on every phase, and the chain proofs of the
+reduced build assume them. ``issued`` comes at most ``PROC_ISSUE_LIMIT`` cycles after the
+start pulse, and ``drained`` at most ``PROC_DRAIN_LIMIT`` cycles after ``issued`` or the
+previous ``drained``.
+
+At ``issued`` every read has passed r2 and every finish has read its syndrome. Each edge
+that is not yet written back holds an edge slot, each layer left is ready within a cycle,
+and write-back takes one edge a cycle without a stall. ``drained`` therefore comes at most
+``EDGE_DEPTH`` cycles after ``issued``. The unit test reaches this bound with two held
+layers of seven entries that are read in full before their hold falls.
+
+A waiting finish delays the rest of the phase by at most the time until its hold falls, plus
+the two cycles of the syndrome read and the update. The hold of a side falls once the commit
+unit has walked that side of the retiring round. The captures come at most three cycles
+after the later phase B drain of the two processors they wait for, and that drain comes at
+most ``PROC_DRAIN_LIMIT`` cycles after an ``issued`` that precedes the shift, so at most
+``PROC_DRAIN_LIMIT - 2`` cycles after the start pulse. The Z walk then starts, the X walk
+follows it by ``BLOCK_ROWS`` cycles, and a side's hold falls ``BLOCK_ROWS + 4`` cycles after
+its walk starts. The X hold is therefore clear at most ``PROC_DRAIN_LIMIT +
+2 x BLOCK_ROWS + 5`` cycles after the start pulse, and the Z hold ``BLOCK_ROWS`` cycles
+earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part
+     - Shipped
+     - Reduced
+   * - ``PROC_DRAIN_LIMIT``, the edge buffer depth
+     - 14
+     - 8
+   * - X hold clear after the start pulse, at most
+     - 29
+     - 17
+   * - Phase apart from the commit unit's waits, the terms of Soft clear: start pulse to
+       the first read, reads, waits of later layers for write-back, the first layer's wait
+       for the other side, walk stalls, ``issued`` after the last read
+     - 375
+     - 
+   * - Syndrome read and update of the held finish
+     - 2
+     - 
+   * - After the X hold is clear, processor 0: the held first layer, the second layer
+       read behind it, and two layers of four that each wait for the words of the one
+       before
+     - 
+     - 22
+   * - After the Z hold is clear, processor 1: the same, and the message row of its last
+       layer at the oldest position
+     - 
+     - 24
+   * - ``PROC_ISSUE_LIMIT``
+     - 406 (375 + 29 + 2)
+     - 39 (17 + 22 and 15 + 24)
+
+The reduced figure counts the layers of that build, at most four of four entries in a
+phase. Its first two layers can be read before a hold falls, because the edge buffer holds
+both, and a held finish of a later layer leaves less work behind it. Like the release 1.0
+figure of 33 cycles, it is a count of the worst case of that build rather than a sum of
+independent terms, and the reduced-build tests check it on every phase. The shipped figure
+adds the hold to the sum that bounds a phase from any start.
 
 Worst-case slot time
 ~~~~~~~~~~~~~~~~~~~~
@@ -1479,6 +1597,17 @@ store XORs all three fold elements in one cycle, refuses reads of a held bank of
 side alike, and keeps the FRESH masks of both sides of the refilled slot until the next
 shift or a soft clear. The bin buffer holds positions 0 to 3, and only processor 0 reads
 it.
+
+Processor
+~~~~~~~~~
+
+Processor ``i`` claims and reads positions ``SPAN * i`` to ``SPAN * i + SPAN + 2``, clipped
+to the window, and its walk evaluates couplings 0 to 3 with the live-edge rule. Edges to
+positions 12 to 14 are dropped as committed. A layer's finish waits for
+``commit_proc_fold_hold`` and its first read does not (Window processor, Hazards). A
+memory-2 bank keeps the slot times of release 1.0. Only processor 0 builds the soft prior
+path, which also serves a measurement block whose only entries are in H3, first read at
+position 3 by processor 0's position-0 layers.
 
 Storage count
 -------------

@@ -122,7 +122,7 @@ package cq_pkg;
   localparam int unsigned PROC_DRAIN_LIMIT = 8;
   localparam int unsigned CLEAR_FLUSH_LIMIT = 101;
 `else
-  localparam int unsigned PROC_ISSUE_LIMIT = 407;
+  localparam int unsigned PROC_ISSUE_LIMIT = 406;
   localparam int unsigned PROC_DRAIN_LIMIT = 14;
   localparam int unsigned CLEAR_FLUSH_LIMIT = 442;
 `endif
