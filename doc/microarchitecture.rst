@@ -1075,18 +1075,17 @@ bound counts as the rows plus five cycles of pipeline (10 shipped, 7 reduced).
 ``cq_pkg`` holds the total of each build, and the chain property checker asserts it on
 every clear. The processor checker asserts the processor's own share of the table on every
 phase, as the limits ``PROC_ISSUE_LIMIT`` (start pulse to ``issued``) and
-``PROC_DRAIN_LIMIT`` (``issued`` or the previous ``drained`` to ``drained``). In the shipped
-build these are 498 cycles, the rows up to the last read plus two, and 13 cycles, the last
-write-back less those two. In the reduced build they are the latencies that the chain
-proofs assume, 33 and 17 cycles (:doc:`formal`). The first is tighter than the reduced
-table, which allows 85 cycles to ``issued``, so a reduced-build phase that issues later
-fails its test. The commit unit never waits for the frame unit here, because a shift needs
-the newest round's Z capture (memory-2 bank) or syndrome copy (memory-3 bank), so the round
-before it has already left the engine. The longest request to flush seen in the memory-3
-clear sweeps on the largest memory-3 code was 160 cycles, and 29 cycles in the reduced
-build's soft clear and reset test. After the flush the clear lasts as long as
-``dma_seq_busy`` stays high, and with no burst in flight ``active`` falls two cycles after
-the flush.
+``PROC_DRAIN_LIMIT`` (``issued`` or the previous ``drained`` to ``drained``), which
+``cq_pkg`` also holds and the chain proofs assume for the reduced build (:doc:`formal`).
+With the values of this release a phase started in the cycle before the request has issued
+and drained within 1 + 407 + 14 cycles shipped and 1 + 39 + 8 cycles reduced, so the
+processor checker fails a slow phase well before this bound would. The commit unit never
+waits for the frame unit here, because a shift needs the newest round's Z capture
+(memory-2 bank) or syndrome copy (memory-3 bank), so the round before it has already left
+the engine. The longest request to flush seen in the memory-3 clear sweeps on the largest
+memory-3 code was 160 cycles, and 29 cycles in the reduced build's soft clear and reset
+test. After the flush the clear lasts as long as ``dma_seq_busy`` stays high, and with no
+burst in flight ``active`` falls two cycles after the flush.
 
 Commit and residual unit
 ------------------------
