@@ -17,12 +17,20 @@ same experiments at p = 0.003. Both fixed-point models load the priors and the
 soft prior table that the error rate gives (Code.at_rate), and the float model
 uses the exact log-likelihood ratios.
 
-With --scan or --scan-soft the script decodes a smaller sample at several rates
-and prints the float failure rate of each, hard or soft, which is how the rates
-were chosen. With --hard-only it stops after the hard comparison.
+Last, the memory-3 code largest_m3 is decoded on a sample of its circuit-level
+fault model (cq_errors.sample_circuit) at MEMORY3_RATE, where the fixed-point
+failure rate must be at most 1.25 times the float rate and the float rate
+must lie between 1% and 10%. The fixed-point model loads the priors of that
+rate.
+
+With --scan, --scan-soft or --scan-memory3 the script decodes a smaller sample
+at several rates and prints the float failure rate of each, which is how the
+rates were chosen. With --hard-only it stops after the hard comparison, and
+with --memory3-only it makes the memory-3 comparison alone.
 
 Usage: cq_accuracy.py [--code CODE.json] [--rate P] [--soft-rate P] [--experiments N] [--seed S]
-                      [--scan | --scan-soft | --hard-only]
+                      [--memory3-code CODE.json] [--memory3-rate P]
+                      [--scan | --scan-soft | --scan-memory3 | --hard-only | --memory3-only]
 """
 
 import argparse
@@ -42,6 +50,7 @@ EXPERIMENTS = 2000
 SEED = 2024
 RATE = 0.003
 SOFT_RATE = 0.008
+MEMORY3_RATE = 0.005
 RATIO_LIMIT = 1.25
 FLOAT_RANGE = (0.01, 0.10)
 CHUNK = 1000
@@ -130,6 +139,18 @@ def run_soft(code, rate, experiments, seed, pairs):
     return results
 
 
+def run_memory3(code, rate, experiments, seed, modes=("float", "fixed")):
+    """Decode one circuit-level sample of a memory-3 code in each mode and return the failures."""
+    drawn = errors.sample_circuit(code, rate, ROUNDS, experiments, seed)
+    rated = code.at_rate(rate)
+    results = {}
+    for mode in modes:
+        mode_start = time.time()
+        results[mode] = failure_count(rated if mode == "fixed" else code, mode, drawn, rate)
+        report(mode, results[mode], experiments, time.time() - mode_start)
+    return results
+
+
 def failure_ratio(numerator, denominator):
     return numerator / denominator if denominator > 0 else float("inf")
 
@@ -144,6 +165,10 @@ def main():
     parser.add_argument("--scan", action="store_true")
     parser.add_argument("--scan-soft", action="store_true")
     parser.add_argument("--hard-only", action="store_true")
+    parser.add_argument("--memory3-code", default=str(common.CASES / "largest_m3.json"))
+    parser.add_argument("--memory3-rate", type=float, default=MEMORY3_RATE)
+    parser.add_argument("--scan-memory3", action="store_true")
+    parser.add_argument("--memory3-only", action="store_true")
     args = parser.parse_args()
     code = common.Code(args.code)
     started = time.time()
@@ -154,10 +179,23 @@ def main():
             print("rate {}".format(rate))
             run(code, rate, min(args.experiments, 400), args.seed)
         return
+    if args.scan_memory3:
+        memory3 = common.Code(args.memory3_code)
+        for rate in (0.002, 0.003, 0.004, 0.005, 0.006, 0.008):
+            print("memory-3 rate {}".format(rate))
+            run_memory3(memory3, rate, min(args.experiments, 400), args.seed, ("float",))
+        return
     if args.scan_soft:
         for rate in (0.003, 0.004, 0.005, 0.006, 0.008, 0.01):
             print("soft rate {}".format(rate))
             run_soft(code, rate, min(args.experiments, 400), args.seed, [("float soft", "float", True)])
+        return
+
+    problems = []
+    summary = []
+    if args.memory3_only:
+        compare_memory3(args, summary, problems)
+        finish(summary, problems, started)
         return
 
     # Compare both models at the chosen rate
@@ -168,13 +206,12 @@ def main():
     print("float failure rate {:.4f}, fixed-point failure rate {:.4f}, ratio {:.3f} (limit {})".format(
         float_rate, fixed_rate, ratio, RATIO_LIMIT))
     print("run time {:.0f} s".format(elapsed))
-    problems = []
     if not FLOAT_RANGE[0] <= float_rate <= FLOAT_RANGE[1]:
         problems.append("float failure rate outside {} to {}".format(*FLOAT_RANGE))
     if ratio > RATIO_LIMIT:
         problems.append("ratio above {}".format(RATIO_LIMIT))
-    summary = ["hard, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
-        args.rate, fixed_rate, float_rate, ratio, RATIO_LIMIT)]
+    summary.append("hard, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
+        args.rate, fixed_rate, float_rate, ratio, RATIO_LIMIT))
 
     # Compare the soft models at their own rate
     if not args.hard_only:
@@ -206,6 +243,30 @@ def main():
         summary.append("soft against hard, p = {}: fixed soft {:.4f} against fixed hard {:.4f} (limit: lower)".format(
             args.rate, fixed_soft, fixed_hard))
 
+        # Compare both models on the memory-3 code
+        compare_memory3(args, summary, problems)
+    finish(summary, problems, started)
+
+
+def compare_memory3(args, summary, problems):
+    """Fixed point against float on the memory-3 code under its circuit-level fault model."""
+    code = common.Code(args.memory3_code)
+    print("memory-3 accuracy of code {} at p = {}: {} experiments of {} rounds, seed {}, circuit-level faults".format(
+        code.name, args.memory3_rate, args.experiments, ROUNDS, args.seed))
+    results = run_memory3(code, args.memory3_rate, args.experiments, args.seed)
+    float_rate = results["float"].mean()
+    fixed_rate = results["fixed"].mean()
+    ratio = failure_ratio(fixed_rate, float_rate)
+    print("  failing in both models: {}".format(int((results["float"] & results["fixed"]).sum())))
+    if not FLOAT_RANGE[0] <= float_rate <= FLOAT_RANGE[1]:
+        problems.append("float memory-3 failure rate outside {} to {}".format(*FLOAT_RANGE))
+    if ratio > RATIO_LIMIT:
+        problems.append("memory-3 ratio above {}".format(RATIO_LIMIT))
+    summary.append("memory 3, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
+        args.memory3_rate, fixed_rate, float_rate, ratio, RATIO_LIMIT))
+
+
+def finish(summary, problems, started):
     print("summary")
     for line in summary:
         print("  " + line)

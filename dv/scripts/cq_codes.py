@@ -78,8 +78,8 @@ With --memory3 the script writes only the memory-3 codes, as .json and .apb:
     reduced_m3     the reduced build's code with one entry of each side moved
                    from H2 to H3
 
-In the circuit-level fault model every monomial of A and B is one gate layer
-of the extraction circuit (M3_A_TERMS, M3_B_TERMS and M3_B_EXTRAS give each
+In the circuit-level fault model every monomial of A and B has its own gate
+layer in a side's extraction circuit (M3_A_TERMS, M3_B_TERMS and M3_B_EXTRAS give each
 monomial's layer). Data faults strike before FAULT_LAYER, so a check that
 touches the qubit in an earlier layer sees the fault one round late, and the
 ancillas of each block row are read out READOUT_LATENCY rounds late. The
@@ -533,15 +533,15 @@ def random_codes(output):
     print("all random codes pass")
 
 
-# Circuit-level fault model of the memory-3 codes. Each monomial of A and B is one gate layer of
-# the extraction circuit, and a data fault strikes between layers 3 and 4, so the checks that
-# touch the qubit in layers 0 to 3 see it one round late. The ancillas of a block row are read out
-# READOUT_LATENCY rounds after their round, which delays every detector of that row.
+# Circuit-level fault model of the memory-3 codes. Each monomial of A and B has its own gate layer
+# in a side's extraction circuit, and a data fault strikes between layers 3 and 4, so the checks
+# that touch the qubit in layers 0 to 3 see it one round late. The ancillas of a block row are read
+# out READOUT_LATENCY rounds after their round, which delays every detector of that row.
 FAULT_LAYER = 4
 READOUT_LATENCY = ([0, 2, 1, 0, 2], [1, 0, 2, 2, 0])
 M3_A_TERMS = [(0, 4), (15, 0)]
 M3_B_TERMS = [(0, 3, 5), (1, 13, 1), (2, 12, 6), (3, 14, 2), (4, 11, 7)]
-M3_B_EXTRAS = [((4, 2), 2, 6), ((2, 0), 12, 7), ((3, 3), 11, 3)]
+M3_B_EXTRAS = [((4, 2), 2, 8), ((2, 0), 12, 9), ((3, 3), 11, 3)]
 
 
 def delay(side, row, layer):
