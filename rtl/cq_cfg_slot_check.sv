@@ -46,13 +46,15 @@ module cq_cfg_slot_check
 
   // Shift to the first cycle that the held X bank can be read and that each side's fold hold is
   // low. The drains follow their issued pulses, which come no later than the shift, within
-  // PROC_DRAIN_LIMIT. Then come the registered drain pulse, the capture and the syndrome copy,
-  // and the walk of one block row a cycle, Z first.
-  localparam int unsigned CAPTURE_LAG = 3;
+  // PROC_DRAIN_LIMIT. The registered drain pulse and the drained flag lead to the Z capture,
+  // and the X capture follows a cycle later. Each walk issues one block row a cycle through
+  // four stages, Z first, and the hold falls the cycle after the last row.
+  localparam int unsigned CAPTURE_Z_LAG = 2;
   localparam int unsigned FOLD_WALK_PIPE = 4;
-  localparam int unsigned CAPTURE_DONE = PROC_DRAIN_LIMIT + CAPTURE_LAG;
-  localparam int unsigned FOLD_Z_DONE = CAPTURE_DONE + BLOCK_ROWS + FOLD_WALK_PIPE + 1;
-  localparam int unsigned FOLD_X_DONE = FOLD_Z_DONE + BLOCK_ROWS + 1;
+  localparam int unsigned CAPTURE_DONE = PROC_DRAIN_LIMIT + CAPTURE_Z_LAG + 2;
+  localparam int unsigned FOLD_Z_DONE =
+      PROC_DRAIN_LIMIT + CAPTURE_Z_LAG + FOLD_WALK_PIPE + BLOCK_ROWS;
+  localparam int unsigned FOLD_X_DONE = FOLD_Z_DONE + BLOCK_ROWS;
 
   typedef cq_slot_entry_t [LAYER_MAX-1:0] cq_slot_row_t;
 

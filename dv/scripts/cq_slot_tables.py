@@ -8,7 +8,7 @@ given with --bound, and with --write it writes two timing tables for the
 memory-3 bound to dv/tests/cases/:
 
     slot_m3_accepted  a memory-3 table that the check accepts, bound 320
-    slot_m3_refused   slot_m3_accepted with one entry changed, bound 321
+    slot_m3_refused   slot_m3_accepted with one row changed, bound 321
 
 Both are found by a fixed-seed search from the slowest accepted memory-2
 table. They use the same rows on both sides and are not codes.
@@ -45,7 +45,7 @@ PHASE_CYCLES = 7
 ACC_REUSE_LEFT = 3
 FIRST_READ = 5
 FINISH_LAG = 2
-CAPTURE_LAG = 3
+CAPTURE_Z_LAG = 2
 FOLD_WALK_PIPE = 4
 SIDE_Z = 1
 WALKS = 8
@@ -233,9 +233,9 @@ def walk_hold(walk, index, edge, drain):
     side = (index >> 1) & 1
     last = index >> 2
     proc = NUM_PROC - 1 if last else NUM_PROC - 2
-    capture_done = drain + CAPTURE_LAG
-    fold_z_done = capture_done + BLOCK_ROWS + FOLD_WALK_PIPE + 1
-    fold_x_done = fold_z_done + BLOCK_ROWS + 1
+    capture_done = drain + CAPTURE_Z_LAG + 2
+    fold_z_done = drain + CAPTURE_Z_LAG + FOLD_WALK_PIPE + BLOCK_ROWS
+    fold_x_done = fold_z_done + BLOCK_ROWS
     hold = 0
     if not walk.layers:
         first = 0
@@ -430,8 +430,9 @@ def main():
         accepted, refused = search(edge, drain)
         command = "python3 dv/scripts/cq_slot_tables.py --write"
         write_apb("slot_m3_accepted", accepted, "memory-3 table that the check accepts, bound 320", command)
-        write_apb("slot_m3_refused", refused, "slot_m3_accepted with one entry changed, bound {}".format(
-            bound_of(refused, edge, drain)), command)
+        changed = [row for row in range(BLOCK_ROWS) if accepted[row] != refused[row]]
+        write_apb("slot_m3_refused", refused, "slot_m3_accepted with block row {} changed, bound {}".format(
+            changed[0], bound_of(refused, edge, drain)), command)
 
 
 if __name__ == "__main__":
