@@ -386,7 +386,7 @@ reads 0.
    * - 0x008
      - STATUS
      - RO
-     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy, [4] ring idle
+     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy, [4] ring idle, [5] active bank is memory-3, [6] shadow bank is memory-3 (Table swap)
    * - 0x00C
      - CODE_DIM
      - RW, shadow
@@ -447,6 +447,10 @@ reads 0.
      - RING_TAIL
      - RO
      - record index advanced by the block
+   * - 0x054
+     - FEATURES
+     - RO
+     - [0] soft rounds supported, [1] coupling memory 3 supported, [7:4] largest coupling memory; reads 0x0000_0033, writes are ignored
    * - 0x080 + 4n
      - counters
      - RO
@@ -480,7 +484,7 @@ used. The others read 0 and ignore writes.
    * - 7:4
      - column block, 0 to 9 data, 10 to 14 measurement
    * - 9:8
-     - coupling index ``k``, selecting H0, H1 or H2
+     - coupling index ``k``, selecting H0, H1, H2 or H3
    * - 31
      - valid
 
@@ -505,14 +509,24 @@ Software writes the shadow bank and then writes ``CTRL.swap_req``. The block che
 shadow bank while ``STATUS.table check busy`` is set, which is from the cycle after the
 write until the outcome is known, so the first STATUS read after the request shows it. It refuses the bank and sets
 ``ERR_STATUS.table refused`` when any row has a valid entry after an invalid one, more than
-48 valid entries on one side, a coupling index above 2, a column block outside
-``CODE_DIM``, two entries with the same coupling index and column block, or a slot-time
-bound over 320 cycles (Slot-time bound below). A refused bank leaves ``STATUS.swap pending``
-clear and the active bank in use. The order of the entries in a row is not refused and
-never changes the result, but it changes the slot time and so the bound. A bank that passes sets
-``STATUS.swap pending``. The pending swap binds to the next round with the first flag that
-reaches the head of the round queue, and takes effect as :doc:`decoder` describes. After
-the swap the shadow bank holds the previous active tables.
+48 valid entries on one side (H0 to H3 together), a column block outside ``CODE_DIM``, two
+entries with the same coupling index and column block, or a slot-time bound over 320 cycles
+(Slot-time bound below). Every coupling index from 0 to 3 is accepted. A row holds at most
+10 entries of any kind, because the window has 10 positions, and the check does not test
+the split of a check row into at most 8 data and 2 measurement entries, which is a rule for
+the code. A refused bank leaves ``STATUS.swap pending`` clear and the active bank in use.
+The order of the entries in a row is not refused and never changes the result, but it
+changes the slot time and so the bound. A bank that passes sets ``STATUS.swap pending``.
+The pending swap binds to the next round with the first flag that reaches the head of the
+round queue, and takes effect as :doc:`decoder` describes. After the swap the shadow bank
+holds the previous active tables.
+
+A bank with a valid entry of coupling 3 is a memory-3 bank. The check records this flag for
+the shadow bank when the bank passes, and the flag moves with its bank at a swap.
+``STATUS`` bit 5 is the flag of the active bank. Bit 6 is the flag that the last passing
+check recorded for the shadow bank, and after a swap it is the flag of the previous active
+bank. A write to the shadow bank or a refused check leaves bit 6 unchanged, so it describes
+the shadow tables only while ``STATUS.swap pending`` is set. Both bits are 0 after reset.
 
 Slot-time bound
 ~~~~~~~~~~~~~~~
@@ -556,6 +570,56 @@ oldest processor's entries whose last counted layer sits at offset 2 adds ``3 + 
 layer. The bound is the largest phase A figure of the four walks of phase A plus the largest
 phase B figure. In the reduced build the offsets are 0 and 1, both phases take them in the
 order 1, 0, and the oldest processor's entries have ``offset + k`` at most 1.
+
+A memory-2 bank gets exactly this bound. A memory-3 bank gets three more terms per walk,
+which count the waits that coupling 3 adds: reads that meet the neighbours' last writes at
+a phase barrier, the X bank held for the retired round's capture, and layer finishes held
+for the retired round's folds. In what follows, ``F`` is the first counted layer of a walk,
+``G`` the second, ``n1 = n(F)``, ``n2 = n(G)``, and ``u2`` is the number of entries of
+``G`` that do not depend on ``F``.
+
+*Barrier wait.* Each walk is paired with neighbour walks of the same side in the other
+phase. A walk over every entry is paired with the walk over every entry as its lower and as
+its upper neighbour, and with the oldest processor's walk as its upper neighbour. The
+oldest processor's walk is paired with the walk over every entry as its lower neighbour. In
+the reduced build a walk over every entry has only the oldest processor's walk as its upper
+neighbour. For a pair, ``N`` is the last counted layer of the neighbour walk, ``M`` the one
+before it, and ``B`` the backlog ``B(N)``. An entry of ``F`` at offset ``o`` with coupling
+``k`` reads the word of an entry of the neighbour at offset ``o'`` with coupling ``k'``
+when the column blocks are equal and ``o' + k' + s = o + k + 3`` for the lower neighbour,
+or ``o' + k' + s + 3 = o + k`` for the upper one. Here ``s`` is 1 when ``F`` is in phase
+A, because a shift lies between the two phases, and 0 otherwise. With ``q(e)`` the number
+of counted entries of ``F`` before entry ``e`` in table order, the wait of the pair is the
+largest of these values, or 0 when none is above 0 or either walk has no counted layer:
+
+* ``B + n(N) - 3 - n1``, for reads after ``F``,
+* ``B - 3 - q(e)`` for each counted entry ``e`` of ``F`` that reads the word of a counted
+  entry of ``M``,
+* ``B + r - 2 - q(e)`` for each counted entry ``e`` of ``F`` that reads the word of a
+  counted entry of ``N`` with write-back rank ``r``. The rank is defined as for ``Q``
+  above, with the layer that follows ``N`` in the walk.
+
+The barrier wait ``X`` of a walk is the largest wait of its pairs.
+
+*Fold hold.* It applies to the oldest processor's walks on side Z in phase A and on side X
+in phase B (in the reduced build also to the walks over every entry on side X in phase A
+and side Z in phase B). With ``E`` the edge buffer depth of a processor (14 words, 8 in the
+reduced build), the slack is the smallest of ``E - n1 - 4``, ``u2 - 4`` when ``u2 < n2``,
+and ``n2 - 4 - max(0, n1 - 3)``, and 0 when that is negative. The hold is
+``D - n1 - 6 - slack``, with ``D`` 25 cycles for side Z and 30 cycles for side X (16 and
+18 in the reduced build).
+
+*Capture hold.* It applies to the walks over every entry on side X in phase A and on side
+Z in phase B. With ``z`` the number of counted entries before the first counted layer at
+offset 0, the hold is ``13 - z`` (``7 - z`` in the reduced build). A walk without such a
+layer has none.
+
+The hold ``H`` of a walk is the larger of the two, or 0. A phase A walk counts its figure
+plus ``X + H``, and a phase B walk its figure plus ``X``. The largest ``H`` of a phase B walk
+is a floor under the phase A part, so the bound is the larger of the largest phase A count
+and that floor, plus the largest phase B count. The check refuses a memory-3 bank whose
+bound exceeds 320 cycles, as it does a memory-2 bank. It takes about 30 cycles longer for a
+memory-3 bank.
 
 Errors
 ------

@@ -185,7 +185,8 @@ Registers, tables and priors
    * - ``regs_cfg_swap_req``
      - Pulse on a write of ``CTRL.swap_req``
    * - ``cfg_regs_status``
-     - Swap pending and check busy levels, refused pulse
+     - Swap pending and check busy levels, refused pulse, memory-3 flags of the active and
+       the shadow bank
    * - ``cfg_seq_swap_pending``, ``seq_cfg_swap``
      - Validated swap waiting (level), swap now (pulse, registered in the sequencer)
    * - ``cfg_core_active``
@@ -213,6 +214,14 @@ DMA's dropped count) to their low half. The table check walks the shadow bank on
 cycles for both sides, and also counts the entries of each row (``check_count_q``), which
 become active at the swap. It then bounds the slot time as Window processor (Worst-case slot
 time) describes.
+
+The walk also notes any valid entry with coupling 3 (``check_memory3_q``). Every coupling
+index fits the field, so none is refused. A passing check copies the note into the shadow
+bank's flag (``shadow_memory3_q``), and a swap exchanges it with the active flag
+(``active_memory3_q``) in the same cycle as the tables. The active flag drives
+``cfg_core_active.memory3`` straight from its flop and STATUS bit 5, and the shadow flag
+drives STATUS bit 6. FEATURES is a constant formed from ``COUPLING`` and the ``FEATURE_*``
+bit numbers of ``cq_pkg``, and a write to it completes without error and changes nothing.
 
 Each bank also holds a soft prior table per side, eight 6-bit entries indexed by the bin.
 The soft window matches address bits 15:6 against 0xC00 and takes bit 5 as the side and
@@ -244,6 +253,10 @@ two tables in the same cycle as the rest of the bank. The active table drives
    * - Soft prior tables, shadow and active
      - 2 x 16 x 6
      - 192
+     - yes
+   * - Memory-3 flags, shadow and active, and the walk's note
+     - 3
+     - 3
      - yes
    * - Observable arrays (``cq_ram_1r1w``), two banks of five words
      - 10 x 32 x 32
@@ -860,6 +873,89 @@ rows with one change that puts the bound at 321 cycles (``slot_refused.apb``). B
 same rows on both sides, so that phase A and phase B reach their longest time on the same
 slot. ``--worst`` writes the slowest table found before the rule
 (``slot_worst.apb``), which the check now refuses.
+
+Memory-3 banks
+^^^^^^^^^^^^^^
+
+A memory-2 bank is bounded exactly as above. For a memory-3 bank the check adds three
+waits per walk, which :doc:`interface` (Slot-time bound) states as formulas. Each is an
+upper bound, taken from the timing below, and each delays every later read of its
+processor by at most its own length, as the stalls above do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Wait
+     - Timing it rests on
+   * - Barrier wait
+     - The first layer of a phase can read words that a neighbour's last layer ``N`` of the
+       previous phase still writes back. ``N`` writes its word of rank ``r`` at
+       ``t + R + B(N) + r``, where ``t`` is its last read, and the layer before it writes
+       earlier. The first read of the next phase comes at least ``t + 7`` (``issued`` two
+       cycles after the last read, the start pulse, and the first read four cycles later),
+       also across the shift. Reads of the first layer come in table order, and reads
+       after it are taken to meet the last word of ``N``.
+   * - Capture hold
+     - Processor 0 reads the new round's X bank (Z bank in phase B) only after the retired
+       round's capture. Processors 2 and 3 drain phase B within ``PROC_DRAIN_LIMIT`` of their
+       ``issued``, which comes no later than the shift. The registered drain pulse and the
+       descriptor's drained flag lead to the Z capture, and the X capture follows a cycle
+       later, so a read of the held bank is possible ``PROC_DRAIN_LIMIT + 4`` cycles after
+       the shift at the latest.
+   * - Fold hold
+     - Processor 3's layers finish only after the retired round's walk of their side. The
+       Z walk starts with the Z capture and issues one row a cycle through four stages, and
+       the fold hold falls the cycle after its last row. The X walk issues its rows right
+       after those of the Z walk. The hold is low by ``PROC_DRAIN_LIMIT + 11`` cycles after
+       the shift for side Z and five cycles later for side X. A layer finishes at the
+       earliest two cycles after its last read, so the first layer, read from five cycles
+       after the shift, finishes at ``n1 + 6``.
+       While its finish waits, the next reads go on until they need an edge slot, a word
+       or the accumulator of the held layer, and the earliest of these (the slack) is taken
+       off the wait. The edge buffer depth is read from ``cq_proc_pkg`` (14 words).
+
+The phase B holds can matter only when phase A is shorter than they are, so they set a floor
+under phase A instead of adding to phase B.
+
+The check records, at its second stage, the first two and the last two live layers of each
+walk and the reads before its first layer at offset 0, and at its last stage each walk's
+figure and final backlog. After the eight walks a pair pass takes 24 steps, one pair a
+cycle in three stages: the rows of the reading layer and of the neighbour's two layers and
+the layer after them, the neighbour's write-back ranks and the shared words, and the wait.
+The per-walk totals are then added and compared in two more cycles, so a memory-3 bank
+takes about 30 cycles longer to check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Test
+     - Measured slot time
+     - Bound
+   * - largest memory-3 code (``largest_m3.apb``)
+     - ``top_m3_backlog``
+     - 306 cycles
+     - 309 cycles
+   * - memory-3 table at the bound
+     - ``top_slot_m3_accepted``
+     - 316 cycles
+     - 320 cycles
+   * - memory-3 table just over the bound
+     - none yet, the check refuses it
+     - refused
+     - 321 cycles
+   * - random memory-3 codes ``random_m3_01`` to ``random_m3_20``
+     - not measured here
+     - 
+     - 308 to 319 cycles
+
+``dv/scripts/cq_slot_tables.py --bound FILE`` prints the bound of a bank load, and
+``--write`` writes the two memory-3 tables (``slot_m3_accepted.apb`` and
+``slot_m3_refused.apb``). They are found by a fixed-seed search from the rows of
+``slot_accepted.apb`` with two entries moved to coupling 3. The table just over the bound
+has two entries of block row 0 exchanged, and its memory-2 figure alone (318 cycles) would
+pass.
 
 Chain and termination sequencer
 -------------------------------
@@ -1596,6 +1692,15 @@ store XORs all three fold elements in one cycle, refuses reads of a held bank of
 side alike, and keeps the FRESH masks of both sides of the refilled slot until the next
 shift or a soft clear. The bin buffer holds positions 0 to 3, and only processor 0 reads
 it.
+
+Tables and slot bound
+~~~~~~~~~~~~~~~~~~~~~
+
+The table check accepts coupling 3, counts H0 to H3 together against the limit of 48
+circulants a side, and keeps a memory-3 flag per bank that moves with the bank at a swap
+(Registers, tables and priors). The slot bound of a memory-3 bank adds the barrier wait,
+the capture hold and the fold hold (Window processor, Worst-case slot time). A memory-2
+bank keeps its release 1.0 bound.
 
 Processor
 ~~~~~~~~~
