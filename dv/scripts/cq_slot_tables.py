@@ -1,20 +1,6 @@
 #!/usr/bin/env python3
 # Memory-3 slot-time tables
-"""Slot-time bound of the table check and the memory-3 timing tables.
-
-The bound follows the interface specification (Table swap, Slot-time bound),
-including its memory-3 terms. The script prints the bound of each .apb file
-given with --bound, and with --write it writes two timing tables for the
-memory-3 bound to dv/tests/cases/:
-
-    slot_m3_accepted  a memory-3 table that the check accepts, bound 320
-    slot_m3_refused   slot_m3_accepted with one row changed, bound 321
-
-Both are found by a fixed-seed search from the slowest accepted memory-2
-table. They use the same rows on both sides and are not codes.
-
-Usage: cq_slot_tables.py [--write] [--bound FILE ...]
-"""
+"""Slot-time bound of the table check and the memory-3 timing tables."""
 
 import argparse
 import random
@@ -50,16 +36,6 @@ FOLD_WALK_PIPE = 4
 SIDE_Z = 1
 WALKS = 8
 SEED = 3
-
-# The slowest memory-2 table that the check accepts, as (coupling, column block) in issue order
-ACCEPTED_ROWS = [
-    [(2, 13), (2, 0), (1, 0), (0, 9), (2, 10), (2, 8), (2, 11), (0, 11), (1, 13), (0, 2)],
-    [(1, 11), (0, 12), (1, 9), (2, 1), (2, 11), (1, 10), (0, 11), (1, 5), (0, 0), (0, 2)],
-    [(1, 14), (0, 7), (1, 3), (0, 3), (2, 14), (0, 10), (1, 1), (1, 6), (2, 2), (1, 12)],
-    [(1, 14), (0, 13), (2, 14), (2, 6), (2, 8), (2, 0), (1, 13), (2, 5), (2, 13), (0, 7)],
-    [(0, 12), (0, 9), (2, 5), (0, 8), (0, 7), (1, 8), (2, 10), (1, 14)],
-]
-
 
 def read_constant(path, pattern):
     """Read one integer constant from an RTL package, the last match winning."""
@@ -344,7 +320,7 @@ def bound_of(rows, edge, drain):
 def search(edge, drain):
     """Find a memory-3 table with a bound of exactly the budget and one just over it."""
     rng = random.Random(SEED)
-    rows = [list(entries) for entries in ACCEPTED_ROWS]
+    rows = [list(entries) for entries in read_apb(common.CASES / "slot_accepted.apb")[0]]
     rows[0][0] = (3, rows[0][0][1])
     rows[4][7] = (3, rows[4][7][1])
     bound = bound_of(rows, edge, drain)
@@ -415,7 +391,9 @@ def write_apb(name, rows, title, command):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--write", action="store_true", help="search and write the memory-3 tables")
+    parser.add_argument("--write", action="store_true",
+                        help="search for slot_m3_accepted (bound 320) and slot_m3_refused (bound 321) "
+                        "and write them to dv/tests/cases")
     parser.add_argument("--bound", nargs="*", default=[], help="print the bound of these .apb files")
     args = parser.parse_args()
     edge = edge_depth()
