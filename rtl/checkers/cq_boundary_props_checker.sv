@@ -109,6 +109,7 @@ module cq_boundary_props_checker
 
   // Banks captured and not yet read again by the round that claims the slot
   logic           [    NUM_BANKS-1:0]                      sealed_q;
+  logic           [    NUM_BANKS-1:0]                      row_read_hit;
 
   function automatic int unsigned bank_index(input cq_bank_t bank);
     return int'(bank.side) * WINDOW + int'(bank.slot);
@@ -405,6 +406,19 @@ module cq_boundary_props_checker
     end
   end
 
+  // Note the check-row and syndrome reads of each bank
+  always_comb begin
+    row_read_hit = '0;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (proc_store_cmsg_req[proc].valid) begin
+        row_read_hit[bank_index(proc_store_cmsg_req[proc].bank)] = 1'b1;
+      end
+      if (proc_store_syn_req[proc].valid) begin
+        row_read_hit[bank_index(proc_store_syn_req[proc].bank)] = 1'b1;
+      end
+    end
+  end
+
   // Seal a bank at its capture until the next read of it, which only the round that claims the
   // slot may make
   always_ff @(posedge clk) begin
@@ -414,7 +428,7 @@ module cq_boundary_props_checker
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if ((capture_z || capture_x) && (bank_index(commit_store_capture_bank) == bank)) begin
           sealed_q[bank] <= 1'b1;
-        end else if (read_hit[bank] != '0) begin
+        end else if ((read_hit[bank] != '0) || row_read_hit[bank]) begin
           sealed_q[bank] <= 1'b0;
         end
       end

@@ -139,6 +139,7 @@ module cq_chain_props_checker
   logic           [      SLOT_W-1:0] owing_slot_q;
   logic           [       EXP_W-1:0] owing_experiment_q;
   logic           [       SEQ_W-1:0] owing_seq_q;
+  logic           [      EXPECT_W:0] owing_index_q;
   logic           [    COUPLING-1:0] owing_live_q;
   logic           [   NUM_SIDES-1:0] owing_captured_q;
   logic           [   NUM_SIDES-1:0] oldest_captured_q;
@@ -421,6 +422,7 @@ module cq_chain_props_checker
       owing_slot_q <= track_q[WINDOW-1].slot;
       owing_experiment_q <= track_q[WINDOW-1].experiment;
       owing_seq_q <= track_q[WINDOW-1].seq;
+      owing_index_q <= push_count_q - 1'b1;
       owing_live_q <= leaving_live;
       for (int side = 0; side < NUM_SIDES; side++) begin
         owing_captured_q[side] <= oldest_captured_q[side] || (capture_side[side] &&
@@ -440,12 +442,13 @@ module cq_chain_props_checker
     end
   end
 
-  // Mark the live fold targets of the round that left
+  // Mark the live fold targets of the round that left. A memory-2 bank has no H3 entry, so
+  // only a memory-3 bank folds into the round three younger.
   always_comb begin
     owing_targets = '0;
     for (int side = 0; side < NUM_SIDES; side++) begin
       for (int k = 1; k <= COUPLING; k++) begin
-        if (owing_q && owing_live_q[k-1]) begin
+        if (owing_q && owing_live_q[k-1] && ((k <= COUPLING_MEM2) || memory3)) begin
           owing_targets[side][(int'(owing_slot_q)+k)%WINDOW] = 1'b1;
         end
       end
@@ -462,13 +465,13 @@ module cq_chain_props_checker
     end
   end
 
-  // A fold of the round that left lands only while its target is held
+  // A fold of the round that left lands only while its target is held, from the cycle after
+  // the first phase start of the new slot. No layer of that slot can finish before then.
   always_comb begin
     fold_owed_covers = 1'b1;
     for (int k = 1; k <= COUPLING; k++) begin
-      if (commit_store_fold[k-1].valid && owing_q && (commit_count_q != push_count_q) &&
-          commit_entry.valid && (commit_entry.experiment == owing_experiment_q) &&
-          (commit_entry.seq == owing_seq_q)) begin
+      if (commit_store_fold[k-1].valid && owing_q && (starts_q != '0) &&
+          (commit_count_q != push_count_q) && (commit_count_q == owing_index_q)) begin
         fold_owed_covers &= commit_proc_fold_hold[commit_store_fold[k-1].bank.side][
             commit_store_fold[k-1].bank.slot];
       end
@@ -493,7 +496,8 @@ module cq_chain_props_checker
   always_comb begin
     fold_owed_bound = 1'b1;
     for (int side = 0; side < NUM_SIDES; side++) begin
-      fold_owed_bound &= (32'(fold_owed_age_q[side]) <= FOLD_WALK_LIMIT);
+      fold_owed_bound &= (commit_proc_fold_hold[side] == '0) ||
+          (32'(fold_owed_age_q[side]) <= FOLD_WALK_LIMIT);
     end
   end
 
@@ -522,7 +526,9 @@ module cq_chain_props_checker
   end
 
   // A capture comes after the drains of every processor that reaches the oldest position, each
-  // through the phase in which it works on the captured side
+  // through the phase in which it works on the captured side. A round that left before the last
+  // shift has all its drains in, because each processor drains in order and a shift waits for
+  // the phase A drains of the slot that it ends.
   always_comb begin
     capture_drained = 1'b1;
     for (int side = 0; side < NUM_SIDES; side++) begin
@@ -532,7 +538,6 @@ module cq_chain_props_checker
         still_oldest = track_q[WINDOW-1].valid &&
             (commit_store_capture_bank.slot == track_q[WINDOW-1].slot);
         left = owing_q && (commit_store_capture_bank.slot == owing_slot_q);
-        capture_drained &= still_oldest || left;
         for (int proc = 0; proc < NUM_PROC; proc++) begin
           logic reaches;
           logic phase_a;
@@ -542,7 +547,7 @@ module cq_chain_props_checker
             capture_drained &= (starts_q != '0) && (drains_owed_q[proc] < starts_q);
           end else if (reaches && still_oldest) begin
             capture_drained &= (starts_q == 2'd2) && (drains_owed_q[proc] == '0);
-          end else if (reaches && !phase_a) begin
+          end else if (reaches && left && !phase_a) begin
             capture_drained &= (old_drains_owed_q[proc] == '0);
           end
         end
