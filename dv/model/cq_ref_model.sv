@@ -22,6 +22,13 @@ class cq_ref_model;
   localparam bit [31:0] PriorValueMask = 32'h3F3F_3F3F;
   localparam int SoftWindowWords = NUM_SIDES * SOFT_BINS;
 
+  // Memory-3 slot bound: edge buffer depth, fold hold ends of sides Z and X, capture hold
+  localparam bit Reduced = (NUM_PROC == 2);
+  localparam int EdgeBufferWords = Reduced ? 8 : 14;
+  localparam int FoldHoldZ = Reduced ? 16 : 25;
+  localparam int FoldHoldX = Reduced ? 18 : 30;
+  localparam int CaptureHold = Reduced ? 7 : 13;
+
   // Record body fields sit at the shipped offsets in every build
   localparam int BodyResidualZ = 80;
   localparam int BodyFlipsX = 160;
@@ -541,16 +548,211 @@ class cq_ref_model;
 
   // Slot-time bound of a bank (Table swap, Slot-time bound)
   function int slot_bound(bit bank);
+    int figure[2][NUM_SIDES][2];
+    int backlog[2][NUM_SIDES][2];
     int largest[2] = '{0, 0};
+    int phase_b_hold = 0;
+    bit memory3 = has_memory3(bank);
+
+    // Walk every side and phase over every entry and over the oldest processor's
     for (int phase = 0; phase < 2; phase++) begin
       for (int side = 0; side < NUM_SIDES; side++) begin
         for (int oldest = 0; oldest < 2; oldest++) begin
-          int figure = walk_figure(bank, side, cq_phase_e'(phase), 1'(oldest));
-          if (figure > largest[phase]) largest[phase] = figure;
+          figure[phase][side][oldest] = walk_figure(bank, side, cq_phase_e'(phase), 1'(oldest),
+                                                    backlog[phase][side][oldest]);
         end
       end
     end
+
+    // Add the barrier wait and the holds of a memory-3 bank. A phase B hold is a floor under
+    // phase A rather than a part of phase B.
+    for (int phase = 0; phase < 2; phase++) begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        for (int oldest = 0; oldest < 2; oldest++) begin
+          int count = figure[phase][side][oldest];
+          if (memory3) begin
+            int hold = walk_hold(bank, side, cq_phase_e'(phase), 1'(oldest));
+            count += barrier_wait(bank, side, cq_phase_e'(phase), 1'(oldest), backlog);
+            if (cq_phase_e'(phase) == PHASE_A) begin
+              count += hold;
+            end else if (hold > phase_b_hold) begin
+              phase_b_hold = hold;
+            end
+          end
+          if (count > largest[phase]) largest[phase] = count;
+        end
+      end
+    end
+    if (phase_b_hold > largest[0]) largest[0] = phase_b_hold;
     return largest[0] + largest[1];
+  endfunction
+
+  // Counted layers of a walk in walk order, as walk positions and entry masks
+  function void walk_layers(bit bank, int side, cq_phase_e phase, bit oldest, output int position_of[$],
+                            output bit [LAYER_MAX-1:0] counted[$]);
+    position_of.delete();
+    counted.delete();
+    for (int position = 0; position < BLOCK_ROWS * SPAN; position++) begin
+      int row = position / SPAN;
+      int offset = span_offset(phase, position % SPAN);
+      bit [LAYER_MAX-1:0] mask;
+      for (int entry = 0; entry < LAYER_MAX; entry++) begin
+        mask[entry] = entry_valid(bank, side, row, entry) &&
+            (!oldest || offset + entry_coupling(bank, side, row, entry) <= SPAN - 1);
+      end
+      if (mask != '0) begin
+        position_of.push_back(position);
+        counted.push_back(mask);
+      end
+    end
+  endfunction
+
+  // Wait of a walk's first layer at the barrier, over its neighbour walks of the other phase
+  function int barrier_wait(bit bank, int side, cq_phase_e phase, bit oldest, int backlog[2][NUM_SIDES][2]);
+    int other = (phase == PHASE_A) ? 1 : 0;
+    int largest = 0;
+    int wait_of;
+    if (oldest) begin
+      return pair_wait(bank, side, phase, oldest, 0, 1'b0, backlog[other][side][0]);
+    end
+    largest = pair_wait(bank, side, phase, oldest, 1, 1'b1, backlog[other][side][1]);
+    if (!Reduced) begin
+      wait_of = pair_wait(bank, side, phase, oldest, 0, 1'b0, backlog[other][side][0]);
+      if (wait_of > largest) largest = wait_of;
+      wait_of = pair_wait(bank, side, phase, oldest, 0, 1'b1, backlog[other][side][0]);
+      if (wait_of > largest) largest = wait_of;
+    end
+    return largest;
+  endfunction
+
+  // Wait of one pair: the first layer F of the walk against the last layers M and N of a lower
+  // or upper neighbour walk, whose final backlog is given
+  function int pair_wait(bit bank, int side, cq_phase_e phase, bit oldest, bit neighbour_oldest, bit upper,
+                         int neighbour_backlog);
+    cq_phase_e other = (phase == PHASE_A) ? PHASE_B : PHASE_A;
+    int shift = (phase == PHASE_A) ? 1 : 0;
+    int walk_position[$];
+    bit [LAYER_MAX-1:0] walk_counted[$];
+    int neighbour_position[$];
+    bit [LAYER_MAX-1:0] neighbour_counted[$];
+    int first_row;
+    int first_offset;
+    int first_count;
+    int last;
+    int last_row;
+    int last_offset;
+    int before_row;
+    int before_offset;
+    int largest;
+    int ahead = 0;
+
+    walk_layers(bank, side, phase, oldest, walk_position, walk_counted);
+    walk_layers(bank, side, other, neighbour_oldest, neighbour_position, neighbour_counted);
+    if (walk_position.size() == 0 || neighbour_position.size() == 0) begin
+      return 0;
+    end
+    first_row = walk_position[0] / SPAN;
+    first_offset = span_offset(phase, walk_position[0] % SPAN);
+    first_count = $countones(walk_counted[0]);
+    last = neighbour_position.size() - 1;
+    last_row = neighbour_position[last] / SPAN;
+    last_offset = span_offset(other, neighbour_position[last] % SPAN);
+
+    // Reads after the first layer meet the last word of N
+    largest = neighbour_backlog + $countones(neighbour_counted[last]) - 3 - first_count;
+
+    // Reads of the first layer in table order
+    for (int entry = 0; entry < LAYER_MAX; entry++) begin
+      int position;
+      if (!walk_counted[0][entry]) continue;
+      position = first_offset + entry_coupling(bank, side, first_row, entry) + (upper ? -3 : 3) - shift;
+      if (last > 0) begin
+        before_row = neighbour_position[last-1] / SPAN;
+        before_offset = span_offset(other, neighbour_position[last-1] % SPAN);
+        for (int word = 0; word < LAYER_MAX; word++) begin
+          if (neighbour_counted[last-1][word] &&
+              before_offset + entry_coupling(bank, side, before_row, word) == position &&
+              entry_block(bank, side, before_row, word) == entry_block(bank, side, first_row, entry) &&
+              neighbour_backlog - 3 - ahead > largest) begin
+            largest = neighbour_backlog - 3 - ahead;
+          end
+        end
+      end
+      for (int word = 0; word < LAYER_MAX; word++) begin
+        if (neighbour_counted[last][word] &&
+            last_offset + entry_coupling(bank, side, last_row, word) == position &&
+            entry_block(bank, side, last_row, word) == entry_block(bank, side, first_row, entry)) begin
+          int rank = write_rank(bank, side, other, neighbour_position[last], neighbour_counted[last], word);
+          if (neighbour_backlog + rank - 2 - ahead > largest) begin
+            largest = neighbour_backlog + rank - 2 - ahead;
+          end
+        end
+      end
+      ahead++;
+    end
+    return (largest > 0) ? largest : 0;
+  endfunction
+
+  // Capture hold or fold hold of a walk's first layer, whichever is larger
+  function int walk_hold(bit bank, int side, cq_phase_e phase, bit oldest);
+    int walk_position[$];
+    bit [LAYER_MAX-1:0] walk_counted[$];
+    bit fold_walk = oldest ? (side == SIDE_Z) == (phase == PHASE_A) :
+        Reduced && (side == SIDE_X) == (phase == PHASE_A);
+    bit capture_walk = !oldest && (side == SIDE_X) == (phase == PHASE_A);
+    int hold = 0;
+
+    walk_layers(bank, side, phase, oldest, walk_position, walk_counted);
+    if (walk_position.size() == 0) begin
+      return 0;
+    end
+
+    // Finish of the first layer against the retired round's walk of its side
+    if (fold_walk) begin
+      int first_count = $countones(walk_counted[0]);
+      int hold_end = (side == SIDE_Z) ? FoldHoldZ : FoldHoldX;
+      int slack = EdgeBufferWords - first_count - 4;
+      int fold_hold;
+      if (walk_position.size() > 1) begin
+        int first_row = walk_position[0] / SPAN;
+        int first_offset = span_offset(phase, walk_position[0] % SPAN);
+        int second_row = walk_position[1] / SPAN;
+        int second_offset = span_offset(phase, walk_position[1] % SPAN);
+        int second_count = $countones(walk_counted[1]);
+        int unshared = 0;
+        int candidate;
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          bit depends = 0;
+          if (!walk_counted[1][entry]) continue;
+          for (int other = 0; other < LAYER_MAX; other++) begin
+            if (walk_counted[0][other] &&
+                same_word(bank, side, first_row, first_offset, other, second_row, second_offset, entry)) begin
+              depends = 1;
+            end
+          end
+          unshared += int'(!depends);
+        end
+        if (unshared < second_count && unshared - 4 < slack) slack = unshared - 4;
+        candidate = second_count - 4 - ((first_count > 3) ? first_count - 3 : 0);
+        if (candidate < slack) slack = candidate;
+      end
+      if (slack < 0) slack = 0;
+      fold_hold = hold_end - first_count - 6 - slack;
+      if (fold_hold > hold) hold = fold_hold;
+    end
+
+    // Reads of the new round's bank against the retired round's capture
+    if (capture_walk) begin
+      int ahead = 0;
+      for (int layer = 0; layer < walk_position.size(); layer++) begin
+        if (span_offset(phase, walk_position[layer] % SPAN) == 0) begin
+          if (CaptureHold - ahead > hold) hold = CaptureHold - ahead;
+          break;
+        end
+        ahead += $countones(walk_counted[layer]);
+      end
+    end
+    return hold;
   endfunction
 
   // Entry of a bank row as its valid bit, coupling and column block
@@ -567,7 +769,7 @@ class cq_ref_model;
   endfunction
 
   // Figure of one walk of one side in one phase, over every entry or the oldest processor's
-  function int walk_figure(bit bank, int side, cq_phase_e phase, bit oldest);
+  function int walk_figure(bit bank, int side, cq_phase_e phase, bit oldest, output int last_backlog);
     int positions = BLOCK_ROWS * SPAN;
     int row_of[$];
     int offset_of[$];
@@ -657,6 +859,7 @@ class cq_ref_model;
     if (oldest && phase == PHASE_A && row_of.size() > 0 && offset_of[row_of.size()-1] == SPAN - 1) begin
       figure += 3 + backlog;
     end
+    last_backlog = backlog;
     return figure;
   endfunction
 

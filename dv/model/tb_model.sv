@@ -1138,6 +1138,56 @@ module tb_model;
     expect_round("H3 soft: final round", 4, '0, '0, '0, '0);
   endtask
 
+  // Check the slot-time bound of a stored table and the check's outcome
+  function automatic void expect_bound(string case_dir, string name, int bound, bit exact = 1);
+    int figure;
+    model.reset();
+    if (!load_apb({case_dir, "/", name, ".apb"})) begin
+      return;
+    end
+    figure = model.slot_bound(!model.active_bank);
+    $display("tb_model: %s: slot-time bound %0d cycles, %s bank", name, figure,
+             model.has_memory3(!model.active_bank) ? "memory-3" : "memory-2");
+    if (exact) begin
+      expect_equal({name, ": slot-time bound"}, figure, bound);
+    end else begin
+      expect_equal({name, ": slot-time bound within the limit"}, figure <= bound, 1);
+    end
+    void'(request_swap(name, figure <= int'(SLOT_BUDGET)));
+  endfunction
+
+  // Slot-time bounds: memory-2 banks keep their figures, memory-3 banks add the barrier wait,
+  // the fold hold and the capture hold
+  task automatic run_bound_checks(string case_dir);
+    bit [31:0] no_words[$];
+
+    $display("tb_model: slot-time bound checks");
+    expect_bound(case_dir, "largest", 306);
+    expect_bound(case_dir, "slot_accepted", 320);
+    expect_bound(case_dir, "slot_refused", 321);
+    expect_bound(case_dir, "slot_worst", 336);
+    expect_bound(case_dir, "slot_m3_accepted", 320);
+    expect_bound(case_dir, "slot_m3_refused", 321);
+    expect_bound(case_dir, "largest_m3", SLOT_BUDGET, 0);
+
+    // One H3 entry on X row 0: a walk of 16 cycles each phase, and the new round's X bank
+    // held for 13 - 1 cycles after the one entry read before offset 0
+    model.reset();
+    load_row_code(32'h0001_0101, '{32'h8000_0300}, no_words);
+    expect_equal("X row 0 in H3: slot-time bound", model.slot_bound(!model.active_bank), 44);
+
+    // Z row 0 one H0 entry, Z row 4 one H3 entry: processor 3 walks 19 cycles in phase A,
+    // and its first layer of one entry waits 25 - 1 - 6 cycles for the fold, with no slack.
+    // The other walks take 28 cycles. With H2 in place of H3 both phases take 28.
+    model.reset();
+    model.apb_write(REG_CODE_DIM, 32'h1005_0A05);
+    model.apb_write(REG_CIRC_BASE + 16'h200, 32'h8000_0000);
+    model.apb_write(REG_CIRC_BASE + 16'h200 + 16'(4 * 4 * CIRC_WINDOW_ENTRIES), 32'h8000_03E0);
+    expect_equal("Z rows 0 and 4: slot-time bound", model.slot_bound(!model.active_bank), 65);
+    model.apb_write(REG_CIRC_BASE + 16'h200 + 16'(4 * 4 * CIRC_WINDOW_ENTRIES), 32'h8000_02E0);
+    expect_equal("Z rows 0 and 4 without H3: slot-time bound", model.slot_bound(!model.active_bank), 56);
+  endtask
+
   // Load a random memory-3 code of two to six entries a row, the first of each row in H3,
   // and swap it in
   function automatic bit start_random_memory3(int unsigned seed);
@@ -1295,6 +1345,7 @@ module tb_model;
     run_abort_checks(case_dir);
     run_soft_checks();
     run_memory3_checks();
+    run_bound_checks(case_dir);
     run_memory3_random(11, 300);
     run_memory3_random(12, 300);
     foreach (names[index]) begin
