@@ -1338,7 +1338,7 @@ module tb_model;
       end
     end else begin
       names = '{"small_b2b", "pheno_p", "largest_zero", "largest_p", "largest_soft", "largest_mixed",
-                 "meas_shift_soft"};
+                 "meas_shift_soft", "largest_m3_zero", "largest_m3_p", "largest_m3_soft"};
     end
 
     run_register_checks(case_dir);
