@@ -615,9 +615,9 @@ offset 0, the hold is ``13 - z`` (``7 - z`` in the reduced build). A walk withou
 layer has none.
 
 The hold ``H`` of a walk is the larger of the two, or 0. A phase A walk counts its figure
-plus ``X + H``, and a phase B walk its figure plus ``X``. The largest ``H`` of a phase B walk
-is a floor under the phase A part, so the bound is the larger of the largest phase A count
-and that floor, plus the largest phase B count. The check refuses a memory-3 bank whose
+plus the larger of ``X`` and ``H``, and a phase B walk its figure plus ``X``. The largest
+``H`` of a phase B walk is a floor under the phase A part, so the bound is the larger of the
+largest phase A count and that floor, plus the largest phase B count. The check refuses a memory-3 bank whose
 bound exceeds 320 cycles, as it does a memory-2 bank. It takes about 30 cycles longer for a
 memory-3 bank.
 

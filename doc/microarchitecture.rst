@@ -915,8 +915,10 @@ processor by at most its own length, as the stalls above do.
        or the accumulator of the held layer, and the earliest of these (the slack) is taken
        off the wait. The edge buffer depth is read from ``cq_proc_pkg`` (14 words).
 
-The phase B holds can matter only when phase A is shorter than they are, so they set a floor
-under phase A instead of adding to phase B.
+Each wait gives the latest time at which one read or finish of the walk may come, and
+issue is in order, so a walk is delayed by the largest of its waits rather than by their
+sum. The phase B holds can matter only when phase A is shorter than they are, so they set a
+floor under phase A instead of adding to phase B.
 
 The check records, at its second stage, the first two and the last two live layers of each
 walk and the reads before its first layer at offset 0, and at its last stage each walk's
@@ -945,10 +947,14 @@ takes about 30 cycles longer to check.
      - none yet, the check refuses it
      - refused
      - 321 cycles
+   * - random memory-3 codes ``random_m3_07``, ``_09``, ``_11``, ``_13``, ``_15``
+     - ``top_m3_random_07`` and the others of the same number
+     - 308 to 312 cycles
+     - 312 to 317 cycles
    * - random memory-3 codes ``random_m3_01`` to ``random_m3_20``
-     - not measured here
+     - not all measured here
      - 
-     - 308 to 319 cycles
+     - 308 to 318 cycles
 
 ``dv/scripts/cq_slot_tables.py --bound FILE`` prints the bound of a bank load, and
 ``--write`` writes the two memory-3 tables (``slot_m3_accepted.apb`` and

@@ -959,7 +959,9 @@ module cq_cfg_slot_check
 
   // Add the memory-3 waits to each walk. A hold that ends a fixed time after the shift delays
   // phase A by its excess over the phase's own progress. In phase B the same hold matters only
-  // when phase A is shorter than it, so there it sets a floor under phase A.
+  // when phase A is shorter than it, so there it sets a floor under phase A. The barrier wait
+  // and the hold each give the latest that one read may come, and issue is in order, so a walk
+  // is delayed by the larger of the two, not by their sum.
   always_comb begin
     for (int w = 0; w < WALKS; w++) begin
       logic phase_b;
@@ -1023,8 +1025,8 @@ module cq_cfg_slot_check
       total_done_q <= pair_done_q && !cfg_slot_start;
       if (pair_done_q) begin
         for (int w = 0; w < WALKS; w++) begin
-          walk_total_q[w] <= walk_figure_q[w] + SLOT_SUM_W'(barrier_wait_q[w]) +
-              ((w % 2 == 0) ? SLOT_SUM_W'(walk_hold[w]) : '0);
+          walk_total_q[w] <= walk_figure_q[w] + SLOT_SUM_W'(((w % 2 == 0) &&
+              (walk_hold[w] > barrier_wait_q[w])) ? walk_hold[w] : barrier_wait_q[w]);
           walk_floor_q[w] <= (w % 2 == 1) ? walk_hold[w] : '0;
         end
       end

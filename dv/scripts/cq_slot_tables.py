@@ -123,11 +123,10 @@ class Walk:
         position, row, offset, live = layer
         has_next = position + 1 < BLOCK_ROWS * SPAN
         marked = [False] * len(live)
-        reversed_order = False
+        next_offset = span_offset(self.phase_b, (position + 1) % SPAN)
+        reversed_order = next_offset > offset
         if has_next:
             next_row = (position + 1) // SPAN
-            next_offset = span_offset(self.phase_b, (position + 1) % SPAN)
-            reversed_order = next_offset > offset
             next_words = {(next_offset + c, b) for c, b in self.rows[next_row]}
             marked = [self.word(layer, e) in next_words for e in range(len(live))]
 
@@ -267,7 +266,7 @@ def slot_bound(rows_by_side, edge, drain):
             largest_b = max(largest_b, total)
             floor_b = max(floor_b, hold)
         else:
-            largest_a = max(largest_a, total + hold)
+            largest_a = max(largest_a, walk.figure + max(barrier, hold))
     return max(largest_a, floor_b) + largest_b, memory3
 
 
