@@ -197,11 +197,28 @@ class cq_mem3_tests extends cq_soft_tests;
       env.watchdog_on = 1;
       env.read(REG_STATUS, status);
       if (!status[0]) env.fail($sformatf("STATUS %h shows no pending swap while the old experiment flushes", status));
+      if (status[StatusActiveMemory3] !== tables[1-next].memory3() ||
+          status[StatusShadowMemory3] !== tables[next].memory3()) begin
+        env.fail($sformatf("STATUS %h with the swap pending does not give the flags of both banks", status));
+      end
       env.axis.wait_done();
       gen.asap = 0;
       env.enforce_acceptance = 1;
       env.wait_swap_applied();
       check_bank_flags(next == 1, next == 0, $sformatf("swap %0d", swap + 1));
+    end
+
+    // A shadow write and a refused check leave the shadow flag as it was
+    begin
+      bit active_flag = swaps % 2 == 1;
+      cq_code_table broken = tables[1].copy("memory-3 table with two H3 entries on one column block");
+      broken.circ_word[SIDE_Z][0][0][9:4] = {2'd3, 4'd1};
+      broken.circ_word[SIDE_Z][0][1][9:4] = {2'd3, 4'd1};
+      $display("[tb] %0d: refused memory-3 table over a memory-%0d shadow bank", env.cycle, active_flag ? 2 : 3);
+      env.load_table(broken);
+      env.request_swap(0, accepted);
+      env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+      check_bank_flags(active_flag, !active_flag, "a refused memory-3 table");
     end
     gen.experiment_rounds(6);
     stream_rounds();
