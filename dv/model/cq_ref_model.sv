@@ -476,13 +476,14 @@ class cq_ref_model;
 
   // Tables
 
-  // Validate the shadow bank, record whether it holds H3 and arm the swap
+  // Validate the shadow bank and arm the swap. Only a passing check records whether the bank
+  // holds H3.
   function void request_swap();
     if (swap_pending) begin
       return;
     end
-    bank_memory3[!active_bank] = has_memory3(!active_bank);
     if (shadow_valid()) begin
+      bank_memory3[!active_bank] = has_memory3(!active_bank);
       swap_pending = 1;
     end else begin
       errors_seen[ERR_TABLE_REFUSED] = 1;

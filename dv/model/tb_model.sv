@@ -1088,11 +1088,22 @@ module tb_model;
     expect_memory3("memory-2 bank pending", 1, 0);
     push_round(2, 1, 1, '0, '0);
     expect_memory3("memory-2 bank active", 0, 1);
-    model.apb_write(REG_CIRC_BASE, 32'h8000_03A0);
-    expect_memory3("old memory-3 bank rewritten", 0, 1);
-    void'(request_swap("H3 in a memory-2 bank", 1));
+    model.apb_write(REG_CIRC_BASE, 32'h8000_02A0);
+    model.apb_write(REG_CIRC_BASE + 16'h200, 32'h8000_00A3);
+    expect_memory3("old memory-3 bank rewritten without H3", 0, 1);
+    model.apb_write(REG_CIRC_BASE + 16'h4, 32'h8000_02A0);
+    void'(request_swap("repeated entry in the rewritten bank", 0));
+    expect_memory3("refused memory-2 bank", 0, 1);
+    model.apb_write(REG_CIRC_BASE + 16'h4, 32'h0);
+    void'(request_swap("rewritten bank without H3", 1));
+    expect_memory3("memory-2 bank checked into the shadow", 0, 0);
     model.reset();
     expect_memory3("reset", 0, 0);
+
+    // A refused memory-3 bank leaves the shadow flag clear
+    load_row_code(32'h0001_0101, '{32'h8000_03A0, 32'h8000_03A0}, no_words);
+    void'(request_swap("refused memory-3 bank", 0));
+    expect_memory3("refused memory-3 bank", 0, 0);
 
     // Refuse coupling 3 outside the column blocks or repeated, and accept it beside coupling 2
     model.reset();
