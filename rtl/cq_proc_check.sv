@@ -5,6 +5,7 @@ module cq_proc_check
   import cq_proc_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     input logic [NORM_W-1:0] cfg_check_norm,
 
@@ -20,11 +21,22 @@ module cq_proc_check
   cq_cmsg_word_t                          updated;
   cq_cmsg_word_t                          finished;
   logic          [  MAG_MAX:0][MAG_W-1:0] scaled_table;
+  logic          [  MAG_MAX:0][MAG_W-1:0] scaled_q;
 
-  // Scale every magnitude ahead, so that the late magnitude only selects its scaled value
+  // Scale every magnitude ahead, so that the late magnitude only selects its scaled value. The
+  // table is registered, because the factor changes only at a swap, when no layer is in flight,
+  // and the path from the factor through the table into an accumulator was too long.
   always_comb begin
     for (int m = 0; m <= MAG_MAX; m++) begin
       scaled_table[m] = normalize(MAG_W'(m), cfg_check_norm);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scaled_q <= '0;
+    end else begin
+      scaled_q <= scaled_table;
     end
   end
 
@@ -52,9 +64,9 @@ module cq_proc_check
       take_first = (magnitude < base.min1) ||
           ((magnitude == base.min1) && (read_check_update.entry < base.index));
       take_second = !take_first && (magnitude < base.min2);
-      magnitude_scaled = scaled_table[magnitude];
-      min1_scaled = normalize(base.min1, cfg_check_norm);
-      min2_scaled = normalize(base.min2, cfg_check_norm);
+      magnitude_scaled = scaled_q[magnitude];
+      min1_scaled = scaled_q[base.min1];
+      min2_scaled = scaled_q[base.min2];
 
       updated[k] = base;
       if (read_check_update.finish) begin
@@ -79,8 +91,8 @@ module cq_proc_check
       cq_cmsg_t base;
       base = acc_q[read_check_finish.acc][k];
       finished[k] = base;
-      finished[k].min1 = scaled_table[base.min1];
-      finished[k].min2 = scaled_table[base.min2];
+      finished[k].min1 = scaled_q[base.min1];
+      finished[k].min2 = scaled_q[base.min2];
       finished[k].parity = base.parity ^ read_check_finish.syndrome[k];
     end
   end

@@ -231,6 +231,7 @@ module cq_window_proc
   // Check node accumulators
   cq_proc_check u_check (
       .clk                      (clk),
+      .rst_n                    (rst_n),
       .cfg_check_norm           (cfg_proc_active.norm),
       .read_check_update        (read_check_update),
       .read_check_finish        (read_check_finish),
