@@ -476,9 +476,9 @@ Pipeline
      - I + 3
      - Registers the magnitude, sign and syndrome bits (``mag_r3_q``, ``sign_r3_q``,
        ``syndrome_r3_q``) and updates the layer's accumulator. With the last entry of a
-       finishing layer the parity is completed, the minima are scaled through a 16-entry
-       table built from the normalization factor, and write-back is told that the layer is
-       ready.
+       finishing layer the parity is completed, the minima are scaled through a registered
+       16-entry table built from the normalization factor (``scaled_q``), and write-back is
+       told that the layer is ready.
    * - finish
      - F to F + 2
      - The oldest layer of the finish queue leaves it in the first cycle F in which the
@@ -532,6 +532,10 @@ Storage
      - 2 x 16 x 23
      - 736
      - no
+   * - Scaled magnitudes of the normalization factor (``scaled_q``)
+     - 16 x 4
+     - 64
+     - yes
    * - R1 data (P, L, scaled prior)
      - 112 + 96 + 10
      - 218
@@ -587,8 +591,13 @@ A layer whose finish waits keeps its words in the buffer until its write-back. T
 layer therefore reads only as many circulants as slots are free (four behind a layer of
 ten), and the layer after that waits for the held layer's accumulator. The table check's
 slot bound takes the depth from ``EDGE_DEPTH`` in ``cq_proc_pkg``. The largest memory-3 code
-runs at 306 cycles a slot with 14 entries, so the buffer was not grown, and the storage
-count is unchanged.
+runs at 306 cycles a slot with 14 entries, so the buffer was not grown.
+
+The scaled magnitudes are registered because the path from the normalization factor through
+the table into an accumulator missed the clock once the finish update was added. The factor
+changes only at a swap, when no layer is in flight. The registers are derived from the
+normalization table and hold 256 bits in the four processors, which the storage table of
+:doc:`decoder` counts with the tables.
 
 Hazards
 ~~~~~~~
