@@ -597,7 +597,7 @@ The scaled magnitudes are registered because the path from the normalization fac
 the table into an accumulator missed the clock once the finish update was added. The factor
 changes only at a swap, when no layer is in flight. The registers are derived from the
 normalization table and hold 256 bits in the four processors, which the storage table of
-:doc:`decoder` counts with the tables.
+:doc:`decoder` has to count with the tables.
 
 Hazards
 ~~~~~~~
