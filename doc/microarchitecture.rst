@@ -965,6 +965,14 @@ takes about 30 cycles longer to check.
      - 
      - 308 to 318 cycles
 
+Twelve more memory-3 tables from a fixed-seed random draw, full and sparse, were run once
+through the test of ``top_slot_accepted`` with the table as its code. They measured 190 to
+309 cycles against bounds of 224 to 311 cycles, and three of them measured above the figure
+that the memory-2 rules alone give. These tables are not in the test list. The script below
+and the check gave the same bound for every reference, slot and random table of
+``dv/tests/cases`` and for 40 more random tables, in a simulation of ``cq_cfg_slot_check``
+alone.
+
 ``dv/scripts/cq_slot_tables.py --bound FILE`` prints the bound of a bank load, and
 ``--write`` writes the two memory-3 tables (``slot_m3_accepted.apb`` and
 ``slot_m3_refused.apb``). They are found by a fixed-seed search from the rows of
