@@ -534,3 +534,207 @@ Syndrome bits (24 x 80, 1,920 bits) are listed separately and do not count. The
 reliability bins are input data like the syndrome bits, wherever they are held, and do
 not count either: the ingest's assembly register (480 bits), the bin queue beside the
 round queue (16 x 480 = 7,680 bits) and the bin buffer (3 x 480 = 1,440 bits).
+
+Memory-3 reference codes
+------------------------
+
+You write the memory-3 reference codes with ``python3 dv/scripts/cq_codes.py --memory3``
+and the random ones with ``--random-memory3``. They are two-block codes like the other
+reference codes, with ``H_X = [A | B]`` and ``H_Z = [B^T | A^T]``, and the generator stops
+unless galois finds ``H_X H_Z^T = 0`` over GF(2) for the static code, which is the sum of
+the data parts of H0 to H3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Files
+     - Content
+   * - ``largest_m3``
+     - ``.json``, ``.apb``
+     - the largest limits (48 circulants a side, rows of 8 data and 2 measurement
+       entries) with H2 and H3 on both sides, built from the circuit-level fault model
+       below, 2 logical qubits
+   * - ``row_h3``
+     - ``.json``, ``.apb``
+     - every data row holds one H0 entry and seven H3 entries (group algebra of
+       Z5 x Z16 with A = y^a0 in H0 and y^a1, x y^a2, x^2 y^a3 in H3, and B of four
+       monomials in H3), measurement entries in rows 0 to 3 only, 4 logical qubits
+   * - ``h3_meas``
+     - ``.json``, ``.apb``
+     - the data entries of ``largest_m3``, and in row ``b`` the measurement entries
+       ``(3, 10 + b)`` unshifted and ``(3, 10 + (b + 1) mod 5)`` shifted, so that every
+       measurement block is first read at position 3
+   * - ``reduced_m3``
+     - ``.json``, ``.apb``
+     - the reduced build's code with the entry (2, 1, 2) of X row 1 and the entry
+       (2, 1, 3) of Z row 0 moved to H3
+   * - ``random_m3_01`` to ``random_m3_20``
+     - ``.apb``
+     - random codes at the largest limits from seeds 301 to 320, with couplings 0 to 3 for
+       A and B, two couplings of each row's own for its measurement entries, and H2 and
+       H3 on both sides
+
+The rows are in ascending ``(k, c)`` order, as in the other reference codes, except at the
+phase barriers. The first layer of a phase, in row 0 at check position ``q``, meets the last
+layers of the neighbours, in row 4 at positions ``q - 3`` and ``q + 3``. An entry ``(k, c)``
+of row 0 therefore reads the same word as an entry ``(k + 3, c)`` or ``(k - 3, c)`` of row
+4, and such entries are moved to the end of row 0 so that they are read last. In
+``largest_m3`` these are the X entries (0, 5) and (0, 7). The processors choose the
+write-back order themselves. Random codes with an odd number shuffle the issue order of
+every row.
+
+Circuit-level fault model
+-------------------------
+
+``largest_m3`` has the static code of ``largest`` (A = (1 + y^15) I, and B of five
+group-algebra monomials over Z5 x Z16 plus three single blocks). Its couplings come from a
+model of the syndrome extraction circuit. Each monomial has a gate layer of its own in the
+circuit of a side, and a data fault strikes between layers 3 and 4, so a check that meets
+the qubit in layers 0 to 3 sees the fault one round late. The ancillas of each block row
+are read out some rounds after their round, and this readout latency delays every detector
+of the row. The coupling of an entry is the latency of its row, plus one when its gate
+layer comes before the fault. A data fault can therefore flip detectors of its own round
+and of the round three later (X column blocks 5, 7 and 9, Z column blocks 0, 1, 2 and 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Monomial
+     - Blocks
+     - Gate layer
+     - Extra delay
+   * - A: 1
+     - diagonal
+     - 4
+     - 0
+   * - A: y^15
+     - diagonal
+     - 0
+     - 1
+   * - B: y^3
+     - offset 0
+     - 5
+     - 0
+   * - B: x y^13
+     - offset 1
+     - 1
+     - 1
+   * - B: x^2 y^12
+     - offset 2
+     - 6
+     - 0
+   * - B: x^3 y^14
+     - offset 3
+     - 2
+     - 1
+   * - B: x^4 y^11
+     - offset 4
+     - 7
+     - 0
+   * - B: y^2
+     - row 4, column 2
+     - 8
+     - 0
+   * - B: y^12
+     - row 2, column 0
+     - 9
+     - 0
+   * - B: y^11
+     - row 3, column 3
+     - 3
+     - 1
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - Readout latency of block rows 0 to 4, in rounds
+   * - X
+     - 0, 2, 1, 0, 2
+   * - Z
+     - 1, 0, 2, 2, 0
+
+The fault classes are the columns of the code, so the sampler (``sample_circuit`` in
+``dv/scripts/cq_errors.py``) takes any code, ``h3_meas`` and the random codes included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Probability
+     - Detectors flipped
+   * - data fault, each data qubit and round
+     - p
+     - every check of the qubit, after the latency of its row and one round more when
+       its gate comes before the fault (the entries of H0 to H3)
+   * - measurement fault, each check and hard round
+     - p
+     - the entries of its measurement variable, in ``largest_m3`` its own check in its
+       round and the next (H0 and H1)
+   * - measurement fault, each check and soft round
+     - the sign error of the soft readout model at p
+     - as for a hard round, with the bin taken from the reading
+
+A fault is drawn only when every detector that it flips lies inside the experiment, so a
+variable whose entries reach ``k`` rounds ahead takes no fault in the last ``k`` rounds of
+an experiment. For a measurement fault in H0 and H1 this is the rule that the final round
+has none. Without it a data fault in the last rounds could flip an observable while
+flipping few or no detectors, and the failure rate would measure the end of the stream
+rather than the decoder.
+
+``python3 dv/scripts/cq_errors.py --memory3`` writes the memory-3 stimulus files at
+p = 0.01, and each has its fixed-point expected file ``<name>_fixed.exp`` in
+``dv/tests/cases``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Code
+     - Experiments
+   * - ``largest_m3_p.stim``
+     - ``largest_m3``
+     - three of 16 hard rounds, 44 of the 48 committed rounds with faults
+   * - ``largest_m3_zero.stim``
+     - ``largest_m3``
+     - two of 16 rounds at p = 0
+   * - ``largest_m3_soft.stim``
+     - ``largest_m3``
+     - six of 16, 16, 12, 4, 1 and 16 rounds from sequence number 0xFFF4, each round soft
+       with probability 0.25 (13 of 65)
+   * - ``h3_meas_soft.stim``
+     - ``h3_meas``
+     - three of 16 rounds, the first two all soft and the third soft with probability 0.5
+
+Memory-3 accuracy
+-----------------
+
+``make accuracy`` ends with the memory-3 comparison. It decodes ``largest_m3`` on 2,000
+experiments of 16 rounds drawn under the circuit-level fault model with seed 2024, once
+with the floating-point model and once with the fixed-point model, which loads the class
+priors of the sample's rate (8 at p = 0.005). The target is a fixed-point failure rate at
+most 1.25 times the floating-point rate, at a rate where the floating-point model fails
+1 % to 10 % of the experiments. You can run it alone with ``cq_accuracy.py
+--memory3-only``.
+
+The rate was chosen from the floating-point model alone, before the fixed-point model was
+run at it. A scan of 400 experiments (``cq_accuracy.py --scan-memory3``) gave failure rates
+of 1.25 % at 0.002 and 0.003, 2.0 % at 0.004, 4.0 % at 0.005, 5.0 % at 0.006 and 5.5 % at
+0.008, and 0.005 was taken as the rate nearest the middle of the range on a log scale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Comparison
+     - Failed experiments of 2,000
+     - Result
+   * - fixed-point against floating-point, memory 3, p = 0.005
+     - 64 against 55 (3.20 % against 2.75 %)
+     - ratio 1.164, met
+
+Every experiment that the floating-point model fails, the fixed-point model fails too. The
+two 95 % intervals (2.47 % to 4.07 % and 2.08 % to 3.56 %) overlap widely, so the margin
+to the target is within sampling noise. On a shared machine the whole ``make accuracy``
+run took 974 s, 228 s of it for the memory-3 comparison, and the three earlier figures
+came out exactly as before.
