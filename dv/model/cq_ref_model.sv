@@ -565,18 +565,21 @@ class cq_ref_model;
       end
     end
 
-    // Add the barrier wait and the holds of a memory-3 bank. A phase B hold is a floor under
-    // phase A rather than a part of phase B.
+    // Add the barrier wait or the hold of a memory-3 bank, whichever is larger, because issue
+    // is in order. A phase B hold is a floor under phase A rather than a part of phase B.
     for (int phase = 0; phase < 2; phase++) begin
       for (int side = 0; side < NUM_SIDES; side++) begin
         for (int oldest = 0; oldest < 2; oldest++) begin
           int count = figure[phase][side][oldest];
           if (memory3) begin
             int hold = walk_hold(bank, side, cq_phase_e'(phase), 1'(oldest));
-            count += barrier_wait(bank, side, cq_phase_e'(phase), 1'(oldest), backlog);
+            int barrier = barrier_wait(bank, side, cq_phase_e'(phase), 1'(oldest), backlog);
             if (cq_phase_e'(phase) == PHASE_A) begin
-              count += hold;
-            end else if (hold > phase_b_hold) begin
+              count += (hold > barrier) ? hold : barrier;
+            end else begin
+              count += barrier;
+            end
+            if (cq_phase_e'(phase) == PHASE_B && hold > phase_b_hold) begin
               phase_b_hold = hold;
             end
           end
