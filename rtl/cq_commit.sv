@@ -16,15 +16,15 @@ module cq_commit
     output logic       commit_seq_shift_ready,
     output logic       commit_seq_idle,
 
-    output logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_busy,
+    output logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
 
-    output cq_bank_t                                 commit_store_capture_bank,
-    input  logic         [     VARS-1:0]             store_commit_capture_faults,
-    output logic         [   SLOT_W-1:0]             commit_store_syn_slot,
-    input  logic         [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
-    output cq_syn_fold_t                             commit_store_fold,
-    output logic         [NUM_SIDES-1:0]             commit_store_block_valid,
-    output logic         [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot,
+    output cq_bank_t                                  commit_store_capture_bank,
+    input  logic          [     VARS-1:0]             store_commit_capture_faults,
+    output logic          [   SLOT_W-1:0]             commit_store_syn_slot,
+    input  logic          [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
+    output cq_syn_folds_t                             commit_store_fold,
+    output logic          [NUM_SIDES-1:0]             commit_store_block_valid,
+    output logic          [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot,
 
     output logic       commit_obs_valid,
     input  logic       obs_commit_ready,
@@ -34,68 +34,92 @@ module cq_commit
   localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned DESC_W = $clog2(DESC_DEPTH);
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
-  localparam int unsigned BUSY_W = 2;
 
   typedef enum logic [2:0] {
     ENG_IDLE = 3'd0,
     ENG_SYN = 3'd1,
-    ENG_WAIT_Z = 3'd2,
-    ENG_WALK_Z = 3'd3,
-    ENG_WAIT_X = 3'd4,
-    ENG_WALK_X = 3'd5,
-    ENG_EMIT = 3'd6,
-    ENG_RELEASE = 3'd7
+    ENG_WALK = 3'd2,
+    ENG_EMIT = 3'd3,
+    ENG_RELEASE = 3'd4
   } cq_engine_e;
 
   // Retire descriptor queue
   cq_retire_t [DESC_DEPTH-1:0] desc_q;
   logic [DESC_DEPTH-1:0] desc_z_drained_q;
   logic [DESC_DEPTH-1:0] desc_x_drained_q;
+  logic [DESC_DEPTH-1:0] desc_copied_q;
+  logic [NUM_SIDES-1:0][DESC_DEPTH-1:0] desc_captured_q;
+  logic [NUM_SIDES-1:0][DESC_DEPTH-1:0] desc_walked_q;
   logic [DESC_W-1:0] head_q;
   logic [DESC_W-1:0] tail_q;
+  logic [DESC_W-1:0] newest;
   logic [DESC_W-1:0] z_ptr_q;
   logic [DESC_W-1:0] x_ptr_q;
   logic [DESC_COUNT_W-1:0] count_q;
   logic [DESC_COUNT_W-1:0] job_count_q;
-  logic tail_z_owed_q;
-  logic [SLOT_W-1:0] tail_slot;
-  logic tail_fold_pending;
   cq_retire_t head_desc;
+  logic newest_valid;
+  logic [SLOT_W-1:0] newest_slot;
+  logic queue_empty;
+  logic head_job;
+  logic push_job;
   logic desc_pop;
   logic clear_flush;
   logic unused_clear;
 
   // Engine
   cq_engine_e state_q;
-  logic head_x_done_q;
   logic [SLOT_W-1:0] syn_slot_q;
   cq_bank_t capture_bank_q;
   logic [NUM_SIDES-1:0][VARS-1:0] faults_q;
   logic [NUM_SIDES-1:0][CHECKS-1:0] residual_q;
   logic commit_obs_valid_q;
+  logic syn_copy;
   logic capture_z;
   logic capture_x;
-  logic walk_start;
-  logic walk_side_q;
-  logic walk_done;
+  logic [NUM_SIDES-1:0] head_captured;
+  logic [NUM_SIDES-1:0] head_walked;
+  logic [NUM_SIDES-1:0] walk_start;
+  logic [NUM_SIDES-1:0] walk_done;
   logic walk_residual_valid;
+  logic walk_residual_side;
   logic [ROW_W-1:0] walk_residual_row;
   logic [CIRC-1:0] walk_residual_mask;
+  logic [COUPLING-1:0] head_live;
 
-  // Fold-busy counters
-  logic [NUM_SIDES-1:0][WINDOW-1:0][BUSY_W-1:0] busy_count_q;
-  logic [NUM_SIDES-1:0][WINDOW-1:0] busy_inc;
-  logic [NUM_SIDES-1:0][WINDOW-1:0] busy_dec;
+  // Fold-owed bits
+  logic [NUM_SIDES-1:0] owed_q;
+  logic [NUM_SIDES-1:0][DESC_W-1:0] owed_desc_q;
+  logic [NUM_SIDES-1:0][WINDOW-1:0] owed_slots_q;
+  logic [NUM_SIDES-1:0] owed_set;
+  logic [NUM_SIDES-1:0] owed_clear;
+  logic [COUPLING-1:0] newest_live;
+  logic [WINDOW-1:0] newest_targets;
+
+  // Shift decision
+  logic memory3;
+  logic newest_owes_copy;
+  logic newest_owes_z;
+  logic newest_slot_held;
+  logic shift_ready_memory2;
+  logic shift_ready_memory3;
 
   assign head_desc = desc_q[head_q];
+  assign newest = tail_q - 1'b1;
+  assign newest_valid = desc_q[newest].valid;
+  assign newest_slot = desc_q[newest].slot;
+  assign queue_empty = (count_q == '0);
+  assign memory3 = cfg_commit_active.memory3;
 
-  // A soft clear empties the queue, the engine and the busy counters in its flush cycle
+  // A soft clear empties the queue, the engine, the walk and the owed bits in its flush cycle
   assign clear_flush = seq_commit_clear.flush;
   assign unused_clear = seq_commit_clear.active;
 
-  // Window slot arithmetic
-  function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] slot);
-    return (slot == SLOT_W'(WINDOW - 1)) ? '0 : slot + 1'b1;
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input int unsigned steps);
+    int unsigned sum;
+    sum = int'(slot) + steps;
+    return SLOT_W'((sum >= WINDOW) ? sum - WINDOW : sum);
   endfunction
 
   // Queue descriptors at every shift
@@ -105,33 +129,47 @@ module cq_commit
     end
   end
 
+  assign head_job = head_desc.valid || head_desc.abort_marker;
+  assign push_job = seq_commit_retire_push &&
+      (seq_commit_retire.valid || seq_commit_retire.abort_marker);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_z_drained_q <= '0;
       desc_x_drained_q <= '0;
+      desc_copied_q <= '0;
+      desc_captured_q <= '0;
+      desc_walked_q <= '0;
       head_q <= '0;
       tail_q <= '0;
       z_ptr_q <= '0;
       x_ptr_q <= '0;
       count_q <= '0;
       job_count_q <= '0;
-      tail_z_owed_q <= 1'b0;
     end else if (clear_flush) begin
       desc_z_drained_q <= '0;
       desc_x_drained_q <= '0;
+      desc_copied_q <= '0;
+      desc_captured_q <= '0;
+      desc_walked_q <= '0;
       head_q <= '0;
       tail_q <= '0;
       z_ptr_q <= '0;
       x_ptr_q <= '0;
       count_q <= '0;
       job_count_q <= '0;
-      tail_z_owed_q <= 1'b0;
     end else begin
       if (seq_commit_retire_push) begin
         desc_z_drained_q[tail_q] <= 1'b0;
         desc_x_drained_q[tail_q] <= 1'b0;
+        desc_copied_q[tail_q] <= 1'b0;
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          desc_captured_q[side][tail_q] <= 1'b0;
+          desc_walked_q[side][tail_q]   <= 1'b0;
+        end
         tail_q <= tail_q + 1'b1;
       end
+
       if (seq_commit_drain_z) begin
         desc_z_drained_q[z_ptr_q] <= 1'b1;
         z_ptr_q <= z_ptr_q + 1'b1;
@@ -140,63 +178,61 @@ module cq_commit
         desc_x_drained_q[x_ptr_q] <= 1'b1;
         x_ptr_q <= x_ptr_q + 1'b1;
       end
+
+      if (syn_copy) begin
+        desc_copied_q[head_q] <= 1'b1;
+      end
+      if (capture_z) begin
+        desc_captured_q[SIDE_Z][head_q] <= 1'b1;
+      end
+      if (capture_x) begin
+        desc_captured_q[SIDE_X][head_q] <= 1'b1;
+      end
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (walk_done[side]) begin
+          desc_walked_q[side][head_q] <= 1'b1;
+        end
+      end
+
       if (desc_pop) begin
         head_q <= head_q + 1'b1;
       end
       if (seq_commit_retire_push != desc_pop) begin
         count_q <= seq_commit_retire_push ? count_q + 1'b1 : count_q - 1'b1;
       end
-      if ((seq_commit_retire_push && (seq_commit_retire.valid ||
-                                      seq_commit_retire.abort_marker)) !=
-          (desc_pop && (head_desc.valid || head_desc.abort_marker))) begin
-        job_count_q <= (desc_pop && (head_desc.valid || head_desc.abort_marker)) ?
-            job_count_q - 1'b1 : job_count_q + 1'b1;
-      end
-      if (seq_commit_retire_push) begin
-        tail_z_owed_q <= seq_commit_retire.valid;
-      end else if (capture_z) begin
-        tail_z_owed_q <= 1'b0;
+      if (push_job != (desc_pop && head_job)) begin
+        job_count_q <= push_job ? job_count_q + 1'b1 : job_count_q - 1'b1;
       end
     end
   end
-
-  // An aborted round retires without a commit, but a fold of an older round may still be on
-  // its way into that slot. Hold the shift until it lands, or it would hit the new round.
-  assign tail_slot = desc_q[tail_q-1'b1].slot;
-  always_comb begin
-    tail_fold_pending = 1'b0;
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      if ((count_q != '0) && (tail_slot == SLOT_W'(slot))) begin
-        tail_fold_pending = (busy_count_q[SIDE_X][slot] != '0) ||
-            (busy_count_q[SIDE_Z][slot] != '0);
-      end
-    end
-  end
-
-  assign commit_seq_shift_ready = (count_q < DESC_COUNT_W'(DESC_DEPTH)) && !tail_z_owed_q &&
-      !tail_fold_pending;
-  assign commit_seq_idle = (job_count_q == '0) && !commit_obs_valid_q;
 
   // Engine steps
-  assign capture_z = (state_q == ENG_WAIT_Z) && desc_z_drained_q[head_q];
-  assign capture_x = (state_q == ENG_WAIT_X) && desc_x_drained_q[head_q];
-  assign walk_start = capture_z || capture_x;
+  assign head_captured[SIDE_Z] = desc_captured_q[SIDE_Z][head_q];
+  assign head_captured[SIDE_X] = desc_captured_q[SIDE_X][head_q];
+  assign head_walked[SIDE_Z] = desc_walked_q[SIDE_Z][head_q] || walk_done[SIDE_Z];
+  assign head_walked[SIDE_X] = desc_walked_q[SIDE_X][head_q] || walk_done[SIDE_X];
+
+  // X waits for the cycle after the Z capture, because the capture port reads one bank a cycle
+  assign syn_copy = (state_q == ENG_SYN);
+  assign capture_z = (state_q == ENG_WALK) && !head_captured[SIDE_Z] && desc_z_drained_q[head_q];
+  assign capture_x = (state_q == ENG_WALK) && head_captured[SIDE_Z] &&
+      !head_captured[SIDE_X] && desc_x_drained_q[head_q];
+  assign walk_start[SIDE_Z] = capture_z;
+  assign walk_start[SIDE_X] = capture_x;
   assign desc_pop = (state_q == ENG_RELEASE) && desc_z_drained_q[head_q] &&
       desc_x_drained_q[head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ENG_IDLE;
-      head_x_done_q <= 1'b0;
       commit_obs_valid_q <= 1'b0;
     end else if (clear_flush) begin
       state_q <= ENG_IDLE;
-      head_x_done_q <= 1'b0;
       commit_obs_valid_q <= 1'b0;
     end else begin
       case (state_q)
         ENG_IDLE: begin
-          if (count_q != '0) begin
+          if (!queue_empty) begin
             if (head_desc.valid) begin
               state_q <= ENG_SYN;
             end else if (head_desc.abort_marker) begin
@@ -207,25 +243,9 @@ module cq_commit
             end
           end
         end
-        ENG_SYN: state_q <= ENG_WAIT_Z;
-        ENG_WAIT_Z: begin
-          if (capture_z) begin
-            state_q <= ENG_WALK_Z;
-          end
-        end
-        ENG_WALK_Z: begin
-          if (walk_done) begin
-            state_q <= ENG_WAIT_X;
-          end
-        end
-        ENG_WAIT_X: begin
-          if (capture_x) begin
-            state_q <= ENG_WALK_X;
-            head_x_done_q <= 1'b1;
-          end
-        end
-        ENG_WALK_X: begin
-          if (walk_done) begin
+        ENG_SYN: state_q <= ENG_WALK;
+        ENG_WALK: begin
+          if (head_walked == '1) begin
             state_q <= ENG_EMIT;
             commit_obs_valid_q <= 1'b1;
           end
@@ -239,7 +259,6 @@ module cq_commit
         default: begin
           if (desc_pop) begin
             state_q <= ENG_IDLE;
-            head_x_done_q <= 1'b0;
           end
         end
       endcase
@@ -251,17 +270,13 @@ module cq_commit
     if (!rst_n) begin
       syn_slot_q <= '0;
       capture_bank_q <= '0;
-      walk_side_q <= 1'b0;
     end else begin
-      if ((state_q == ENG_IDLE) && (count_q != '0)) begin
+      if ((state_q == ENG_IDLE) && !queue_empty) begin
         syn_slot_q <= head_desc.slot;
         capture_bank_q.side <= 1'(SIDE_Z);
         capture_bank_q.slot <= head_desc.slot;
       end else if (capture_z) begin
         capture_bank_q.side <= 1'(SIDE_X);
-      end
-      if (walk_start) begin
-        walk_side_q <= capture_z;
       end
     end
   end
@@ -277,68 +292,52 @@ module cq_commit
     if (capture_x) begin
       faults_q[SIDE_X] <= store_commit_capture_faults;
     end
-    if (state_q == ENG_SYN) begin
+    if (syn_copy) begin
       residual_q <= store_commit_syn;
     end else if (walk_residual_valid) begin
       for (int row = 0; row < BLOCK_ROWS; row++) begin
         if (walk_residual_row == ROW_W'(row)) begin
-          residual_q[walk_side_q][row*CIRC+:CIRC] <=
-              residual_q[walk_side_q][row*CIRC+:CIRC] ^ walk_residual_mask;
+          residual_q[walk_residual_side][row*CIRC+:CIRC] <=
+              residual_q[walk_residual_side][row*CIRC+:CIRC] ^ walk_residual_mask;
         end
       end
     end
   end
 
-  // Circulant walk for the residual and the folds
+  // Row walk for the residual and the folds, with H3 folds only from a memory-3 bank
+  assign head_live = {
+    head_desc.fold_live_3 && memory3, head_desc.fold_live_2, head_desc.fold_live_1
+  };
+
   cq_commit_walk u_commit_walk (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .cfg_commit_active         (cfg_commit_active),
       .engine_walk_clear         (clear_flush),
       .engine_walk_start         (walk_start),
-      .engine_walk_side          (capture_z),
       .engine_walk_slot          (head_desc.slot),
-      .engine_walk_live_1        (head_desc.fold_live_1),
-      .engine_walk_live_2        (head_desc.fold_live_2),
-      .engine_walk_faults        (faults_q[walk_side_q]),
+      .engine_walk_live          (head_live),
+      .engine_walk_faults        (faults_q),
       .walk_engine_done          (walk_done),
       .walk_engine_residual_valid(walk_residual_valid),
+      .walk_engine_residual_side (walk_residual_side),
       .walk_engine_residual_row  (walk_residual_row),
       .walk_engine_residual_mask (walk_residual_mask),
       .commit_store_fold         (commit_store_fold)
   );
 
-  // Mark fold targets busy from the drain pulse until the walk ends
-  always_comb begin
-    busy_inc = '0;
-    busy_dec = '0;
-    if (seq_commit_drain_z && desc_q[z_ptr_q].valid) begin
-      busy_inc[SIDE_Z][slot_next(desc_q[z_ptr_q].slot)] = desc_q[z_ptr_q].fold_live_1;
-      busy_inc[SIDE_Z][slot_next(slot_next(desc_q[z_ptr_q].slot))] = desc_q[z_ptr_q].fold_live_2;
-    end
-    if (seq_commit_drain_x && desc_q[x_ptr_q].valid) begin
-      busy_inc[SIDE_X][slot_next(desc_q[x_ptr_q].slot)] = desc_q[x_ptr_q].fold_live_1;
-      busy_inc[SIDE_X][slot_next(slot_next(desc_q[x_ptr_q].slot))] = desc_q[x_ptr_q].fold_live_2;
-    end
-    if (walk_done) begin
-      busy_dec[walk_side_q][slot_next(head_desc.slot)] = head_desc.fold_live_1;
-      busy_dec[walk_side_q][slot_next(slot_next(head_desc.slot))] = head_desc.fold_live_2;
-    end
-  end
+  // Owe a fold at the shift that retires a round whose walk of that side is still to finish.
+  // The walk's own end in the push cycle wins over the set.
+  assign newest_live = {
+    desc_q[newest].fold_live_3 && memory3, desc_q[newest].fold_live_2, desc_q[newest].fold_live_1
+  };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_count_q <= '0;
-    end else if (clear_flush) begin
-      busy_count_q <= '0;
-    end else begin
-      for (int side = 0; side < NUM_SIDES; side++) begin
-        for (int slot = 0; slot < WINDOW; slot++) begin
-          if (busy_inc[side][slot] && !busy_dec[side][slot]) begin
-            busy_count_q[side][slot] <= busy_count_q[side][slot] + 1'b1;
-          end else if (!busy_inc[side][slot] && busy_dec[side][slot]) begin
-            busy_count_q[side][slot] <= busy_count_q[side][slot] - 1'b1;
-          end
+  always_comb begin
+    newest_targets = '0;
+    for (int k = 1; k <= COUPLING; k++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        if (newest_live[k-1] && (slot_add(newest_slot, k) == SLOT_W'(slot))) begin
+          newest_targets[slot] = 1'b1;
         end
       end
     end
@@ -346,19 +345,70 @@ module cq_commit
 
   always_comb begin
     for (int side = 0; side < NUM_SIDES; side++) begin
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        commit_proc_fold_busy[side][slot] = (busy_count_q[side][slot] != '0);
+      owed_set[side] = seq_commit_retire_push && !queue_empty && newest_valid &&
+          (newest_live != '0) && !desc_walked_q[side][newest];
+      owed_clear[side] = walk_done[side] &&
+          (head_q == (owed_set[side] ? newest : owed_desc_q[side]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      owed_desc_q <= '0;
+      owed_slots_q <= '0;
+    end else if (clear_flush) begin
+      owed_q <= '0;
+      owed_desc_q <= '0;
+      owed_slots_q <= '0;
+    end else begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (owed_clear[side]) begin
+          owed_q[side] <= 1'b0;
+        end else if (owed_set[side]) begin
+          owed_q[side] <= 1'b1;
+          owed_desc_q[side] <= newest;
+          owed_slots_q[side] <= newest_targets;
+        end
       end
     end
   end
 
-  // Hold the retired X bank until its capture
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      commit_proc_fold_hold[side] = owed_q[side] ? owed_slots_q[side] : '0;
+    end
+  end
+
+  // Decide whether the next shift may reuse the newest descriptor's slot
+  assign newest_owes_copy = !queue_empty && newest_valid && !desc_copied_q[newest];
+  assign newest_owes_z = !queue_empty && newest_valid && !desc_captured_q[SIDE_Z][newest];
+
+  always_comb begin
+    newest_slot_held = 1'b0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      if (!queue_empty && (newest_slot == SLOT_W'(slot))) begin
+        newest_slot_held = commit_proc_fold_hold[SIDE_X][slot] ||
+            commit_proc_fold_hold[SIDE_Z][slot];
+      end
+    end
+  end
+
+  assign shift_ready_memory2 = !newest_owes_z && !newest_slot_held;
+  assign shift_ready_memory3 = !newest_owes_copy && (owed_q == '0);
+  assign commit_seq_shift_ready = (count_q < DESC_COUNT_W'(DESC_DEPTH)) &&
+      !seq_commit_retire_push && (memory3 ? shift_ready_memory3 : shift_ready_memory2);
+  assign commit_seq_idle = (job_count_q == '0) && !commit_obs_valid_q;
+
+  // Hold the retired round's banks until their captures
   always_comb begin
     commit_store_block_valid = '0;
-    commit_store_block_slot = '0;
-    commit_store_block_valid[SIDE_X] = head_desc.valid && !head_x_done_q &&
+    commit_store_block_valid[SIDE_X] = head_desc.valid && !head_captured[SIDE_X] &&
+        (count_q > DESC_COUNT_W'(1));
+    commit_store_block_valid[SIDE_Z] = memory3 && head_desc.valid && !head_captured[SIDE_Z] &&
         (count_q > DESC_COUNT_W'(1));
     commit_store_block_slot[SIDE_X] = head_desc.slot;
+    commit_store_block_slot[SIDE_Z] = head_desc.slot;
   end
 
   // Result to the frame unit

@@ -1,4 +1,4 @@
-// Commit circulant walk
+// Commit row walk
 
 module cq_commit_walk
   import cq_pkg::*;
@@ -8,62 +8,70 @@ module cq_commit_walk
 
     input cq_cfg_active_t cfg_commit_active,
 
-    input logic              engine_walk_clear,
-    input logic              engine_walk_start,
-    input logic              engine_walk_side,
-    input logic [SLOT_W-1:0] engine_walk_slot,
-    input logic              engine_walk_live_1,
-    input logic              engine_walk_live_2,
-    input logic [  VARS-1:0] engine_walk_faults,
+    input logic                           engine_walk_clear,
+    input logic [NUM_SIDES-1:0]           engine_walk_start,
+    input logic [   SLOT_W-1:0]           engine_walk_slot,
+    input logic [ COUPLING-1:0]           engine_walk_live,
+    input logic [NUM_SIDES-1:0][VARS-1:0] engine_walk_faults,
 
-    output logic walk_engine_done,
+    output logic [NUM_SIDES-1:0] walk_engine_done,
 
     output logic             walk_engine_residual_valid,
+    output logic             walk_engine_residual_side,
     output logic [ROW_W-1:0] walk_engine_residual_row,
     output logic [ CIRC-1:0] walk_engine_residual_mask,
 
-    output cq_syn_fold_t commit_store_fold
+    output cq_syn_folds_t commit_store_fold
 );
 
-  // Index stage
-  logic                            running_q;
-  logic                            index_active_q;
-  logic                            side_q;
-  logic           [    SLOT_W-1:0] slot_q;
-  logic                            live_1_q;
-  logic                            live_2_q;
-  logic           [     ROW_W-1:0] row_q;
-  logic           [   COUNT_W-1:0] entry_q;
-  logic           [   COUNT_W-1:0] row_count;
-  cq_circ_entry_t                  row_entry;
-  logic           [   ENTRY_W-1:0] entry_index;
-  logic                            index_issue;
-  logic                            index_row_last;
-  logic           [    SLOT_W-1:0] slot_plus_1;
-  logic           [    SLOT_W-1:0] slot_plus_2;
+  localparam logic [ROW_W-1:0] ROW_LAST = ROW_W'(BLOCK_ROWS - 1);
 
-  // Entry stage
-  logic                            entry_valid_q;
-  logic           [     ROW_W-1:0] entry_row_q;
-  logic           [COUPLING_W-1:0] entry_coupling_q;
-  logic           [      CB_W-1:0] entry_col_block_q;
-  logic           [   SHIFT_W-1:0] entry_shift_q;
-  logic           [      CIRC-1:0] entry_block;
-  logic           [      CIRC-1:0] entry_rotated;
+  // Row counter
+  logic           [   NUM_SIDES-1:0]                 request_q;
+  logic           [   NUM_SIDES-1:0]                 request;
+  logic                                              issue_valid_q;
+  logic                                              issue_side_q;
+  logic           [       ROW_W-1:0]                 issue_row_q;
+  logic                                              issue_last;
+  logic                                              issue_free;
+  logic                                              launch;
+  logic                                              launch_side;
+  cq_row_table_t                                     issue_table;
+  cq_circ_entry_t [   LAYER_MAX-1:0]                 issue_entry;
 
-  // Mask stage
-  logic                            mask_valid_q;
-  logic           [     ROW_W-1:0] mask_row_q;
-  logic           [COUPLING_W-1:0] mask_coupling_q;
-  logic           [      CIRC-1:0] mask_bits_q;
+  // Row entries
+  logic                                              select_valid_q;
+  logic                                              select_side_q;
+  logic                                              select_last_q;
+  logic           [       ROW_W-1:0]                 select_row_q;
+  cq_circ_entry_t [   LAYER_MAX-1:0]                 select_entry_q;
+  logic           [   LAYER_MAX-1:0][      CIRC-1:0] select_block;
+  logic           [   LAYER_MAX-1:0][      CIRC-1:0] select_rotated;
 
-  logic                            unused_cfg;
+  // Rotated entries
+  logic                                              rotate_valid_q;
+  logic                                              rotate_side_q;
+  logic                                              rotate_last_q;
+  logic           [       ROW_W-1:0]                 rotate_row_q;
+  logic           [   LAYER_MAX-1:0]                 rotate_entry_valid_q;
+  logic           [   LAYER_MAX-1:0][COUPLING_W-1:0] rotate_coupling_q;
+  logic           [   LAYER_MAX-1:0][      CIRC-1:0] rotate_mask_q;
+  logic           [NUM_MATRICES-1:0]                 rotate_present;
+  logic           [NUM_MATRICES-1:0][      CIRC-1:0] rotate_sum;
 
-  // Fold output stage
-  logic                            fold_valid_q;
-  cq_bank_t                        fold_bank_q;
-  logic           [     ROW_W-1:0] fold_row_q;
-  logic           [      CIRC-1:0] fold_mask_q;
+  // Row sums per coupling
+  logic                                              out_valid_q;
+  logic                                              out_side_q;
+  logic                                              out_last_q;
+  logic           [       ROW_W-1:0]                 out_row_q;
+  logic           [NUM_MATRICES-1:0]                 out_present_q;
+  logic           [NUM_MATRICES-1:0][      CIRC-1:0] out_mask_q;
+
+  // Walked round
+  logic           [    COUPLING-1:0]                 live_q;
+  logic           [    COUPLING-1:0][    SLOT_W-1:0] target_slot_q;
+
+  logic                                              unused_cfg;
 
   // Only the circulant lists are walked
   assign unused_cfg = ^{
@@ -72,156 +80,186 @@ module cq_commit_walk
     cfg_commit_active.strength,
     cfg_commit_active.norm,
     cfg_commit_active.code_dim,
-    cfg_commit_active.soft_prior
+    cfg_commit_active.soft_prior,
+    cfg_commit_active.memory3
   };
 
-  // Walk the active rows of one side in table order
-  assign entry_index = entry_q[ENTRY_W-1:0];
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input int unsigned steps);
+    int unsigned sum;
+    sum = int'(slot) + steps;
+    return SLOT_W'((sum >= WINDOW) ? sum - WINDOW : sum);
+  endfunction
 
-  always_comb begin
-    row_count = '0;
-    row_entry = '0;
-    for (int row = 0; row < BLOCK_ROWS; row++) begin
-      if (row_q == ROW_W'(row)) begin
-        row_count = cfg_commit_active.row[side_q][row].count;
-        for (int entry = 0; entry < LAYER_MAX; entry++) begin
-          if (entry_index == ENTRY_W'(entry)) begin
-            row_entry = cfg_commit_active.row[side_q][row].entry[entry];
-          end
-        end
-      end
-    end
-  end
-  assign index_issue = index_active_q && (entry_q < row_count);
-  assign index_row_last = (entry_q + 1'b1) >= row_count;
+  // Queue side requests, Z ahead of X
+  assign issue_last = (issue_row_q == ROW_LAST);
+  assign issue_free = !issue_valid_q || issue_last;
+  assign request = request_q | engine_walk_start;
+  assign launch = issue_free && (request != '0);
+  assign launch_side = request[SIDE_Z] ? 1'(SIDE_Z) : 1'(SIDE_X);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= 1'b0;
-      index_active_q <= 1'b0;
-      row_q <= '0;
-      entry_q <= '0;
+      request_q <= '0;
+      issue_valid_q <= 1'b0;
+      issue_side_q <= 1'b0;
+      issue_row_q <= '0;
     end else if (engine_walk_clear) begin
-      running_q <= 1'b0;
-      index_active_q <= 1'b0;
+      request_q <= '0;
+      issue_valid_q <= 1'b0;
+      issue_row_q <= '0;
     end else begin
-      if (engine_walk_start) begin
-        running_q <= 1'b1;
-      end else if (walk_engine_done) begin
-        running_q <= 1'b0;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        request_q[side] <= request[side] && !(launch && (launch_side == 1'(side)));
       end
-      if (engine_walk_start) begin
-        index_active_q <= 1'b1;
-        row_q <= '0;
-        entry_q <= '0;
-      end else if (index_active_q) begin
-        if (index_row_last) begin
-          entry_q <= '0;
-          if (row_q == ROW_W'(BLOCK_ROWS - 1)) begin
-            index_active_q <= 1'b0;
-          end else begin
-            row_q <= row_q + 1'b1;
+      if (launch) begin
+        issue_valid_q <= 1'b1;
+        issue_side_q  <= launch_side;
+        issue_row_q   <= '0;
+      end else if (issue_valid_q) begin
+        issue_valid_q <= !issue_last;
+        issue_row_q   <= issue_row_q + 1'b1;
+      end
+    end
+  end
+
+  // Latch the fold targets of the walked round
+  always_ff @(posedge clk) begin
+    if (engine_walk_start != '0) begin
+      live_q <= engine_walk_live;
+      for (int k = 1; k <= COUPLING; k++) begin
+        target_slot_q[k-1] <= slot_add(engine_walk_slot, k);
+      end
+    end
+  end
+
+  // Look up the row, dropping entries past its count
+  always_comb begin
+    issue_table = '0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        if ((issue_side_q == 1'(side)) && (issue_row_q == ROW_W'(row))) begin
+          issue_table = cfg_commit_active.row[side][row];
+        end
+      end
+    end
+    for (int entry = 0; entry < LAYER_MAX; entry++) begin
+      issue_entry[entry] = issue_table.entry[entry];
+      issue_entry[entry].valid = issue_table.entry[entry].valid &&
+          (COUNT_W'(entry) < issue_table.count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+    end else begin
+      select_valid_q <= issue_valid_q && !engine_walk_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid_q) begin
+      select_side_q  <= issue_side_q;
+      select_last_q  <= issue_last;
+      select_row_q   <= issue_row_q;
+      select_entry_q <= issue_entry;
+    end
+  end
+
+  // Select each entry's column block and rotate it onto the check lanes
+  always_comb begin
+    select_block = '0;
+    for (int entry = 0; entry < LAYER_MAX; entry++) begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        for (int column = 0; column < COL_BLOCKS; column++) begin
+          if ((select_side_q == 1'(side)) &&
+              (select_entry_q[entry].col_block == CB_W'(column))) begin
+            select_block[entry] = engine_walk_faults[side][column*CIRC+:CIRC];
           end
-        end else begin
-          entry_q <= entry_q + 1'b1;
+        end
+      end
+      for (int lane = 0; lane < CIRC; lane++) begin
+        select_rotated[entry][lane] =
+            select_block[entry][SHIFT_W'(lane)+select_entry_q[entry].shift];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_valid_q <= 1'b0;
+    end else begin
+      rotate_valid_q <= select_valid_q && !engine_walk_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_valid_q) begin
+      rotate_side_q <= select_side_q;
+      rotate_last_q <= select_last_q;
+      rotate_row_q  <= select_row_q;
+      rotate_mask_q <= select_rotated;
+      for (int entry = 0; entry < LAYER_MAX; entry++) begin
+        rotate_entry_valid_q[entry] <= select_entry_q[entry].valid;
+        rotate_coupling_q[entry] <= select_entry_q[entry].coupling;
+      end
+    end
+  end
+
+  // Sum the entries of each coupling
+  always_comb begin
+    rotate_present = '0;
+    rotate_sum = '0;
+    for (int k = 0; k < NUM_MATRICES; k++) begin
+      for (int entry = 0; entry < LAYER_MAX; entry++) begin
+        if (rotate_entry_valid_q[entry] && (rotate_coupling_q[entry] == COUPLING_W'(k))) begin
+          rotate_present[k] = 1'b1;
+          rotate_sum[k] = rotate_sum[k] ^ rotate_mask_q[entry];
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (engine_walk_start) begin
-      side_q   <= engine_walk_side;
-      slot_q   <= engine_walk_slot;
-      live_1_q <= engine_walk_live_1;
-      live_2_q <= engine_walk_live_2;
-    end
-  end
-
-  // Register the entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
     end else begin
-      entry_valid_q <= index_issue && row_entry.valid && !engine_walk_clear;
+      out_valid_q <= rotate_valid_q && !engine_walk_clear;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (index_issue) begin
-      entry_row_q <= row_q;
-      entry_coupling_q <= row_entry.coupling;
-      entry_col_block_q <= row_entry.col_block;
-      entry_shift_q <= row_entry.shift;
+    if (rotate_valid_q) begin
+      out_side_q <= rotate_side_q;
+      out_last_q <= rotate_last_q;
+      out_row_q <= rotate_row_q;
+      out_present_q <= rotate_present;
+      out_mask_q <= rotate_sum;
     end
   end
 
-  // Select the column block and rotate it onto the check lanes
-  always_comb begin
-    entry_block = '0;
-    for (int block = 0; block < COL_BLOCKS; block++) begin
-      if (entry_col_block_q == CB_W'(block)) begin
-        entry_block = engine_walk_faults[block*CIRC+:CIRC];
-      end
-    end
-  end
+  // Send H0 to the residual and H1 to H3 to the later rounds
+  assign walk_engine_residual_valid = out_valid_q && out_present_q[0];
+  assign walk_engine_residual_side  = out_side_q;
+  assign walk_engine_residual_row   = out_row_q;
+  assign walk_engine_residual_mask  = out_mask_q[0];
 
   always_comb begin
-    for (int lane = 0; lane < CIRC; lane++) begin
-      entry_rotated[lane] = entry_block[SHIFT_W'(lane)+entry_shift_q];
+    for (int k = 1; k <= COUPLING; k++) begin
+      commit_store_fold[k-1].valid = out_valid_q && out_present_q[k] && live_q[k-1];
+      commit_store_fold[k-1].bank.side = out_side_q;
+      commit_store_fold[k-1].bank.slot = target_slot_q[k-1];
+      commit_store_fold[k-1].row = out_row_q;
+      commit_store_fold[k-1].mask = out_mask_q[k];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_valid_q <= 1'b0;
-    end else begin
-      mask_valid_q <= entry_valid_q && !engine_walk_clear;
+  // A side is done as its last row leaves, so its folds land at the end of this cycle
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      walk_engine_done[side] = out_valid_q && out_last_q && (out_side_q == 1'(side));
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (entry_valid_q) begin
-      mask_row_q <= entry_row_q;
-      mask_coupling_q <= entry_coupling_q;
-      mask_bits_q <= entry_rotated;
-    end
-  end
-
-  // Route H0 to the residual and H1, H2 to the later rounds
-  assign walk_engine_residual_valid = mask_valid_q && (mask_coupling_q == COUPLING_W'(0));
-  assign walk_engine_residual_row = mask_row_q;
-  assign walk_engine_residual_mask = mask_bits_q;
-
-  assign slot_plus_1 = (slot_q == SLOT_W'(WINDOW - 1)) ? '0 : slot_q + 1'b1;
-  assign slot_plus_2 = (slot_plus_1 == SLOT_W'(WINDOW - 1)) ? '0 : slot_plus_1 + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fold_valid_q <= 1'b0;
-    end else begin
-      fold_valid_q <= mask_valid_q && !engine_walk_clear &&
-          (((mask_coupling_q == COUPLING_W'(1)) && live_1_q) ||
-           ((mask_coupling_q == COUPLING_W'(2)) && live_2_q));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mask_valid_q) begin
-      fold_bank_q.side <= side_q;
-      fold_bank_q.slot <= (mask_coupling_q == COUPLING_W'(1)) ? slot_plus_1 : slot_plus_2;
-      fold_row_q <= mask_row_q;
-      fold_mask_q <= mask_bits_q;
-    end
-  end
-
-  assign commit_store_fold.valid = fold_valid_q;
-  assign commit_store_fold.bank = fold_bank_q;
-  assign commit_store_fold.row = fold_row_q;
-  assign commit_store_fold.mask = fold_mask_q;
-
-  // Done once the last fold has been written
-  assign walk_engine_done = running_q && !engine_walk_start && !index_active_q &&
-      !entry_valid_q && !mask_valid_q && !fold_valid_q;
 
 endmodule

@@ -31,17 +31,21 @@ bind cq_chain_seq cq_chain_seq_checker u_chain_seq_checker (
     .record_credit_q       (record_credit_q)
 );
 
-// Bound at the top, where the processors' syndrome reads are visible
+// Bound at the top, where the processors' phases and syndrome reads are visible
 bind cq_top cq_commit_checker u_commit_checker (
     .clk                      (clk),
     .rst_n                    (rst_n_sync),
     .seq_core_clear           (seq_core_clear),
+    .cfg_memory3              (cfg_core_active.memory3),
+    .seq_proc_start           (seq_proc_ctrl.start),
+    .seq_proc_phase           (seq_proc_ctrl.phase),
+    .proc_seq_status          (proc_seq_status),
     .seq_commit_retire_push   (seq_commit_retire_push),
     .seq_commit_retire        (seq_commit_retire),
     .seq_commit_drain_z       (seq_commit_drain_z),
     .seq_commit_drain_x       (seq_commit_drain_x),
     .commit_seq_shift_ready   (commit_seq_shift_ready),
-    .commit_proc_fold_busy    (commit_proc_fold_busy),
+    .commit_proc_fold_hold    (commit_proc_fold_hold),
     .commit_store_capture_bank(commit_store_capture_bank),
     .commit_store_fold        (commit_store_fold),
     .commit_store_block_valid (commit_store_block_valid),
@@ -50,8 +54,10 @@ bind cq_top cq_commit_checker u_commit_checker (
     .obs_commit_ready         (obs_commit_ready),
     .commit_obs_data          (commit_obs_data),
     .proc_store_syn_req       (proc_store_syn_req),
+    .syn_copy                 (u_commit.syn_copy),
     .capture_z                (u_commit.capture_z),
-    .capture_x                (u_commit.capture_x)
+    .capture_x                (u_commit.capture_x),
+    .walk_done                (u_commit.walk_done)
 );
 
 bind cq_obs_frame cq_obs_frame_checker u_obs_frame_checker (
