@@ -1215,22 +1215,32 @@ Commit and residual unit
 
    * - Port group
      - Meaning and timing
-   * - ``commit_proc_fold_busy``
-     - Set the cycle after a drain pulse for slots r + 1 and r + 2 of that side when the
-       fold is live, cleared the cycle after the side's walk ends
+   * - ``seq_commit_retire_push``, ``seq_commit_retire``
+     - One descriptor queued per shift, four at most
+   * - ``seq_commit_drain_z``, ``seq_commit_drain_x``
+     - Drain pulses, matched to the queued descriptors in order, one of each per descriptor
+   * - ``commit_store_syn_slot``, ``store_commit_syn``
+     - Slot of the head round, whose syndromes of both sides are copied in ``ENG_SYN``
+   * - ``commit_store_capture_bank``, ``store_commit_capture_faults``
+     - Bank whose 240 sign bits are captured, Z of the head round and then X
+   * - ``commit_store_fold``
+     - Three folds a cycle from one block row of one side, element ``k - 1`` into slot
+       ``r + k``
+   * - ``commit_proc_fold_hold``
+     - Live fold targets of the round that owes a side's fold, from the second cycle after
+       the shift until the cycle after that side's walk ends
+   * - ``commit_store_block_valid``, ``commit_store_block_slot``
+     - Retired round's banks refused to the processors until their captures
+   * - ``commit_seq_shift_ready``, ``commit_seq_idle``
+     - Levels to the sequencer
    * - ``commit_obs_valid``, ``obs_commit_ready``, ``commit_obs_data``
      - One result per valid round and per marker in retire order, held until taken
    * - ``seq_commit_clear``
      - Soft clear from the sequencer, only ``flush`` is used
 
-``commit_seq_shift_ready`` is high when the descriptor queue has fewer than four entries,
-the newest descriptor's Z side has been captured (when it is valid), and no fold is still
-pending into the newest descriptor's slot, which the next shift reuses. ``commit_seq_idle``
-is high when no valid round or marker descriptor is queued and no result is offered. The
-retired X bank is blocked from the cycle that a newer descriptor is queued until its X
-capture.
-
-The engine takes the head descriptor through these states in order.
+The unit queues a descriptor at every retire push and keeps, for each descriptor, its two
+drain flags and whether its syndromes have been copied, each side captured and each side
+walked. The engine serves the head descriptor through these states in order.
 
 .. list-table::
    :header-rows: 1
@@ -1243,32 +1253,110 @@ The engine takes the head descriptor through these states in order.
        marker and ``ENG_RELEASE`` for an empty round
    * - ``ENG_SYN``
      - Copies both sides' syndromes of the slot into the residual, one cycle
-   * - ``ENG_WAIT_Z``
-     - Captures the Z signs once the Z drain has arrived and starts the walk
-   * - ``ENG_WALK_Z``
-     - Walks the Z table
-   * - ``ENG_WAIT_X``
-     - Captures the X signs once the X drain has arrived and starts the walk
-   * - ``ENG_WALK_X``
-     - Walks the X table
+   * - ``ENG_WALK``
+     - Captures Z once its drain flag is set, then X once its drain flag is set and no
+       earlier than the cycle after the Z capture. Each capture starts the walk of its side.
+       Leaves when both walks have ended
    * - ``ENG_EMIT``
      - Offers the result until the frame unit takes it
    * - ``ENG_RELEASE``
      - Pops the descriptor once both drains of its slot have been seen
 
-The walk (``cq_commit_walk``) has an index stage, an entry stage, a mask stage and a fold
-stage. It visits every entry of every block row of the side in table order, one a cycle,
-and a row with no entry takes one cycle. H0 masks are XORed into the residual from the mask
-stage, and H1 and H2 masks leave the fold stage into the rows of slot r + 1 and r + 2 when
-``fold_live_1`` or ``fold_live_2`` is set. With N the sum over the five rows of the row's
-count (at least 1), a side takes N + 5 cycles from its capture to the next step, 53 cycles
-at 48 circulants. A valid round with both drains already seen takes 2N + 14 cycles in the
-engine, 110 cycles at the largest configuration, if the frame unit is idle.
+The same engine serves both bank kinds, because the capture points come from the drain
+pulses. With a memory-2 bank in the shipped build the Z capture follows the phase A drain
+and the X capture the phase B drain, as in release 1.0. With a memory-3 bank both pulses
+arrive in one cycle, the Z capture follows one cycle later and the X capture one cycle
+after that, without waiting for the Z walk.
 
-During a soft clear the unit runs on, since the processors still drain and the captures and
-walks have to keep pace with them, but the frame unit takes no result. In the flush cycle
-the descriptor queue, its drain flags and pointers, the engine, the walk pipeline and the
-fold-busy counters return to their reset values. With an empty queue no bank is blocked.
+Walk
+~~~~
+
+The walk (``cq_commit_walk``) takes one block row of one side a cycle with all of its
+entries, in four registered stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Action
+   * - Issue
+     - Counts the rows of one side. A side that starts while the other side's rows are
+       issued follows right after the last of them, Z ahead of X
+   * - Select
+     - Holds the row's entries, with the entries past the row's count made invalid
+   * - Rotate
+     - Holds each entry's column block of the captured faults, rotated onto the check lanes
+   * - Out
+     - Holds the XOR of the rotated blocks per coupling. Coupling 0 is XORed into the
+       residual row, and couplings 1 to 3 leave as the three fold elements, each only when
+       the round's ``fold_live_k`` is set and the row has an entry of that coupling
+       (``fold_live_3`` counts only with a memory-3 bank)
+
+A side's walk ends in the cycle that its last row is in the out stage, and its last folds
+land in the store at the end of that cycle. With the capture of a side in cycle ``t``, its
+rows are issued in cycles ``t + 1`` to ``t + BLOCK_ROWS`` and the walk ends in cycle
+``t + BLOCK_ROWS + 3``. For a memory-3 bank with both drain pulses in cycle ``d``, the Z
+walk ends in cycle ``d + BLOCK_ROWS + 4`` and the X walk in cycle
+``d + 2 * BLOCK_ROWS + 4``, which is 9 and 14 cycles in the shipped build and 6 and 8 in the
+reduced build. The time no longer depends on the number of circulants.
+
+Fold-owed bits
+~~~~~~~~~~~~~~
+
+Each side has one fold-owed bit (``owed_q``) with the index of the descriptor that owes it
+and that round's live fold targets. At a retire push the bit of a side is set when the
+descriptor queued at the previous push is valid, has a live fold and has not finished its
+walk of that side. The bit clears in the cycle after that walk ends. A walk that ends in the
+push cycle itself wins over the set, so a walk that finishes before or at the shift never
+leaves a bit set. ``commit_proc_fold_hold`` shows the targets of every set bit, so the hold
+is seen from the second cycle after the shift. No layer of the new slot can finish earlier,
+because the phase starts in the first cycle after the shift.
+
+A set bit reads clear at most ``FOLD_OWED_LIMIT`` cycles after the later of its set and the
+last drain pulse of the round that owes it. With the drain pulse in cycle ``d``, the bit is
+last set in cycle ``d + 2 * BLOCK_ROWS + 4``, as the walk timing above gives, so the limit is
+``2 * BLOCK_ROWS + 5``, 15 cycles in the shipped build and 9 in the reduced build. The
+commit checker holds the constant and asserts it on every bit.
+
+Shift and held banks
+~~~~~~~~~~~~~~~~~~~~
+
+``commit_seq_shift_ready`` is low in the retire push cycle and whenever four descriptors are
+queued. Otherwise it depends on the bank kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bank
+     - Shift ready when
+   * - memory-2
+     - the newest descriptor is not valid or its Z side has been captured, and neither
+       side's hold covers the newest descriptor's slot, which the next shift reuses
+   * - memory-3
+     - the newest descriptor is not valid or its syndromes have been copied, and no
+       fold-owed bit is set. The shift never waits for a capture
+
+The head descriptor's X bank is refused to the processors while the head is valid and not
+yet X-captured and a newer descriptor is queued. With a memory-3 bank its Z bank is refused
+by the same rule until the Z capture. The head is the retired round in both cases, because
+a shift past a valid round needs that round's copy (memory-3) or Z capture (memory-2), and
+the engine reaches a descriptor only after the one before it has left.
+
+``commit_seq_idle`` is high when no valid round or marker descriptor is queued and no result
+is offered.
+
+Soft clear
+~~~~~~~~~~
+
+During a soft clear the unit runs on, because the processors still drain and may wait on a
+fold hold, but the frame unit takes no result. In the flush cycle the descriptor queue with
+its flags and pointers, the engine, the walk pipeline and the fold-owed bits return to their
+reset values, so every pending capture and walk is cancelled. A fold that is in the out
+stage in the flush cycle still lands, in a slot that no round holds after the flush, and no
+fold leaves the walk after it. From the cycle after the flush no hold is set and no bank is
+refused.
 
 .. list-table::
    :header-rows: 1
@@ -1279,9 +1367,13 @@ fold-busy counters return to their reset values. With an empty queue no bank is 
      - Bits
      - Reset
    * - Descriptor queue
-     - 4 x 46
-     - 184
-     - pointers and drain flags only
+     - 4 x 47
+     - 188
+     - no
+   * - Descriptor flags (drains, copy, captures, walks)
+     - 4 x 7
+     - 28
+     - yes
    * - Faults
      - 2 x 240
      - 480
@@ -1290,10 +1382,14 @@ fold-busy counters return to their reset values. With an empty queue no bank is 
      - 2 x 80
      - 160
      - no
-   * - Fold-busy counters
-     - 2 x 12 x 2
-     - 48
+   * - Fold-owed bits, descriptor index and targets
+     - 2 x (1 + 2 + 12)
+     - 30
      - yes
+   * - Walk pipeline
+     - issue, select, rotate and out stages
+     - 408
+     - valid bits only
 
 Observable and frame unit
 -------------------------
@@ -1666,7 +1762,8 @@ slot times are unchanged.
    * - ``commit_proc_fold_hold``
      - commit unit, processors
      - level per side and slot: the side's fold-owed bit is set and the slot is a live fold
-       target (slot ``r + k`` with ``fold_live_k``) of the round ``r`` that owes it
+       target (slot ``r + k`` with ``fold_live_k``, and ``k = 3`` only with a memory-3 bank)
+       of the round ``r`` that owes it
    * - ``commit_store_fold``
      - commit unit, store
      - ``cq_syn_folds_t``: element ``k - 1`` XORs one row's H``k`` mask into slot ``r + k``
@@ -1735,6 +1832,16 @@ positions 12 to 14 are dropped as committed. A layer's finish waits for
 memory-2 bank keeps the slot times of release 1.0. Only processor 0 builds the soft prior
 path, which also serves a measurement block whose only entries are in H3, first read at
 position 3 by processor 0's position-0 layers.
+
+Commit unit
+~~~~~~~~~~~
+
+The commit unit serves both bank kinds with one engine and takes its capture points from the
+drain pulses alone. When both pulses come in one cycle it captures Z and then X one cycle
+later. It walks one block row a cycle and keeps one fold-owed bit per side in place of the
+fold-busy counters (Commit and residual unit). A set bit shows on ``commit_proc_fold_hold``
+from the second cycle after the shift. A memory-2 bank has no H3 entry, so ``fold_live_3``
+makes a fold live only with a memory-3 bank, and a memory-2 bank holds at most two targets.
 
 Storage count
 -------------
