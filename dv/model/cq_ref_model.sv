@@ -882,7 +882,9 @@ class cq_ref_model;
     bit has_next = (position + 1 < BLOCK_ROWS * SPAN);
     int next_row = (position + 1) / SPAN;
     int next_offset = span_offset(phase, (position + 1) % SPAN);
-    bit reversed = has_next && next_offset > offset;
+    // The last layer of a walk ranks its couplings as if the walk went on at its first offset,
+    // as the processor writes it back, with no word marked
+    bit reversed = next_offset > offset;
     bit [LAYER_MAX-1:0] marked;
     int rank = 0;
     for (int one = 0; one < LAYER_MAX; one++) begin

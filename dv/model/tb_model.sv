@@ -1181,6 +1181,11 @@ module tb_model;
     expect_bound(case_dir, "slot_m3_refused", 321);
     expect_bound(case_dir, "largest_m3", SLOT_BUDGET, 0);
 
+    // A walk's last layer of phase B, at offset 0, ranks its couplings 3 to 0 for the barrier
+    expect_bound(case_dir, "random_m3_01", 313);
+    expect_bound(case_dir, "random_m3_09", 312);
+    expect_bound(case_dir, "random_m3_13", 314);
+
     // One H3 entry on X row 0: a walk of 16 cycles each phase, and the new round's X bank
     // held for 13 - 1 cycles after the one entry read before offset 0
     model.reset();
@@ -1349,7 +1354,8 @@ module tb_model;
       end
     end else begin
       names = '{"small_b2b", "pheno_p", "largest_zero", "largest_p", "largest_soft", "largest_mixed",
-                 "meas_shift_soft", "largest_m3_zero", "largest_m3_p", "largest_m3_soft"};
+                 "meas_shift_soft", "largest_m3_zero", "largest_m3_p", "largest_m3_soft",
+                 "h3_meas_soft"};
     end
 
     run_register_checks(case_dir);
