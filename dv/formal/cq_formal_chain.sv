@@ -94,6 +94,22 @@ module cq_formal_chain
   cq_cfg_active_t active_q;
   logic           swap_q;
   logic           pending_q;
+  logic           memory3_entries;
+
+  // Find a live entry with coupling 3, which makes the bank a memory-3 bank
+  always_comb begin
+    memory3_entries = 1'b0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          if ((COUNT_W'(entry) < u_top.cfg_core_active.row[side][row].count) &&
+              (u_top.cfg_core_active.row[side][row].entry[entry].coupling == COUPLING_W'(3))) begin
+            memory3_entries = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     active_q <= u_top.cfg_core_active;
@@ -111,6 +127,7 @@ module cq_formal_chain
         assume (u_top.cfg_core_active.row[side][row].count <= COUNT_W'(LAYER_MAX));
       end
     end
+    assume (u_top.cfg_core_active.memory3 == memory3_entries);
   end
 
   // Processors: one issued and one drained per started phase, drained after issued
@@ -172,12 +189,10 @@ module cq_formal_chain
   localparam int unsigned DESC_DEPTH = 4;
   localparam logic [2:0] ENGINE_IDLE = 3'd0;
   localparam logic [2:0] ENGINE_SYN = 3'd1;
-  localparam logic [2:0] ENGINE_WAIT_Z = 3'd2;
-  localparam logic [2:0] ENGINE_WALK_Z = 3'd3;
-  localparam logic [2:0] ENGINE_WAIT_X = 3'd4;
-  localparam logic [2:0] ENGINE_WALK_X = 3'd5;
-  localparam logic [2:0] ENGINE_EMIT = 3'd6;
-  localparam logic [2:0] ENGINE_RELEASE = 3'd7;
+  localparam logic [2:0] ENGINE_WALK = 3'd2;
+  localparam logic [2:0] ENGINE_EMIT = 3'd3;
+  localparam logic [2:0] ENGINE_RELEASE = 3'd4;
+  localparam logic [ROW_W-1:0] ROW_LAST = ROW_W'(BLOCK_ROWS - 1);
   localparam logic [1:0] FRAME_IDLE = 2'd0;
   localparam logic [1:0] FRAME_OUT = 2'd3;
 
@@ -237,7 +252,7 @@ module cq_formal_chain
   logic queue_formed;
   logic [15:0] queue_terms;
   logic walk_agrees;
-  logic busy_agrees;
+  logic owed_agrees;
   logic frame_agrees;
   logic credit_agrees;
   logic entries_sane;
@@ -347,6 +362,19 @@ module cq_formal_chain
     queue_agrees &= (commit_count + rank == push_count);
   end
 
+  // Head descriptor's progress and live folds
+  logic           [ NUM_SIDES-1:0] head_captured;
+  logic           [ NUM_SIDES-1:0] head_walked_q;
+  logic           [  COUPLING-1:0] head_live;
+  logic                            memory3;
+
+  assign memory3 = u_top.cfg_core_active.memory3;
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_head_side
+    assign head_captured[side] = u_top.u_commit.desc_captured_q[side][desc_head];
+    assign head_walked_q[side] = u_top.u_commit.desc_walked_q[side][desc_head];
+  end
+  assign head_live = {head_desc.fold_live_3 && memory3, head_desc.fold_live_2, head_desc.fold_live_1};
+
   // Commit queue order, slots, drain flags and engine position
   always_comb begin
     cq_retire_t newest;
@@ -376,7 +404,8 @@ module cq_formal_chain
         queue_terms[1] &= !(desc[2'(desc_head + 2'(i))].final_round &&
                             desc[2'(desc_head + 2'(i))].fold_live_1) &&
             (!desc[2'(desc_head + 2'(i))].fold_live_1 || desc[2'(desc_head + 2'(i))].valid) &&
-            (!desc[2'(desc_head + 2'(i))].fold_live_2 || desc[2'(desc_head + 2'(i))].fold_live_1);
+            (!desc[2'(desc_head + 2'(i))].fold_live_2 || desc[2'(desc_head + 2'(i))].fold_live_1) &&
+            (!desc[2'(desc_head + 2'(i))].fold_live_3 || desc[2'(desc_head + 2'(i))].fold_live_2);
       end
       if (3'(i) < desc_count) begin
         queue_terms[2] &= (u_top.u_commit.desc_z_drained_q[2'(desc_head + 2'(i))] == (3'(i) < z_done)) &&
@@ -393,12 +422,30 @@ module cq_formal_chain
     for (int i = 0; i + 1 < DESC_DEPTH; i++) begin
       if ((3'(i + 1) < desc_count) && desc[2'(desc_head+2'(i))].valid) begin
         queue_terms[13] &= (i == 0) && (engine != ENGINE_IDLE) && (engine != ENGINE_SYN) &&
-            (engine != ENGINE_WAIT_Z);
+            (memory3 || head_captured[SIDE_Z] || (engine != ENGINE_WALK));
       end
     end
-    if ((desc_count != '0) && head_desc.valid && (engine != ENGINE_IDLE) &&
-        (engine != ENGINE_SYN) && (engine != ENGINE_WAIT_Z)) begin
-      queue_terms[14] &= u_top.u_commit.desc_z_drained_q[desc_head];
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      if ((3'(i) < desc_count) && !((i == 0) && head_desc.valid &&
+            ((engine == ENGINE_WALK) || (engine == ENGINE_EMIT) || (engine == ENGINE_RELEASE)))) begin
+        queue_terms[14] &= !u_top.u_commit.desc_captured_q[SIDE_Z][2'(desc_head + 2'(i))] &&
+            !u_top.u_commit.desc_captured_q[SIDE_X][2'(desc_head + 2'(i))] &&
+            !u_top.u_commit.desc_walked_q[SIDE_Z][2'(desc_head + 2'(i))] &&
+            !u_top.u_commit.desc_walked_q[SIDE_X][2'(desc_head + 2'(i))];
+      end
+      if ((3'(i) < desc_count) && !((i == 0) && head_desc.valid && (engine != ENGINE_IDLE))) begin
+        queue_terms[14] &= !u_top.u_commit.desc_copied_q[2'(desc_head + 2'(i))];
+      end
+    end
+    if ((desc_count != '0) && head_desc.valid) begin
+      queue_terms[14] &= (!head_captured[SIDE_Z] || u_top.u_commit.desc_z_drained_q[desc_head]) &&
+          (!head_captured[SIDE_X] || (u_top.u_commit.desc_x_drained_q[desc_head] &&
+                                      head_captured[SIDE_Z])) &&
+          (!head_walked_q[SIDE_Z] || head_captured[SIDE_Z]) &&
+          (!head_walked_q[SIDE_X] || head_captured[SIDE_X]) &&
+          ((engine == ENGINE_WALK) || (engine == ENGINE_IDLE) || (engine == ENGINE_SYN) ||
+           (head_walked_q == '1)) &&
+          (((engine != ENGINE_IDLE) && (engine != ENGINE_SYN)) == u_top.u_commit.desc_copied_q[desc_head]);
     end
     if ((desc_count != '0) && !u_top.u_chain_seq.retire_push_q) begin
       queue_terms[3] &= (newest.slot == track[WINDOW-1].slot) && (newest.valid == track[WINDOW-1].valid) &&
@@ -407,20 +454,40 @@ module cq_formal_chain
           (newest.seq == track[WINDOW-1].seq) &&
           (newest.fold_live_1 == (track[WINDOW-2].valid && !track[WINDOW-2].first_round)) &&
           (newest.fold_live_2 == (track[WINDOW-3].valid && !track[WINDOW-3].first_round &&
-                                  !track[WINDOW-2].first_round));
+                                  !track[WINDOW-2].first_round)) &&
+          (newest.fold_live_3 == (track[WINDOW-4].valid && !track[WINDOW-4].first_round &&
+                                  !track[WINDOW-3].first_round && !track[WINDOW-2].first_round));
     end
-    queue_terms[4] &= (u_top.u_commit.tail_z_owed_q ==
-                     ((desc_count != '0) && newest.valid && !(((engine != ENGINE_IDLE) &&
-                       (engine != ENGINE_SYN) && (engine != ENGINE_WAIT_Z)) && (desc_count == 3'd1))));
+    queue_terms[5] &= (engine <= ENGINE_RELEASE);
     if (engine != ENGINE_IDLE) begin
       queue_terms[5] &= (desc_count != '0);
     end
-    if ((engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z) || (engine == ENGINE_WALK_Z) ||
-        (engine == ENGINE_WAIT_X) || (engine == ENGINE_WALK_X)) begin
+    begin
+      int unsigned jobs;
+      jobs = 0;
+      for (int i = 0; i < DESC_DEPTH; i++) begin
+        if ((3'(i) < desc_count) && (desc[2'(desc_head + 2'(i))].valid ||
+                                      desc[2'(desc_head + 2'(i))].abort_marker)) begin
+          jobs += 1;
+        end
+      end
+      queue_terms[4] &= (int'(u_top.u_commit.job_count_q) == jobs);
+    end
+    if (swap_q || u_top.seq_cfg_swap) begin
+      queue_terms[4] &= (u_top.u_commit.job_count_q == '0) &&
+          ((engine == ENGINE_IDLE) || (engine == ENGINE_RELEASE));
+      for (int i = 0; i < DESC_DEPTH; i++) begin
+        if (3'(i) < desc_count) begin
+          queue_terms[4] &= !desc[2'(desc_head + 2'(i))].valid &&
+              !desc[2'(desc_head + 2'(i))].abort_marker;
+        end
+      end
+    end
+    if ((engine == ENGINE_SYN) || (engine == ENGINE_WALK)) begin
       queue_terms[6] &= head_desc.valid && (u_top.u_commit.syn_slot_q == head_desc.slot) &&
           (u_top.u_commit.capture_bank_q.slot == head_desc.slot) &&
           (u_top.u_commit.capture_bank_q.side ==
-           (((engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z)) ? 1'(SIDE_Z) : 1'(SIDE_X)));
+           (head_captured[SIDE_Z] ? 1'(SIDE_X) : 1'(SIDE_Z)));
     end
     if ((engine == ENGINE_EMIT) || (engine == ENGINE_RELEASE)) begin
       queue_terms[7] &= (head_desc.valid || head_desc.abort_marker) || (engine == ENGINE_RELEASE);
@@ -428,23 +495,24 @@ module cq_formal_chain
     if ((engine == ENGINE_EMIT) != u_top.u_commit.commit_obs_valid_q) begin
       queue_terms[15] = 1'b0;
     end
-    if ((engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z) ||
+    if ((engine == ENGINE_SYN) || ((engine == ENGINE_WALK) && !head_captured[SIDE_Z] && !memory3) ||
         ((engine == ENGINE_IDLE) && (desc_count != '0) && head_desc.valid)) begin
       queue_terms[8] &= (desc_count == 3'd1);
     end
+    if (head_desc.valid && (desc_count != '0) && (engine == ENGINE_WALK) && (head_live != '0) &&
+        (head_walked_q != '1)) begin
+      queue_terms[9] &= (int'(desc_count) + int'(u_top.u_chain_seq.retire_push_q) <= 2);
+    end
     if (head_desc.valid && (desc_count != '0) && (engine != ENGINE_EMIT) &&
-        (engine != ENGINE_RELEASE)) begin
-      if (head_desc.fold_live_1) begin
-        queue_terms[9] &= slot_tag[slot_add(head_desc.slot, 1)].round &&
-            (slot_tag[slot_add(head_desc.slot, 1)].experiment == head_desc.experiment) &&
-            (slot_tag[slot_add(head_desc.slot, 1)].seq == head_desc.seq + SEQ_W'(1));
+        (engine != ENGINE_RELEASE) && (head_walked_q != '1)) begin
+      for (int k = 1; k <= COUPLING; k++) begin
+        if (head_live[k-1]) begin
+          queue_terms[9] &= slot_tag[slot_add(head_desc.slot, k)].round &&
+              (slot_tag[slot_add(head_desc.slot, k)].experiment == head_desc.experiment) &&
+              (slot_tag[slot_add(head_desc.slot, k)].seq == head_desc.seq + SEQ_W'(k));
+        end
       end
-      if (head_desc.fold_live_2) begin
-        queue_terms[10] &= head_desc.fold_live_1 && slot_tag[slot_add(head_desc.slot, 2)].round &&
-            (slot_tag[slot_add(head_desc.slot, 2)].experiment == head_desc.experiment) &&
-            (slot_tag[slot_add(head_desc.slot, 2)].seq == head_desc.seq + SEQ_W'(2));
-      end
-      if ((engine == ENGINE_IDLE) || (engine == ENGINE_SYN) || (engine == ENGINE_WAIT_Z)) begin
+      if ((engine == ENGINE_IDLE) || (engine == ENGINE_SYN)) begin
         queue_terms[11] &= slot_tag[head_desc.slot].round &&
             (slot_tag[head_desc.slot].experiment == head_desc.experiment) &&
             (slot_tag[head_desc.slot].seq == head_desc.seq);
@@ -453,69 +521,261 @@ module cq_formal_chain
     queue_formed = &queue_terms;
   end
 
-  // Circulant walk belongs to the head descriptor
-  always_comb begin
-    walk_agrees = 1'b1;
-    if (u_top.u_commit.u_commit_walk.index_active_q || u_top.u_commit.u_commit_walk.entry_valid_q ||
-        u_top.u_commit.u_commit_walk.mask_valid_q || u_top.u_commit.u_commit_walk.fold_valid_q) begin
-      walk_agrees = u_top.u_commit.u_commit_walk.running_q;
-    end
-    if (u_top.u_commit.u_commit_walk.running_q) begin
-      walk_agrees &= ((engine == ENGINE_WALK_Z) || (engine == ENGINE_WALK_X)) &&
-          (u_top.u_commit.u_commit_walk.slot_q == head_desc.slot) &&
-          (u_top.u_commit.u_commit_walk.live_1_q == head_desc.fold_live_1) &&
-          (u_top.u_commit.u_commit_walk.live_2_q == head_desc.fold_live_2) &&
-          (u_top.u_commit.u_commit_walk.side_q == (engine == ENGINE_WALK_Z)) &&
-          (u_top.u_commit.walk_side_q == (engine == ENGINE_WALK_Z));
-    end else begin
-      walk_agrees &= (engine != ENGINE_WALK_Z) && (engine != ENGINE_WALK_X);
-    end
-    if (u_top.u_commit.u_commit_walk.fold_valid_q) begin
-      walk_agrees &= (u_top.u_commit.u_commit_walk.fold_bank_q.side ==
-                      u_top.u_commit.u_commit_walk.side_q) &&
-          (u_top.u_commit.u_commit_walk.fold_bank_q.slot ==
-           slot_add(u_top.u_commit.u_commit_walk.slot_q,
-                    int'(u_top.u_chain_props_checker.fold_coupling_q))) &&
-          (((u_top.u_chain_props_checker.fold_coupling_q == 2'd1) &&
-            u_top.u_commit.u_commit_walk.live_1_q) ||
-           ((u_top.u_chain_props_checker.fold_coupling_q == 2'd2) &&
-            u_top.u_commit.u_commit_walk.live_2_q));
-    end
+  // Row walk belongs to the head descriptor. Each pipeline stage holds one row of one side, a
+  // side's rows follow each other down the stages, and a side's rows are in the pipeline only
+  // between its capture and the end of its walk.
+  localparam int unsigned WALK_STAGES = 4;
+
+  logic [WALK_STAGES-1:0]            stage_valid;
+  logic [WALK_STAGES-1:0]            stage_side;
+  logic [WALK_STAGES-1:0][ROW_W-1:0] stage_row;
+  logic [WALK_STAGES-1:0]            stage_last;
+
+  assign stage_valid = {u_top.u_commit.u_commit_walk.out_valid_q,
+                        u_top.u_commit.u_commit_walk.rotate_valid_q,
+                        u_top.u_commit.u_commit_walk.select_valid_q,
+                        u_top.u_commit.u_commit_walk.issue_valid_q};
+  assign stage_side = {u_top.u_commit.u_commit_walk.out_side_q,
+                       u_top.u_commit.u_commit_walk.rotate_side_q,
+                       u_top.u_commit.u_commit_walk.select_side_q,
+                       u_top.u_commit.u_commit_walk.issue_side_q};
+  assign stage_row = {u_top.u_commit.u_commit_walk.out_row_q,
+                      u_top.u_commit.u_commit_walk.rotate_row_q,
+                      u_top.u_commit.u_commit_walk.select_row_q,
+                      u_top.u_commit.u_commit_walk.issue_row_q};
+  assign stage_last = {u_top.u_commit.u_commit_walk.out_last_q,
+                       u_top.u_commit.u_commit_walk.rotate_last_q,
+                       u_top.u_commit.u_commit_walk.select_last_q,
+                       u_top.u_commit.u_commit_walk.issue_row_q == ROW_LAST};
+
+  // Walk age, from 1 in the cycle after the Z capture to the end of the X walk
+  localparam int unsigned WALK_MAX = 2 * BLOCK_ROWS + 4;
+
+  logic [7:0] walk_age_q;
+
+  always_ff @(posedge clk) begin
+    walk_age_q <= u_top.seq_core_clear.flush ? 8'd0 : u_top.u_commit.capture_z ? 8'd1 :
+        ((engine == ENGINE_WALK) && !u_top.u_commit.walk_done[SIDE_X] && (walk_age_q != '0) &&
+         (walk_age_q != '1)) ? walk_age_q + 1'b1 : '0;
   end
 
-  // Fold-busy counts are the folds still owed by drained descriptors
   always_comb begin
-    logic [NUM_SIDES-1:0][WINDOW-1:0][2:0] owed;
-    cq_retire_t descriptor;
-    logic [NUM_SIDES-1:0] walked;
-    owed = '0;
-    for (int i = 0; i < DESC_DEPTH; i++) begin
-      descriptor = desc[2'(desc_head+2'(i))];
-      walked = '0;
-      if (i == 0) begin
-        walked[SIDE_Z] = (engine == ENGINE_WAIT_X) || (engine == ENGINE_WALK_X) ||
-            (engine == ENGINE_EMIT) || (engine == ENGINE_RELEASE);
-        walked[SIDE_X] = (engine == ENGINE_EMIT) || (engine == ENGINE_RELEASE);
-      end
-      if ((3'(i) < desc_count) && descriptor.valid) begin
-        for (int side = 0; side < NUM_SIDES; side++) begin
-          if (u_top.u_commit.desc_z_drained_q[2'(desc_head+2'(i))] && !walked[side]) begin
-            if (descriptor.fold_live_1) begin
-              owed[side][slot_add(descriptor.slot, 1)] += 3'd1;
-            end
-            if (descriptor.fold_live_2) begin
-              owed[side][slot_add(descriptor.slot, 2)] += 3'd1;
-            end
+    logic [NUM_SIDES-1:0] walking;
+    int unsigned age;
+    walking = '0;
+    walk_agrees = 1'b1;
+    for (int stage = 0; stage < WALK_STAGES; stage++) begin
+      if (stage_valid[stage]) begin
+        walking[stage_side[stage]] = 1'b1;
+        walk_agrees &= (stage_last[stage] == (stage_row[stage] == ROW_LAST)) &&
+            (int'(stage_row[stage]) < BLOCK_ROWS);
+        if (stage + 1 < WALK_STAGES) begin
+          if (stage_row[stage] != '0) begin
+            walk_agrees &= stage_valid[stage+1] && (stage_side[stage+1] == stage_side[stage]) &&
+                (stage_row[stage+1] + 1'b1 == stage_row[stage]);
+          end else if (stage_valid[stage+1]) begin
+            walk_agrees &= (stage_side[stage+1] != stage_side[stage]) && stage_last[stage+1] &&
+                (stage_side[stage] == 1'(SIDE_X));
+          end
+        end
+        if (stage > 0) begin
+          if (!stage_last[stage]) begin
+            walk_agrees &= stage_valid[stage-1] && (stage_side[stage-1] == stage_side[stage]);
           end
         end
       end
     end
-    busy_agrees = 1'b1;
     for (int side = 0; side < NUM_SIDES; side++) begin
-      for (int slot = 0; slot < WINDOW; slot++) begin
-        busy_agrees &= (3'(u_top.u_commit.busy_count_q[side][slot]) == owed[side][slot]);
+      if (walking[side] || u_top.u_commit.u_commit_walk.request_q[side]) begin
+        walk_agrees &= (engine == ENGINE_WALK) && (desc_count != '0) && head_desc.valid &&
+            head_captured[side] && !head_walked_q[side] &&
+            !(walking[side] && u_top.u_commit.u_commit_walk.request_q[side]);
+      end else if ((engine == ENGINE_WALK) && head_captured[side]) begin
+        walk_agrees &= head_walked_q[side];
       end
     end
+    if ((engine == ENGINE_WALK) && (head_captured != '0)) begin
+      walk_agrees &= (u_top.u_commit.u_commit_walk.live_q == head_live);
+      for (int k = 1; k <= COUPLING; k++) begin
+        walk_agrees &= (u_top.u_commit.u_commit_walk.target_slot_q[k-1] ==
+                        slot_add(head_desc.slot, k));
+      end
+    end
+    if (u_top.u_commit.u_commit_walk.request_q[SIDE_X] && walking[SIDE_Z]) begin
+      walk_agrees &= !stage_valid[0] || (stage_side[0] == 1'(SIDE_Z));
+    end
+    walk_agrees &= !u_top.u_commit.u_commit_walk.request_q[SIDE_Z];
+
+    // Both captures come in consecutive cycles, and the X rows follow the Z rows through the
+    // four stages without a gap
+    age = int'(walk_age_q);
+    walk_agrees &= ((walk_age_q != '0) == ((engine == ENGINE_WALK) && head_captured[SIDE_Z]));
+    if (walk_age_q != '0) begin
+      walk_agrees &= (age <= WALK_MAX - 1) && (head_captured[SIDE_X] == (age >= 2)) &&
+          (u_top.u_commit.u_commit_walk.request_q == {1'b0, (age >= 2) && (age <= BLOCK_ROWS)}) &&
+          (head_walked_q[SIDE_Z] == (age >= BLOCK_ROWS + 4)) && !head_walked_q[SIDE_X];
+      for (int stage = 0; stage < WALK_STAGES; stage++) begin
+        int step;
+        step = age - stage;
+        walk_agrees &= (stage_valid[stage] == ((step >= 1) && (step <= 2 * BLOCK_ROWS)));
+        if ((step >= 1) && (step <= 2 * BLOCK_ROWS)) begin
+          walk_agrees &= (stage_side[stage] == ((step <= BLOCK_ROWS) ? 1'(SIDE_Z) : 1'(SIDE_X))) &&
+              (int'(stage_row[stage]) == (step - 1) % BLOCK_ROWS);
+        end
+      end
+    end else begin
+      walk_agrees &= (stage_valid == '0) && (u_top.u_commit.u_commit_walk.request_q == '0);
+    end
+  end
+
+  // Fold-owed bits: each belongs to the head descriptor, which has left the window, and holds
+  // its live targets until the walk of that side ends
+  always_comb begin
+    logic [WINDOW-1:0] targets;
+    targets = '0;
+    for (int k = 1; k <= COUPLING; k++) begin
+      if (head_live[k-1]) begin
+        targets[slot_add(head_desc.slot, k)] = 1'b1;
+      end
+    end
+    owed_agrees = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (u_top.u_commit.owed_q[side]) begin
+        owed_agrees &= (desc_count >= 3'd2) && (u_top.u_commit.owed_desc_q[side] == desc_head) &&
+            head_desc.valid && (engine == ENGINE_WALK) && !head_walked_q[side] &&
+            (u_top.u_commit.owed_slots_q[side] == targets) && (targets != '0) &&
+            u_top.u_chain_props_checker.owing_q &&
+            (u_top.u_chain_props_checker.owing_slot_q == head_desc.slot) &&
+            (u_top.u_chain_props_checker.owing_experiment_q == head_desc.experiment) &&
+            (u_top.u_chain_props_checker.owing_seq_q == head_desc.seq);
+      end
+    end
+    if (u_top.u_chain_props_checker.owing_q && (desc_count >= 3'd2) && head_desc.valid &&
+        !u_top.u_chain_seq.retire_push_q) begin
+      owed_agrees &= (u_top.u_chain_props_checker.owing_slot_q == head_desc.slot) &&
+          (u_top.u_chain_props_checker.owing_experiment_q == head_desc.experiment) &&
+          (u_top.u_chain_props_checker.owing_seq_q == head_desc.seq) &&
+          (u_top.u_chain_props_checker.owing_live_q == {head_desc.fold_live_3,
+                                                         head_desc.fold_live_2,
+                                                         head_desc.fold_live_1}) &&
+          (u_top.u_chain_props_checker.owing_captured_q == head_captured);
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        owed_agrees &= u_top.u_commit.owed_q[side] ||
+            ((engine != ENGINE_WALK) || head_walked_q[side]) || (targets == '0);
+      end
+    end
+  end
+
+  // Checker's notes of the phases and of the retired round against the sequencer and the queue
+  logic owing_agrees;
+  logic [5:0] owing_terms;
+
+  always_comb begin
+    logic stage_b;
+    logic start_pending;
+    logic head_owing;
+    logic [NUM_SIDES-1:0] newest_captured;
+    cq_retire_t newest;
+    stage_b = u_top.u_chain_seq.u_seq_phase.stage_q;
+    start_pending = u_top.u_chain_seq.u_seq_phase.phase_proc_start_q;
+    newest = desc[2'(u_top.u_commit.tail_q - 1'b1)];
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      newest_captured[side] = u_top.u_commit.desc_captured_q[side][2'(u_top.u_commit.tail_q - 1'b1)];
+    end
+    head_owing = u_top.u_chain_props_checker.owing_q && (desc_count != '0) && head_desc.valid &&
+        (head_desc.slot == u_top.u_chain_props_checker.owing_slot_q) &&
+        (head_desc.experiment == u_top.u_chain_props_checker.owing_experiment_q) &&
+        (head_desc.seq == u_top.u_chain_props_checker.owing_seq_q);
+    owing_terms = '1;
+
+    // Phase starts and drains since the shift
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      owing_terms[0] &= (2'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[0][proc]) +
+                       2'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc]) ==
+                       u_top.u_chain_props_checker.drains_owed_q[proc] + 2'(start_pending)) &&
+          (u_top.u_chain_props_checker.drains_owed_q[proc] ==
+           2'(issue_owed_q[proc]) + drain_owed_q[proc]) &&
+          (u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] == (issue_owed_q[proc] || start_pending)) &&
+          (!start_pending ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q][proc]) &&
+          (!u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[stage_b][proc]) &&
+          (!u_top.u_chain_seq.u_seq_phase.drain_wait_q[!stage_b][proc] ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[stage_b][proc]) &&
+          (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q == stage_b) &&
+          (u_top.u_chain_props_checker.old_drains_owed_q[proc] ==
+           (stage_b ? 2'd0 : 2'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc])));
+    end
+    if (!stage_b) begin
+      owing_terms[0] &= (u_top.u_chain_props_checker.starts_q + 2'(start_pending) == 2'd1) &&
+          (!u_top.u_chain_seq.retire_push_q || start_pending);
+    end else if (u_top.u_chain_props_checker.starts_q == '0) begin
+      owing_terms[0] &= !start_pending && (desc_count == '0) && !u_top.u_chain_seq.retire_push_q &&
+          (u_top.u_chain_seq.u_seq_phase.drain_wait_q == '0) &&
+          (u_top.u_chain_seq.u_seq_phase.issue_wait_q == '0) &&
+          !u_top.u_chain_props_checker.owing_q;
+    end else begin
+      owing_terms[0] &= (u_top.u_chain_props_checker.starts_q + 2'(start_pending) == 2'd2) &&
+          !u_top.u_chain_seq.retire_push_q;
+    end
+
+    // Captures of the round at the oldest position
+    if (!u_top.u_chain_seq.retire_push_q) begin
+      if (desc_count != '0) begin
+        owing_terms[1] &= (u_top.u_chain_props_checker.oldest_captured_q ==
+                         (newest.valid ? newest_captured : '0));
+      end else begin
+        owing_terms[1] &= (u_top.u_chain_props_checker.oldest_captured_q ==
+                         (track[WINDOW-1].valid ? '1 : '0));
+      end
+    end else begin
+      owing_terms[1] &= (u_top.u_chain_props_checker.oldest_captured_q == '0);
+    end
+
+    // The round that left at the last shift is the descriptor before the newest, and once it
+    // is gone its captures and walks are done
+    begin
+      logic [1:0] previous;
+      logic present;
+      previous = u_top.u_commit.tail_q - (u_top.u_chain_seq.retire_push_q ? 2'd1 : 2'd2);
+      present = u_top.u_chain_seq.retire_push_q ? (desc_count >= 3'd1) : (desc_count >= 3'd2);
+      if (present) begin
+        owing_terms[2] &= (u_top.u_chain_props_checker.owing_q == desc[previous].valid);
+        if (desc[previous].valid) begin
+          owing_terms[2] &= (u_top.u_chain_props_checker.owing_slot_q == desc[previous].slot) &&
+              (u_top.u_chain_props_checker.owing_experiment_q == desc[previous].experiment) &&
+              (u_top.u_chain_props_checker.owing_seq_q == desc[previous].seq) &&
+              (u_top.u_chain_props_checker.owing_live_q == {desc[previous].fold_live_3,
+                                                             desc[previous].fold_live_2,
+                                                             desc[previous].fold_live_1}) &&
+              (u_top.u_chain_props_checker.owing_captured_q ==
+               {u_top.u_commit.desc_captured_q[1][previous],
+                u_top.u_commit.desc_captured_q[0][previous]});
+        end
+      end else if (u_top.u_chain_props_checker.owing_q) begin
+        owing_terms[2] &= (u_top.u_chain_props_checker.owing_captured_q == '1) &&
+            (u_top.u_commit.owed_q == '0);
+      end
+      if (u_top.u_chain_props_checker.owing_q) begin
+        owing_terms[2] &= (memory3 || u_top.u_chain_props_checker.owing_captured_q[SIDE_Z]) &&
+            (u_top.u_chain_props_checker.owing_index_q == EXPECT_COUNT_W'(push_count - 1'b1 -
+             EXPECT_COUNT_W'(track[WINDOW-1].valid || track[WINDOW-1].abort_marker)));
+      end
+      owing_terms[2] &= !head_owing || present;
+    end
+
+    // A hold's age counts from its side's capture at the earliest
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if ((u_top.commit_proc_fold_hold[side] != '0) &&
+          u_top.u_chain_props_checker.owing_captured_q[side]) begin
+        owing_terms[3] &= (walk_age_q != '0) &&
+            (int'(u_top.u_chain_props_checker.fold_owed_age_q[side]) + 1 +
+             ((side == SIDE_X) ? 1 : 0) <= int'(walk_age_q));
+      end else if (u_top.commit_proc_fold_hold[side] != '0) begin
+        owing_terms[3] &= (u_top.u_chain_props_checker.fold_owed_age_q[side] == '0);
+      end
+    end
+    owing_agrees = &owing_terms;
   end
 
   // Frame unit: the result in hand, then the feed-forward queue, oldest first
@@ -643,11 +903,9 @@ module cq_formal_chain
   localparam int unsigned WORK_LIMIT = 300;
   localparam int unsigned FRAME_ROUND = 20;
   localparam int unsigned FRAME_MARKER = 4;
-  localparam int unsigned WALK_MAX = 14;
   localparam int unsigned COST_TAIL = FRAME_ROUND + FRAME_ROUND + 2;
-  localparam int unsigned COST_X = 1 + WALK_MAX + 1 + COST_TAIL;
-  localparam int unsigned COST_Z = 1 + WALK_MAX + 1 + COST_X;
-  localparam int unsigned COST_ROUND = 2 + COST_Z;
+  localparam int unsigned COST_WALK = 1 + WALK_MAX + COST_TAIL;
+  localparam int unsigned COST_ROUND = 2 + COST_WALK;
   localparam int unsigned COST_MARKER = FRAME_ROUND + FRAME_MARKER + 3;
   localparam int unsigned COST_EMPTY = 2;
 
@@ -655,7 +913,6 @@ module cq_formal_chain
   logic        [15:0] timer;
   logic               stage_b;
   logic        [15:0] b_timer_q;
-  logic        [ 7:0] walk_age_q;
   logic        [ 7:0] frame_age_q;
   logic               frame_busy;
   int unsigned        frame_left;
@@ -672,8 +929,6 @@ module cq_formal_chain
     if (u_top.u_chain_seq.u_seq_phase.start_b) begin
       b_timer_q <= timer;
     end
-    walk_age_q <= u_top.u_commit.walk_start ? 8'd1 :
-        (u_top.u_commit.u_commit_walk.running_q && (walk_age_q != '1)) ? walk_age_q + 1'b1 : '0;
     frame_age_q <= u_top.u_obs_frame.accept ? 8'd1 :
         (frame_busy && (frame_age_q != '1)) ? frame_age_q + 1'b1 : '0;
   end
@@ -684,7 +939,7 @@ module cq_formal_chain
     cq_retire_t  descriptor;
     frame_left = !frame_busy ? 0 :
         (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND : FRAME_MARKER) - int'(frame_age_q);
-    walk_left = u_top.u_commit.u_commit_walk.running_q ? WALK_MAX + 1 - int'(walk_age_q) : 0;
+    walk_left = (walk_age_q != '0) ? WALK_MAX - int'(walk_age_q) : 0;
     work_old = frame_left;
     work_all = frame_left;
     for (int i = 0; i < DESC_DEPTH; i++) begin
@@ -701,11 +956,8 @@ module cq_formal_chain
         end
         if (i == 0) begin
           case (engine)
-            ENGINE_SYN: cost = COST_Z + 1;
-            ENGINE_WAIT_Z: cost = COST_Z;
-            ENGINE_WALK_Z: cost = walk_left + COST_X;
-            ENGINE_WAIT_X: cost = COST_X;
-            ENGINE_WALK_X: cost = walk_left + COST_TAIL;
+            ENGINE_SYN: cost = COST_WALK + 1;
+            ENGINE_WALK: cost = head_captured[SIDE_Z] ? walk_left + COST_TAIL : COST_WALK;
             ENGINE_EMIT: cost = frame_left + 2 + (descriptor.valid ? FRAME_ROUND : FRAME_MARKER);
             ENGINE_RELEASE: cost = 1;
             default: ;
@@ -768,27 +1020,7 @@ module cq_formal_chain
           !u_top.u_obs_frame.u_obs_flips.data_valid_q && !u_top.u_obs_frame.u_obs_flips.row_valid_q;
     end
     begin
-      int unsigned rows_before;
-      int unsigned walk_cycles;
-      int unsigned row_cycles;
       int unsigned jobs;
-      logic walk_side;
-      walk_side   = u_top.u_commit.u_commit_walk.side_q;
-      walk_cycles = 0;
-      rows_before = 0;
-      row_cycles  = 1;
-      for (int row = 0; row < BLOCK_ROWS; row++) begin
-        int unsigned cycles;
-        cycles = (u_top.cfg_core_active.row[walk_side][row].count == '0) ? 1 :
-            int'(u_top.cfg_core_active.row[walk_side][row].count);
-        walk_cycles += cycles;
-        if (ROW_W'(row) < u_top.u_commit.u_commit_walk.row_q) begin
-          rows_before += cycles;
-        end
-        if (ROW_W'(row) == u_top.u_commit.u_commit_walk.row_q) begin
-          row_cycles = cycles;
-        end
-      end
       jobs = 0;
       for (int i = 0; i < DESC_DEPTH; i++) begin
         if ((3'(i) < desc_count) && (desc[2'(desc_head + 2'(i))].valid ||
@@ -797,24 +1029,7 @@ module cq_formal_chain
         end
       end
       local_walk = (int'(u_top.u_commit.job_count_q) == jobs) &&
-          (!u_top.u_commit.u_commit_walk.running_q ||
-           ((walk_age_q >= 8'd1) && (int'(walk_age_q) <= walk_cycles + 4) &&
-            (walk_age_q <= 8'(WALK_MAX)) && !u_top.seq_cfg_swap));
-      if (u_top.u_commit.u_commit_walk.index_active_q) begin
-        local_walk &= (int'(walk_age_q) == 1 + rows_before + int'(u_top.u_commit.u_commit_walk.entry_q)) &&
-            (int'(u_top.u_commit.u_commit_walk.entry_q) < row_cycles);
-      end else if (u_top.u_commit.u_commit_walk.running_q) begin
-        local_walk &= (int'(walk_age_q) >= walk_cycles + 1);
-      end
-      if (u_top.u_commit.u_commit_walk.entry_valid_q) begin
-        local_walk &= (walk_age_q >= 8'd2) && (int'(walk_age_q) <= walk_cycles + 1);
-      end
-      if (u_top.u_commit.u_commit_walk.mask_valid_q) begin
-        local_walk &= (walk_age_q >= 8'd3) && (int'(walk_age_q) <= walk_cycles + 2);
-      end
-      if (u_top.u_commit.u_commit_walk.fold_valid_q) begin
-        local_walk &= (walk_age_q >= 8'd4) && (int'(walk_age_q) <= walk_cycles + 3);
-      end
+          (!u_top.u_commit.u_commit_walk.issue_valid_q || !u_top.seq_cfg_swap);
     end
     local_phases = (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q ==
                     u_top.u_chain_seq.u_seq_phase.stage_q) &&
@@ -1035,7 +1250,7 @@ module cq_formal_chain
     if (u_top.u_chain_props_checker.checking) begin
 `ifdef CQ_FORMAL_HELPERS_ASSUMED
       assume (window_agrees && window_formed && stream_agrees && match_agrees && queue_agrees &&
-              queue_formed && walk_agrees && busy_agrees && frame_agrees && credit_agrees &&
+              queue_formed && walk_agrees && owed_agrees && owing_agrees && frame_agrees && credit_agrees &&
               entries_sane && clear_counts);
 `else
       h_window_agrees : assert (window_agrees);
@@ -1045,7 +1260,8 @@ module cq_formal_chain
       h_queue_agrees : assert (queue_agrees);
       h_queue_formed : assert (queue_formed);
       h_walk_agrees : assert (walk_agrees);
-      h_busy_agrees : assert (busy_agrees);
+      h_owed_agrees : assert (owed_agrees);
+      h_owing_agrees : assert (owing_agrees);
       h_frame_agrees : assert (frame_agrees);
       h_credit_agrees : assert (credit_agrees);
       h_entries_sane : assert (entries_sane);

@@ -70,6 +70,22 @@ module cq_formal_proc
   cq_cfg_active_t active_q;
   logic           swap_q;
   logic           pending_q;
+  logic           memory3_entries;
+
+  // Find a live entry with coupling 3, which makes the bank a memory-3 bank
+  always_comb begin
+    memory3_entries = 1'b0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS; row++) begin
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          if ((COUNT_W'(entry) < u_top.cfg_core_active.row[side][row].count) &&
+              (u_top.cfg_core_active.row[side][row].entry[entry].coupling == COUPLING_W'(3))) begin
+            memory3_entries = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     active_q <= u_top.cfg_core_active;
@@ -100,6 +116,7 @@ module cq_formal_proc
         end
       end
     end
+    assume (u_top.cfg_core_active.memory3 == memory3_entries);
   end
 
   // Induction strengthening for the read proofs
@@ -244,7 +261,9 @@ module cq_formal_proc
           u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid ||
           u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid ||
           u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
-          u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q;
+          u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q ||
+          (u_top.g_proc[proc].u_window_proc.u_read.pending_count_q != '0) ||
+          u_top.g_proc[proc].u_window_proc.u_read.launch_q.valid;
       phase_agrees[proc] = (u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ==
                             (u_top.g_proc[proc].u_window_proc.phase_open_q ||
                              u_top.seq_proc_ctrl.start)) &&
@@ -259,7 +278,9 @@ module cq_formal_proc
            u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) &&
           (!u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
            (u_top.u_boundary_props_checker.accepted_bank_q[proc] ==
-            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank));
+            u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.var_bank)) &&
+          (!u_top.u_chain_seq.retire_push_q ||
+           (u_top.seq_proc_ctrl.start && !u_top.g_proc[proc].u_window_proc.phase_open_q));
     end
 
     always_comb begin
@@ -341,6 +362,8 @@ module cq_formal_proc
   logic          [NUM_PROC-1:0]                         stages_held;
   logic          [NUM_PROC-1:0]                         layers_held;
   logic          [NUM_PROC-1:0]                         choice_held;
+  logic          [NUM_PROC-1:0]                         finish_held;
+  logic          [NUM_PROC-1:0][ ACCS-1:0]              finish_waits;
   logic                                                 blocks_held;
 
   for (genvar proc = 0; proc < NUM_PROC; proc++) begin : g_edge_notes
@@ -481,7 +504,8 @@ module cq_formal_proc
       for (int a = 0; a < ACCS; a++) begin
         if (inflight_q[proc][a] && (issued_count_q[proc][a] == new_count_q[proc][a])) begin
           stages_held[proc] &= (r1_valid && r1_tag.last && (r1_tag.acc == 1'(a))) ||
-              (r2_valid && r2_tag.last && (r2_tag.acc == 1'(a))) || (r3_valid && r3_tag.last && (r3_tag.acc == 1'(a)));
+              (r2_valid && r2_tag.last && (r2_tag.acc == 1'(a))) ||
+              (r3_valid && r3_tag.last && (r3_tag.acc == 1'(a))) || finish_waits[proc][a];
         end
       end
       if (r1_valid && r2_valid) begin
@@ -499,6 +523,79 @@ module cq_formal_proc
             !(r2_valid && (r2_tag.edge_slot == EDGE_ADDR_W'(e)))) begin
           stages_held[proc] &= (edge_ram[proc][e] == edge_block_q[proc][e]);
         end
+      end
+    end
+
+    // Layers whose finish waits: queued, launched or finishing, one per accumulator, each fully
+    // issued and in flight, and none of them read on a held syndrome
+    always_comb begin
+      cq_proc_pkg::cq_layer_ready_t launch;
+      cq_proc_pkg::cq_layer_ready_t finish;
+      logic [ACCS-1:0] taken;
+      int unsigned count;
+      launch = u_top.g_proc[proc].u_window_proc.u_read.launch_q;
+      finish = u_top.g_proc[proc].u_window_proc.u_read.finish_q;
+      count = int'(u_top.g_proc[proc].u_window_proc.u_read.pending_count_q);
+      taken = '0;
+      finish_held[proc] = (count <= cq_proc_pkg::FINISH_DEPTH) &&
+          (u_top.g_proc[proc].u_window_proc.u_read.pending_tail_q ==
+           1'(int'(u_top.g_proc[proc].u_window_proc.u_read.pending_head_q) + count));
+      for (int i = 0; i < cq_proc_pkg::FINISH_DEPTH; i++) begin
+        if (i < count) begin
+          cq_proc_pkg::cq_layer_ready_t entry;
+          entry = u_top.g_proc[proc].u_window_proc.u_read.pending_q[
+              (int'(u_top.g_proc[proc].u_window_proc.u_read.pending_head_q) + i) %
+              cq_proc_pkg::FINISH_DEPTH];
+          finish_held[proc] &= entry.valid && !taken[entry.acc] && inflight_q[proc][entry.acc] &&
+              bank_live(entry.check_bank) &&
+              (issued_count_q[proc][entry.acc] == new_count_q[proc][entry.acc]) &&
+              (entry.live_count == new_count_q[proc][entry.acc]);
+          taken[entry.acc] = 1'b1;
+        end
+      end
+      if (launch.valid) begin
+        finish_held[proc] &= !taken[launch.acc] && inflight_q[proc][launch.acc] &&
+            bank_live(launch.check_bank) &&
+            (issued_count_q[proc][launch.acc] == new_count_q[proc][launch.acc]) &&
+            (launch.live_count == new_count_q[proc][launch.acc]) &&
+            !u_top.commit_proc_fold_hold[launch.check_bank.side][launch.check_bank.slot];
+        taken[launch.acc] = 1'b1;
+      end
+      if (finish.valid) begin
+        finish_held[proc] &= !taken[finish.acc] && inflight_q[proc][finish.acc] &&
+            (issued_count_q[proc][finish.acc] == new_count_q[proc][finish.acc]) &&
+            (finish.live_count == new_count_q[proc][finish.acc]) &&
+            !(u_top.g_proc[proc].u_window_proc.u_read.valid_r3_q &&
+              u_top.g_proc[proc].u_window_proc.u_read.tag_r3_q.last &&
+              u_top.g_proc[proc].u_window_proc.u_read.finish_r3_q);
+        taken[finish.acc] = 1'b1;
+      end
+      finish_waits[proc] = taken;
+
+      // A layer that reaches its last entry with a finish waiting defers, and one that finishes
+      // with its last entry reads its syndrome on a clear hold
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q) begin
+        finish_held[proc] &= !taken[u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.acc];
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r3_q &&
+          !u_top.g_proc[proc].u_window_proc.u_read.tag_r3_q.last) begin
+        finish_held[proc] &= !taken[u_top.g_proc[proc].u_window_proc.u_read.tag_r3_q.acc];
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q &&
+          u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.last) begin
+        if (u_top.g_proc[proc].u_window_proc.u_read.finish_r2_q) begin
+          finish_held[proc] &= (count == 0) && !launch.valid && !u_top.commit_proc_fold_hold[
+              u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.check_bank.side][
+              u_top.g_proc[proc].u_window_proc.u_read.tag_r2_q.check_bank.slot];
+        end
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) begin
+        finish_held[proc] &= !taken[u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.acc];
+      end
+      if (u_top.g_proc[proc].u_window_proc.u_read.valid_r3_q &&
+          u_top.g_proc[proc].u_window_proc.u_read.tag_r3_q.last &&
+          u_top.g_proc[proc].u_window_proc.u_read.finish_r3_q) begin
+        finish_held[proc] &= !taken[u_top.g_proc[proc].u_window_proc.u_read.tag_r3_q.acc];
       end
     end
 
@@ -694,6 +791,7 @@ module cq_formal_proc
       w_stages_held : assert (stages_held == '1);
       w_layers_held : assert (layers_held == '1);
       w_choice_held : assert (choice_held == '1);
+      w_finish_held : assert (finish_held == '1);
     end
   end
 
