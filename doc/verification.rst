@@ -532,11 +532,136 @@ of the cycles.
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
 with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
 by up to 300 cycles, once with hard rounds (``top_continuous_long``) and once with soft
-rounds and readout bins (``top_soft_continuous_long``). They are the only runs of use case 1
-at full length, so CI runs them after the other targets, with a time-out of 1,800 seconds
-(``LONG_TIMEOUT``).
+rounds and readout bins (``top_soft_continuous_long``), and a third time on ``largest_m3``
+with a quarter of the rounds soft (``top_m3_continuous_long``). They are the only runs of use
+case 1 at full length, so CI runs them after the other targets, with a time-out of 1,800
+seconds (``LONG_TIMEOUT``).
 ``make accuracy`` runs use case 3 of the requirements and its soft counterpart on the
 NumPy models (Accuracy below).
+
+Coupling memory 3
+~~~~~~~~~~~~~~~~~
+
+The memory-3 tests run the same testbench on the memory-3 reference codes of
+``dv/scripts/cq_codes.py``: ``largest_m3`` at the largest limits with H2 and H3, ``row_h3``
+with data rows of one H0 and seven H3 entries, ``h3_meas`` with measurement entries in H3
+only, ``reduced_m3`` for the reduced build, and ``random_m3_01`` to ``random_m3_20``. The
+scoreboard checks the residual invariant through H1 to H3, with the committed faults of the
+three rounds before each round of the same experiment. Every test compares each commit,
+transfer and record with the model bit for bit, with every checker bound. The last column
+names the finding of :doc:`design_review` (Coupling memory 3) that a test covers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+     - Finding
+   * - ``top_m3_continuous``
+     - 200 rounds on ``largest_m3``, both sides, feed-forward held in up to half of the
+       cycles, ``awready`` and ``wready`` low half the time and answers delayed by up to 300
+       cycles, with the full ring check. Acceptance within 480 cycles, flips within
+       12 x 480 + 320 cycles of the last beat and the largest slot time within 320 cycles
+     - C3
+   * - ``top_m3_continuous_long`` (``make test-long``)
+     - as ``top_m3_continuous`` for 20,000 rounds, a quarter of them soft with readout bins
+     - C2, C3
+   * - ``top_m3_nominal``
+     - 120 rounds exactly 480 cycles apart without backpressure, so every walk ends long
+       before the next shift
+     - C2
+   * - ``top_m3_backlog``
+     - 150 rounds queued as fast as they are accepted, feed-forward held half the time, so a
+       round waits at every barrier and the captures follow the shift
+     - C2, C5
+   * - ``top_m3_short``
+     - experiments of one, two, three and four rounds at the nominal rate, after idle gaps,
+       arriving in flush slots 1 to 4 of the experiment before, and as a backlog, half of them
+       ending on a final round without a detection event. The test also reads FEATURES and the
+       STATUS bank bits
+     - C1, C2
+   * - ``top_m3_back_to_back``, ``top_m3_row_h3_flush``
+     - back-to-back experiments at the nominal rate with jitter, first rounds arriving during
+       a flush, and a final round with idle input, on ``largest_m3`` and ``row_h3``
+     - C1, C2
+   * - ``top_m3_boundary_costs``
+     - first rounds after the flush has stopped, at the nominal rate after a final round and
+       at eight points of flush slots 1 to 6, and back-to-back experiments with no idle input,
+       against the boundary costs of :doc:`decoder`
+     - C2
+   * - ``top_m3_flush_latency``
+     - final rounds with idle input and the write bus ready half the time. The end record's
+       write answer within 12 x 320 cycles of the final round's entry
+     - C1
+   * - ``top_m3_flush_stop``
+     - idle input for 50 flush intervals after a final round and after an abort
+     - C2
+   * - ``top_m3_errors``, ``top_m3_continuous_errors``
+     - gap, short round, long round and early first round in mid-experiment, and 300 rounds
+       with 30 % of the experiments broken off at a random round, which empties any of the
+       positions that fold into the retiring round
+     - C1, C2
+   * - ``top_m3_zero``, ``top_m3_shared_columns``
+     - an all-zero stream, and rows reversed so that consecutive layers read their shared
+       columns, H3 ones first, at the nominal rate and as a backlog
+     - C3
+   * - ``top_m3_row_h3``
+     - 120 rounds on ``row_h3``, where processor 2 writes most data variables of the retiring
+       round through H3
+     - C1
+   * - ``top_m3_h3_meas``
+     - 120 soft rounds on ``h3_meas``, whose measurement blocks are first read FRESH at
+       position 3, with a drawn soft prior table
+     - none
+   * - ``top_m3_soft_mixed``
+     - 150 rounds, a quarter of them soft, with random input errors
+     - C2
+   * - ``top_m3_swap``
+     - the ``swap`` test on ``largest_m3``: swaps after reset, back to back, while the next
+       experiment waits, after an abort and in mid-experiment, and refused tables, one of them
+       with two H3 entries on one column block
+     - none
+   * - ``top_m3_swaps``, ``top_m3_swaps_soft``
+     - swaps between a memory-2 and a memory-3 bank in both directions, back to back, each
+       with the next experiment queued at once so that its first round waits at the head while
+       the old one flushes, every third as a backlog, and with half of the rounds soft. STATUS
+       bits 5 and 6 are read while each swap is pending and after it, with
+       ``cfg_core_active.memory3``, and once more after a refused memory-3 table
+     - C1
+   * - ``top_m3_clear_sweep_a``, ``top_m3_clear_sweep_b``, ``top_m3_reset_sweep_a``,
+       ``top_m3_reset_sweep_b``
+     - a soft clear or ``rst_n`` at every cycle from 0 to 60 after a shift whose retiring
+       round is captured late, each followed by a beat and an APB access in the first cycle
+       after it (below)
+     - C6
+   * - ``top_m3_stim_largest``
+     - the stimulus file ``largest_m3_p.stim``, also against the NumPy model's expected file
+     - none
+   * - ``top_m3_random_01`` to ``top_m3_random_20``
+     - 40 rounds on each random memory-3 code, the odd ones with shuffled rows, with the
+       largest slot time printed
+     - C3
+   * - ``top_m3_reduced_backlog``, ``top_m3_reduced_backlog_ports``,
+       ``top_m3_reduced_continuous``
+     - the reduced build on ``reduced_m3``: 300 rounds as a backlog with feed-forward held
+       half the time, in the checker mode and in the port-level mode, and 300 rounds with
+       errors and 30 % soft rounds
+     - C4
+
+The sweeps queue 14 rounds of one experiment behind an empty window, so that every shift
+follows its phase barrier and the captures of the retiring round come after the shift. A
+first pass without a cut records the drain pulses and the last fold after the 13th shift,
+the first with a valid round at position 11. Every later pass then writes
+``CTRL.soft_clear`` or asserts ``rst_n`` a set number of cycles after that shift. The range
+runs to at least two cycles past the last fold of the first pass, and each test takes half
+of it. After a clear, the first beat of the next experiment and an APB write come in the
+first cycle after ``STATUS.clear busy`` falls, and after a reset in the first cycle after the
+synchronized release. The next pass fills the window again and must decode bit-exact, so a
+capture, walk, hold or fold left over from the cut would show there or in the checkers.
+
+``top_swap`` and ``top_reduced_swap`` no longer offer a table with a coupling index of 3 as
+an invalid one, because the table check takes it. That variant now has two H3 entries on the
+same column block.
 
 NumPy models
 ------------
@@ -906,6 +1031,28 @@ lines that were not reached.
    * - ``cov_hard_long_as_soft``
      - a hard-flagged round takes ``tlast`` on the beat where a soft round would end
      - ``top_soft_errors``
+   * - ``cov_m3_late_captures``
+     - both drain pulses come in one cycle with a memory-3 bank active, so both sides are
+       captured after the phase B drains of the two oldest processors
+     - ``top_m3_continuous`` and every memory-3 test
+   * - ``cov_m3_fold_hold_layer``
+     - a processor reads a check row of a check round that ``commit_proc_fold_hold`` marks,
+       so that layer's finish waits for the owed fold
+     - ``top_m3_backlog``
+   * - ``cov_m3_fold_position_8``
+     - the commit walk folds H3 into the round at position 8 (element 2 of
+       ``commit_store_fold``)
+     - ``top_m3_continuous`` and every memory-3 test
+   * - ``cov_m3_bin_position_3``
+     - processor 0 reads a FRESH measurement block of a soft round at position 3 and finds its
+       bins, with the position followed from the shifts at ``seq_store_shift``
+     - ``top_m3_h3_meas``
+   * - ``cov_m3_swap_to_memory3``
+     - a swap sets ``cfg_core_active.memory3``, which moves the captures to the late points
+     - ``top_m3_swaps``
+   * - ``cov_m3_swap_to_memory2``
+     - a swap clears ``cfg_core_active.memory3``, which restores the release 1.0 capture points
+     - ``top_m3_swaps``
 
 Sign-off of the netlists
 ------------------------
@@ -978,3 +1125,12 @@ prints its own verdict, and only the simulator's exit status marks the failure, 
 test runner reads. The chain proofs of :doc:`formal` cut the processors and the store, and
 the processor proofs leave the write-back and capture rules to a bounded run and to
 simulation, so what they leave out is listed there.
+
+The memory-3 tests see the late captures through the decoded results and the checkers only.
+The model runs the sequential schedule and has no capture timing, so a capture that missed a
+write-back shows only where that write-back changes a sign. The sweeps cut one shift of each
+pass, on the shipped build with ``largest_m3`` only, and the reduced build has no sweep. The
+cover point of a held layer watches the check-row reads of a layer on a marked check round,
+not the finish itself, which no net of ``cq_top`` shows. ``top_m3_h3_meas`` draws uniform
+bins, because the readout draw places a measurement error through H0, which that code does
+not have.
