@@ -601,6 +601,13 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
        with 30 % of the experiments broken off at a random round, which empties any of the
        positions that fold into the retiring round
      - C1, C2
+   * - ``top_m3_aborts``, ``top_m3_reduced_aborts``
+     - experiments of one to eleven rounds (one to three in the reduced build) broken off by a
+       gap right behind a four-round experiment, at the nominal rate and as a backlog, so the
+       abort empties every position between the marker and the older experiment's rounds.
+       With the older final round at positions 9 to 11, processor 2 has no layer in the slots
+       that capture it
+     - C1
    * - ``top_m3_zero``, ``top_m3_shared_columns``
      - an all-zero stream, and rows reversed so that consecutive layers read their shared
        columns, H3 ones first, at the nominal rate and as a backlog

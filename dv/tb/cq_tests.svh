@@ -83,7 +83,7 @@ class cq_tests;
         codes = new(env);
         codes.run_case();
       end
-      "mem3_short", "mem3_swaps", "mem3_clear_sweep", "mem3_reset_sweep": begin
+      "mem3_short", "mem3_swaps", "mem3_aborts", "mem3_clear_sweep", "mem3_reset_sweep": begin
         cq_mem3_tests memory3;
         memory3 = new(env);
         memory3.run_case();

@@ -29,6 +29,7 @@ class cq_mem3_tests extends cq_soft_tests;
     case (cfg.test)
       "mem3_short": short_experiments();
       "mem3_swaps": bank_swaps();
+      "mem3_aborts": abort_behind_final();
       "mem3_clear_sweep": cut_sweep(0);
       "mem3_reset_sweep": cut_sweep(1);
       default: env.fail($sformatf("unknown test %s", cfg.test));
@@ -141,6 +142,37 @@ class cq_mem3_tests extends cq_soft_tests;
     end
     stream_rounds();
     gen.asap = 0;
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Experiments broken off by a gap right behind a final round, so that the abort empties every
+  // position between the marker and the older experiment. With the older final round at
+  // positions 9 to 11, processor 2 has no layer in the slots that capture it.
+  task abort_behind_final();
+    cfg.defaults(LargestMemory3, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+    for (int pass = 0; pass < 2; pass++) begin
+      $display("[tb] %0d: aborted experiments of 1 to %0d rounds behind a final round%s", env.cycle, WINDOW - 1,
+               pass == 1 ? ", as a backlog" : " at the nominal rate");
+      if (pass == 1) begin
+        gen.asap = 1;
+        env.enforce_acceptance = 0;
+        env.enforce_latency = 0;
+      end
+      for (int unsigned opened = 1; opened < WINDOW; opened++) begin
+        gen.experiment_rounds(4);
+        gen.open_rounds(opened);
+        void'(gen.error_round(ROUND_GAP));
+      end
+      stream_rounds();
+    end
+    gen.asap = 0;
+    gen.experiment_rounds(6);
+    stream_rounds();
     env.drain();
     env.finish_checks();
   endtask
