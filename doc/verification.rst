@@ -670,6 +670,58 @@ capture, walk, hold or fold left over from the cut would show there or in the ch
 an invalid one, because the table check takes it. That variant now has two H3 entries on the
 same column block.
 
+These are the figures that the memory-3 tests printed on the shipped build. Each of these
+runs passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Test
+     - Result
+     - Target
+   * - Largest slot time, ``largest_m3``, ``row_h3`` and ``h3_meas``
+     - ``top_m3_continuous_long``, ``top_m3_backlog``, ``top_m3_row_h3``, ``top_m3_h3_meas``
+     - 306 cycles
+     - 320 cycles
+   * - Largest slot time, random codes in reference order
+     - ``top_m3_random_02`` to ``top_m3_random_20``, even numbers
+     - 303 to 308 cycles
+     - 320 cycles
+   * - Largest slot time, random codes with shuffled rows
+     - ``top_m3_random_01`` to ``top_m3_random_19``, odd numbers
+     - 306 to 312 cycles
+     - 320 cycles
+   * - Round acceptance from the first beat, 20,000 rounds
+     - ``top_m3_continuous_long``
+     - at most 22 cycles, no round refused
+     - 480 cycles
+   * - Last beat to the round's flips, 20,000 rounds
+     - ``top_m3_continuous_long``
+     - at most 5,761 cycles, mean 5,447
+     - 6,080 cycles
+   * - Final round's entry to its end record's write answer, idle input
+     - ``top_m3_flush_latency``
+     - at most 3,688 cycles
+     - 3,840 cycles
+   * - Last beat of a final round to its transfer, idle input
+     - ``top_m3_back_to_back``, ``top_m3_row_h3_flush``
+     - 3,629 and 3,624 cycles
+     - 
+   * - First round during a flush slot, last beat to entry
+     - ``top_m3_boundary_costs``
+     - at most 199 cycles
+     - 307 cycles (the path of 4 cycles and the largest slot time)
+   * - Back to back with no idle input, boundary gap over the largest gap inside an
+       experiment
+     - ``top_m3_boundary_costs``
+     - 0 cycles
+     - 0 cycles
+   * - Drain pulses and last fold after a backlogged shift
+     - sweeps
+     - +10 and +24 cycles, so 10 cuts fall before the captures, 15 in the walk and 36 after it
+     - 
+
 NumPy models
 ------------
 
