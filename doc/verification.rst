@@ -636,10 +636,10 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
        ``cfg_core_active.memory3``, and once more after a refused memory-3 table
      - C1
    * - ``top_m3_clear_sweep_a``, ``top_m3_clear_sweep_b``, ``top_m3_reset_sweep_a``,
-       ``top_m3_reset_sweep_b``
+       ``top_m3_reset_sweep_b``, ``top_m3_reduced_clear_sweep``, ``top_m3_reduced_reset_sweep``
      - a soft clear or ``rst_n`` at every cycle from 0 to 60 after a shift whose retiring
        round is captured late, each followed by a beat and an APB access in the first cycle
-       after it (below)
+       after it (below). The reduced build cuts after the 10th shift
      - C6
    * - ``top_m3_stim_largest``
      - the stimulus file ``largest_m3_p.stim``, also against the NumPy model's expected file

@@ -10,7 +10,7 @@ class cq_mem3_tests extends cq_soft_tests;
   // Shifts, drain pulses and folds, stamped on one clock count
   longint tick = 0;
   longint shifts_seen = 0;
-  longint last_shift_tick = -1;
+  longint shift_ticks[$];
   longint drain_ticks[$];
   longint fold_ticks[$];
 
@@ -43,7 +43,7 @@ class cq_mem3_tests extends cq_soft_tests;
       if (env.probe.rst_n !== 1'b1) continue;
       if (env.probe.shift_valid === 1'b1) begin
         shifts_seen++;
-        last_shift_tick = tick;
+        shift_ticks.push_back(tick);
       end
       if (env.probe.drain_z === 1'b1 || env.probe.drain_x === 1'b1) drain_ticks.push_back(tick);
       if (env.probe.fold_valid !== '0) fold_ticks.push_back(tick);
@@ -258,10 +258,10 @@ class cq_mem3_tests extends cq_soft_tests;
     env.finish_checks();
   endtask
 
-  // Wait for a count of shifts and return the tick of the last one
+  // Wait for a count of shifts and return the tick of the last of them
   task wait_shift(longint count, output longint shift_tick);
     while (shifts_seen < count) @(negedge env.probe.clk);
-    shift_tick = last_shift_tick;
+    shift_tick = shift_ticks[count-1];
   endtask
 
   // Queue a long experiment behind an empty window, so that every shift follows its barrier
@@ -317,6 +317,7 @@ class cq_mem3_tests extends cq_soft_tests;
     void'($value$plusargs("sweep_last=%d", last));
     void'($value$plusargs("sweep_step=%d", step));
     void'($value$plusargs("fill=%d", fill));
+    void'($value$plusargs("sweep_shift=%d", target));
     cfg.ring_checks = 1;
     cfg.defaults(LargestMemory3, 0, 20);
     env.ff.stall_percent = cfg.ff_stall_percent;
@@ -343,7 +344,11 @@ class cq_mem3_tests extends cq_soft_tests;
       env.host_enabled = 0;
       while (env.apb.locked) @(posedge env.probe.clk);
       wait_shift(base + target, shift_tick);
-      repeat (offset) @(negedge env.probe.clk);
+      if (tick - shift_tick > longint'(offset)) begin
+        env.fail($sformatf("shift %0d came %0d cycles before the sweep could place a cut %0d cycles after it", target,
+                           tick - shift_tick, offset));
+      end
+      while (tick - shift_tick < longint'(offset)) @(negedge env.probe.clk);
       if (with_reset) reset_at(offset, table_image);
       else clear_at(offset, shift_tick);
       cuts++;
