@@ -107,7 +107,7 @@ class cq_mem3_tests extends cq_soft_tests;
     if (!table_image.memory3()) env.fail($sformatf("%s has no H3 entry", cfg.code_file));
     env.bring_up(table_image, 1);
 
-    // Back to back at the nominal rate, some ending on a perfect round
+    // Send them back to back at the nominal rate, some ending on a perfect round
     $display("[tb] %0d: experiments of one to four rounds at the nominal rate", env.cycle);
     for (int pass = 0; pass < 2; pass++) begin
       for (int unsigned length = 1; length <= 4; length++) short_experiment(length, (length + pass) % 2 == 0);
@@ -116,7 +116,7 @@ class cq_mem3_tests extends cq_soft_tests;
     env.wait_swap_applied();
     check_bank_flags(1, 0, "the first swap");
 
-    // Each after the window has flushed empty
+    // Send each after the window has flushed empty
     $display("[tb] %0d: experiments of one to four rounds after idle gaps", env.cycle);
     for (int unsigned length = 1; length <= 4; length++) begin
       short_experiment(length, 1);
@@ -124,7 +124,7 @@ class cq_mem3_tests extends cq_soft_tests;
     end
     stream_rounds();
 
-    // First rounds arriving during the flush of the experiment before
+    // Let each first round arrive during the flush of the experiment before
     $display("[tb] %0d: experiments of one to four rounds arriving during a flush", env.cycle);
     for (int unsigned length = 4; length >= 1; length--) begin
       short_experiment(length, length != 3);
@@ -132,7 +132,7 @@ class cq_mem3_tests extends cq_soft_tests;
     end
     stream_rounds();
 
-    // As fast as the block takes them
+    // Send them as fast as the block takes them
     $display("[tb] %0d: experiments of one to four rounds with a backlog", env.cycle);
     gen.asap = 1;
     env.enforce_acceptance = 0;
@@ -196,7 +196,7 @@ class cq_mem3_tests extends cq_soft_tests;
       env.fail($sformatf("%s must be a memory-2 table and %s a memory-3 table", memory2_path, cfg.code_file));
     end
 
-    // Swaps wait for the window to empty, a boundary cost that the latency figure includes
+    // Report the latency only, because a swap waits for the window to empty
     env.enforce_latency = 0;
     apply_reset(8);
     check_features();
@@ -240,7 +240,7 @@ class cq_mem3_tests extends cq_soft_tests;
       check_bank_flags(next == 1, next == 0, $sformatf("swap %0d", swap + 1));
     end
 
-    // A shadow write and a refused check leave the shadow flag as it was
+    // Check that a shadow write and a refused check leave the shadow flag as it was
     begin
       bit active_flag = swaps % 2 == 1;
       cq_code_table broken = tables[1].copy("memory-3 table with two H3 entries on one column block");
@@ -387,7 +387,7 @@ class cq_mem3_tests extends cq_soft_tests;
     apply_reset(5);
     $display("[tb] %0d: rst_n asserted %0d cycles after the shift, %s", env.cycle, offset, cut_point(offset));
 
-    // Beat and register access in the first cycle after the synchronized release
+    // Send a beat and an APB write in the first cycle after the synchronized release
     gen.experiment_rounds(3);
     first = gen.out.pop_front();
     fork
