@@ -4,6 +4,8 @@ Formal proofs
 The chain's ordering, its handling of aborts, the isolation of experiments, the flush and
 the soft clear are proven with SymbiYosys on the reduced build (``rtl/cq_rtl_reduced.f``:
 two processors, a span of two rounds, circulants of 4 and a window of 4 positions). The
+active bank is left free to be a memory-2 or a memory-3 bank, so every proof covers the late
+captures of a memory-3 bank and its folds through H3 as well as memory-2 banks. The
 properties live in the bound checker ``cq_chain_props_checker``. In simulation it is bound
 into ``cq_top`` with every other checker, so every top-level test runs them as concurrent
 assertions on the build that it tests. For the proofs the same file is read with the macro ``FORMAL``, which gives
@@ -43,22 +45,22 @@ A counterexample is left in the task's ``engine_0`` folder.
      - every property except the flush and clear bounds, and the invariants ``h_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 65 s
+     - 261 s
    * - ``flush_local``
      - the lemmas ``l_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 10 s
+     - 66 s
    * - ``flush``
      - the flush bound and the invariants ``f_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 20 s
+     - 111 s
    * - ``clear``
      - the clear bound and the invariants ``c_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 15 s
+     - 61 s
    * - ``ingest``
      - every assertion of ``cq_ingest_checker`` for the proofs and the invariants ``i_*``,
        on the ingest alone (`Ingest proof`_)
@@ -66,29 +68,29 @@ A counterexample is left in the task's ``engine_0`` folder.
      - unbounded, k-induction with k = 2
      - 56 s
    * - ``reads``
-     - ``a_read_isolated``, ``a_row_isolated`` and the invariants ``h_*`` of
+     - ``a_read_isolated``, ``a_soft_bins_own`` and the invariants ``h_*`` of
        ``cq_formal_proc``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 45 s
+     - 161 s
    * - ``scoreboard``
-     - ``a_read_not_pending``, ``a_pending_agrees``, ``a_write_after_read`` and the
-       invariants ``w_*``
+     - ``a_row_isolated``, ``a_finish_not_held``, ``a_read_not_pending``,
+       ``a_pending_agrees``, ``a_write_after_read`` and the invariants ``w_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 125 s
+     - 376 s
    * - ``writes``
-     - ``a_write_isolated``, ``a_row_write_isolated``
+     - ``a_write_isolated``, ``a_row_write_isolated``, ``a_write_after_capture``,
+       ``a_z_bank_held``
      - abc bmc3
      - bounded, 20 cycles from reset
-     - 40 s
+     - 201 s
 
-The chain tasks' times were taken on this machine with the five of them (the four chain
-tasks and an earlier ingest task) in parallel and no other load (about 65 s in all), and
-with other jobs sharing the machine ``safety`` took up to 250 s. The processor tasks' times
-are from one ``make formal`` with all eight tasks in parallel, which took about 2 minutes.
-The ``ingest`` task took 56 s in one ``make formal`` with other jobs sharing the machine,
-and 9 to 22 s alone. Every chain proof and the ``ingest``, ``reads`` and ``scoreboard`` tasks
+The run times are from one ``make formal`` on the memory-3 RTL with all eight tasks in
+parallel and other jobs sharing the machine (a load average of 12 to 17 on 8 cores), which
+took about 6.5 minutes. The ``scoreboard`` task is the one closest to its limit. Run on their
+own while other jobs shared the machine, ``safety`` took about 145 s and ``scoreboard`` about
+340 s. Every chain proof and the ``ingest``, ``reads`` and ``scoreboard`` tasks
 close by k-induction. The ``writes`` task is bounded, and what its depth reaches is
 given under `What these tasks leave open`_.
 
@@ -156,8 +158,10 @@ specification gives.
        pulse, and one ``drained`` after each ``issued``.
      - The phase protocol of the processor (:doc:`microarchitecture`, Window processor).
    * - The active bank changes only in the cycle after ``seq_cfg_swap``, a pending swap falls
-       only then, and no row holds more than ``LAYER_MAX`` entries.
-     - The swap rule and the table check of :doc:`interface` (Table swap).
+       only then, and no row holds more than ``LAYER_MAX`` entries. Its ``memory3`` flag is
+       set exactly when a live entry of one of its rows has coupling 3.
+     - The swap rule and the table check of :doc:`interface` (Table swap), and the bank's
+       memory-3 flag of :doc:`microarchitecture` (Coupling memory 3).
    * - The soft-clear pulse lasts one cycle and comes only out of reset and while no clear
        is active.
      - A write during a clear is ignored (:doc:`interface`, Reset and clear). The register
@@ -166,16 +170,15 @@ specification gives.
 The flush and clear tasks assume the processors' phase latencies of the reduced build from
 ``cq_pkg``, so that the bounds become bounds in cycles:
 
-* each processor gives ``issued`` at most ``PROC_ISSUE_LIMIT`` (33) cycles after its start
+* each processor gives ``issued`` at most ``PROC_ISSUE_LIMIT`` (39) cycles after its start
   pulse,
-* each processor gives ``drained`` at most ``PROC_DRAIN_LIMIT`` (17) cycles after its
+* each processor gives ``drained`` at most ``PROC_DRAIN_LIMIT`` (8) cycles after its
   ``issued`` or its previous ``drained``, whichever is later.
 
 The window processor checker asserts both limits on every phase of every test
 (``a_issue_latency`` and ``a_drain_latency`` in ``cq_window_proc_checker``), on each build
-with its own values. For the reduced build the issue limit is tighter than the soft clear's
-budget in :doc:`microarchitecture` (Soft clear), which allows 81 cycles, so a phase between
-the two is outside the proofs. The reduced-build tests show whether any phase reaches it.
+with its own values. The soft clear's budget in :doc:`microarchitecture` (Soft clear) is
+built from the same two limits.
 
 The two flush tasks add three more:
 
@@ -193,7 +196,9 @@ the oldest position (3 in the reduced build, 11 in the shipped one) with their v
 or as a marker are the results owed. They are kept in entry order with one read pointer for
 the commit unit's results, one for the feed-forward port and one for the round and error
 records. Each physical slot keeps the experiment and sequence number of the round that last
-entered it.
+entered it. At every shift the checker also notes the round that leaves the oldest position,
+with its live fold targets and the captures made of it so far, and it counts the phase starts
+since the shift and the drains that each processor owes, both now and at the shift.
 
 .. list-table::
    :header-rows: 1
@@ -225,9 +230,29 @@ entered it.
      - In the cycle after a marker enters, no position from 1 on holds a valid round of its
        experiment.
    * - ``a_fold_isolated``
-     - Every fold through H1 or H2 lands in the slot one or two younger than the committing
-       round, as its coupling index says, and that slot holds the round of the same
-       experiment with the sequence number one or two higher.
+     - Element k - 1 of every fold (H1 to H3) lands in the slot k younger than the committing
+       round, and that slot holds the round of the same experiment with the sequence number
+       k higher.
+   * - ``a_fold_hold_live``
+     - While a side's ``commit_proc_fold_hold`` is set, it names exactly the live fold
+       targets of the round that left the oldest position at the last shift (targets through
+       H3 only with a memory-3 bank).
+   * - ``a_fold_owed_covers``
+     - From the cycle after the first phase start of a slot, every fold of the round that left
+       at the shift lands while its target is held. No layer of the slot can finish before
+       that cycle, so no layer takes a syndrome that a fold still changes.
+   * - ``a_fold_owed_bound``
+     - A set hold clears at most ``2 * (BLOCK_ROWS + 4)`` cycles after the capture of its
+       side, 12 in the reduced build and 18 in the shipped one.
+   * - ``a_capture_drained``
+     - A capture of the round at the oldest position comes only after every processor whose
+       span reaches that position with the bank's coupling memory has drained the phase in
+       which it works the captured side. A capture after the round has left comes only after
+       every drain owed at that shift. A round that left earlier has its drains in, because
+       a processor drains in order and a shift waits for the phase A drains of its slot.
+   * - ``a_retired_blocked``
+     - From the first phase start after the shift until a side's capture, the commit unit
+       tells the store to refuse reads of that side's bank of the round that left.
    * - ``a_syn_isolated``
      - The residual is copied from the slot of the committing round while that slot still
        holds it.
@@ -242,7 +267,7 @@ entered it.
        3,840 in the shipped one.
    * - ``a_clear_bound``
      - A soft clear reaches its flush at most ``CLEAR_FLUSH_LIMIT`` cycles after its
-       request, 94 in the reduced build and 513 in the shipped one.
+       request, 101 in the reduced build and 442 in the shipped one.
    * - ``a_clear_empties``
      - In the cycle after the flush no window position is occupied, the commit unit's
        queue is empty and its engine idle, and the frame unit is idle with empty record
@@ -258,8 +283,30 @@ entered it.
 
 The checker holds one more property, ``a_edge_isolated``, which runs in simulation only
 because the proofs cut the processors. Every read that a processor issues must join a check
-round and a variable round of one experiment, with the variable round at most two rounds
+round and a variable round of one experiment, with the variable round at most three rounds
 older.
+
+The memory-3 properties of this table were seen to fail in simulation with a fault planted in
+a copy of the RTL or with a mutant of :doc:`verification` (Mutants):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Fault
+     - Run
+     - Failed assertion
+   * - A memory-3 capture waits for the last processor's phase B drain alone
+     - ``top_m3_reduced_backlog``
+     - ``a_capture_drained``
+   * - The commit unit holds the H3 target whatever the bank kind (M55)
+     - ``top_continuous``
+     - ``a_fold_hold_live``
+   * - The retired Z bank of a memory-3 bank is not held until its capture (M64)
+     - ``top_m3_backlog``
+     - ``a_retired_blocked``
+
+``a_fold_owed_covers`` and ``a_fold_owed_bound`` have not been seen to fail.
 
 Together the first five give the rule that every accepted round commits exactly once and in
 order unless its experiment is aborted. An aborted experiment's rounds still in the window
@@ -280,9 +327,9 @@ either lengthens the flush. A round that enters, a held ``ff_valid``, a held rec
 ``CTRL.enable`` cleared or a soft-clear request ends the check for that round.
 
 The clear bound rests on the processors' latencies. The phases that run on after the
-request are the only wait. Under the assumed limits they end at most 52 cycles after the
-request (``issued`` 33 cycles after a start in the request cycle, ``drained`` 17 cycles
-later, and two cycles to the flush), well inside the 94 that the proof asserts.
+request are the only wait. Under the assumed limits they end at most 49 cycles after the
+request (``issued`` 39 cycles after a start in the request cycle, ``drained`` 8 cycles
+later, and two cycles to the flush), well inside the 101 that the proof asserts.
 
 Invariants
 ~~~~~~~~~~
@@ -313,14 +360,28 @@ assumes what it proves.
    * - ``h_queue_agrees``
      - The commit queue's rounds and markers are the owed results, in order.
    * - ``h_queue_formed``
-     - Queue pointers, drain flags, slots and fold flags are consistent, the drain pulses
-       owed equal the phases still open, and a valid round other than the newest has had its
-       Z capture.
+     - Queue pointers, drain flags, slots, fold flags and the job count are consistent, the
+       drain pulses owed equal the phases still open, and only the head's copy, capture and
+       walk flags are set, in that order. With a memory-2 bank a valid round other than the
+       newest has had its Z capture. A head that still owes a walk with live folds has at
+       most one descriptor behind it, and no swap meets a round or marker in the queue.
    * - ``h_walk_agrees``
-     - The walk belongs to the head descriptor and folds only into its live targets, at the
-       distance that the fold's coupling index gives.
-   * - ``h_busy_agrees``
-     - Each fold-busy counter equals the folds still owed by drained descriptors.
+     - The row walk belongs to the head descriptor. Each of its four stages holds one row of
+       one side, rows follow each other without a gap, the X rows behind the Z rows, and the
+       walk age since the Z capture gives every stage's row, the X capture in the next cycle
+       and the end of each side's walk.
+   * - ``h_owed_agrees``
+     - A fold-owed bit belongs to the head descriptor, which has a newer descriptor behind
+       it, has not finished that side's walk, and holds exactly its live targets. While that
+       head is the round that left at the last shift and still walks a side with live
+       targets, the side's bit is set.
+   * - ``h_owing_agrees``
+     - The checker's counts of phase starts and drains equal the sequencer's drain flags and
+       the harness's counts, and drains come in phase order. The round that the checker
+       noted at the last shift is the descriptor before the newest, with its slot, fold flags
+       and captures, and once it has left the queue both its captures are in and no bit is
+       owed. With a memory-2 bank that round has had its Z capture. A hold's age is below the
+       walk age.
    * - ``h_frame_agrees``
      - The frame unit's result and feed-forward queue hold the owed results in order.
    * - ``h_credit_agrees``
@@ -341,7 +402,8 @@ assumes what it proves.
      - The frame unit's steps follow its age, and it holds a round's result for at most 19
        cycles and a marker's for at most 3.
    * - ``l_walk``
-     - The walk's steps follow its age: the row lengths of the table plus 4 cycles at most.
+     - The commit unit's job count equals its round and marker descriptors, and no swap comes
+       while the walk issues a row.
    * - ``l_phases``
      - The sequencer's issue and drain flags agree with the pulses still owed by each
        processor, and no clear runs.
@@ -508,8 +570,9 @@ ingest rules from the same files, with ``CLEARS`` off, and assumes that
      - Reason
    * - The active bank changes only in the cycle after ``seq_cfg_swap``. Every row holds at
        most ``LAYER_MAX`` entries, each of its first ``count`` entries has a coupling of at
-       most 2 and a column block below ``COL_BLOCKS``, and no two of them share a coupling
-       and a column block.
+       most 3 and a column block below ``COL_BLOCKS``, and no two of them share a coupling
+       and a column block. The bank's ``memory3`` flag is set exactly when one of these
+       entries has coupling 3.
      - These follow from the rules of the table check (:doc:`interface`, Table swap), whose
        column block limit from ``CODE_DIM`` is tighter. The processors never read an entry
        past ``count``.
@@ -537,9 +600,9 @@ that leaves its slot before one of its captures keeps that bank owed until the c
      - Rule
    * - ``a_read_isolated``
      - Every accepted variable read joins the check round of its layer and a variable round
-       on the same side, both valid, of one experiment, the variable round at most two rounds
-       older. No read reaches a round of another experiment, an empty round, a marker or a
-       round that has left the window.
+       on the same side, both valid, of one experiment, the variable round at most three
+       rounds older. No read reaches a round of another experiment, an empty round, a marker
+       or a round that has left the window.
    * - ``a_row_isolated``
      - Every check-message and syndrome read names a slot that holds a valid round.
    * - ``a_read_not_pending``
@@ -563,12 +626,25 @@ that leaves its slot before one of its captures keeps that bank owed until the c
    * - ``a_capture_complete``
      - A capture finds every read of its bank written back.
    * - ``a_fold_isolated``
-     - Every fold lands in a round of the committing round's experiment, one or two rounds
-       younger, before that round is captured.
+     - Element k - 1 of every fold lands in the round of the committing round's experiment k
+       rounds younger, before that round is captured.
+   * - ``a_finish_not_held``
+     - No layer reads its check round's syndrome, which is where it finishes, while
+       ``commit_proc_fold_hold`` is set for that bank.
+   * - ``a_write_after_capture``
+     - No posterior, channel or check-message write lands in a bank from its capture until
+       the next read of that bank, which only the round that claims the slot may make. This
+       covers the time in which the other side of the slot's retired round is still
+       uncaptured.
+   * - ``a_z_bank_held``
+     - While the round that left a slot still owes its Z capture, the slot's Z bank takes no
+       write whose read came after the shift that refilled the slot.
 
 The same properties run as concurrent assertions in every top-level test, on the shipped
 build as well, where a phase B write-back can land after the shift that refills its slot
-while the bank waits for its X capture.
+while the bank waits for its capture. Together with the chain proofs' ``a_fold_hold_live``
+and ``a_fold_owed_covers``, ``a_finish_not_held`` says that no layer finishes on a
+syndrome that a fold still changes.
 
 Invariants
 ~~~~~~~~~~
@@ -595,13 +671,15 @@ runs the same model with the same assumptions and assumes nothing that the
      - The marker comparison made a cycle early is current, and no soft clear runs.
    * - ``h_phase_agrees``
      - Each processor's open phase matches the sequencer's issue flag, its walk, issue and
-       read stages hold work only inside an open phase of the sequencer's current phase,
-       its layer queue pointers agree with the count, and the checker's note of the last
-       accepted read matches the first read stage.
+       read stages and its finish queue hold work only inside an open phase of the
+       sequencer's current phase, its layer queue pointers agree with the count, and the
+       checker's note of the last accepted read matches the first read stage. In the cycle
+       of a retire push every processor's phase is closed and the phase A start is on its
+       way.
    * - ``h_found_live``, ``h_queue_live``
      - Every layer that the walk holds or queues is on the phase's side, sits at the window
        position of its slot, and has only live entries whose variable round is valid, of
-       the check round's experiment and at most two rounds older.
+       the check round's experiment and at most three rounds older.
    * - ``h_choice_live``, ``h_tags_live``
      - The same for both prepared choices of the issue stage and for the edges in the two
        read stages.
@@ -619,7 +697,7 @@ exactly the bin buffer entry of that round's position, loaded at its own shift.
 For the ``scoreboard`` task the harness notes, for every read that a processor's issue
 stage has accepted, the edge-buffer slot that it takes, its accumulator, its rank, its
 block and a parity that tells the layer open on that accumulator from the one being
-written back. The task proves these invariants together with its three properties:
+written back. The task proves these invariants together with its five properties:
 
 .. list-table::
    :header-rows: 1
@@ -633,9 +711,16 @@ written back. The task proves these invariants together with its three propertie
    * - ``w_stages_held``
      - The three read stages hold distinct held slots of the layer open on their
        accumulator, with the noted rank and block. An edge flagged last is the youngest of
-       a fully issued layer, and such a layer has its last edge in a read stage until it is
-       handed to write-back. Every held slot past the second stage holds its block in the
+       a fully issued layer, and such a layer has its last edge in a read stage or waits in
+       the finish queue until it is handed to write-back. Every held slot past the second stage holds its block in the
        edge buffer's sideband.
+   * - ``w_finish_held``
+     - The finish queue's pointers agree with its count of at most two. Every layer that
+       waits in it, in the launch register or in the finish register is fully issued and in
+       flight on an accumulator of its own that no edge in the read stages uses, apart from
+       its own last edge in the third stage, and names a check round that holds a valid round.
+       A layer that finishes with its last entry has no finish waiting before it, and neither
+       it nor a launched layer reads a held syndrome.
    * - ``w_layers_held``
      - Each accumulator's pending count is its written-back layer plus its open layer. The
        open layer's held edges number its accepted reads, with distinct ranks below its
@@ -672,6 +757,13 @@ all that ends within the time limit:
   time limit, so a bounded task would pass without reaching a capture or a fold.
   They run in every top-level test. That a fold stays in its own experiment is also
   proven, with the processors cut, by the chain proofs' ``a_fold_isolated``.
+* ``a_write_after_capture`` and ``a_z_bank_held`` are in the ``writes`` task, whose 20
+  cycles reach no capture, so that task does not test them. Their sequencer and commit
+  halves are proven without a bound by the chain proofs: a capture follows the drains of
+  every processor that writes its side (``a_capture_drained``), and the retired round's
+  banks are refused to reads until their captures (``a_retired_blocked``). That a drain
+  follows every write-back of its phase, and that the store refuses a blocked read, are
+  asserted by the processor and store checkers in simulation only.
 
 Every property of this section was seen to fail once with a fault planted in a copy of the
 RTL:
@@ -710,6 +802,9 @@ RTL:
    * - The fold lands in the committing round's own slot
      - ``top_reduced_smoke``
      - ``a_fold_isolated``
+   * - A layer's finish ignores the fold hold
+     - ``top_m3_reduced_backlog``
+     - ``a_finish_not_held``
 
 What is not proven
 ------------------
@@ -735,11 +830,16 @@ What is not proven
   the sequencer sees it (the pending flag and the active bank). The gap in experiment
   numbers after a clear (at most 31) is a reading of the ingest, not a proof.
 * The clear bound holds under the assumed processor latencies, which the processor checker
-  asserts in simulation only. A reduced-build phase that issues between 34 and 81 cycles
-  after its start is allowed by the soft clear's budget but outside the proof.
+  asserts in simulation only.
 * The ingest proof runs on the reduced build, whose soft round has one bin beat. The
   shipped build's ten bin beats and its bin queue of macros are checked by the same
   assertions in simulation, in the soft tests of ``dv/tests.list`` (``top_soft_*`` and
   ``top_stim_soft``, ``top_stim_mixed`` and ``top_stim_meas_shift``).
 * The proofs run on the reduced build only. The shipped build runs the same properties in
-  simulation.
+  simulation. In the reduced build a capture of either bank kind waits for the phase B drains
+  of both processors, so the proofs do not tell the two capture rules apart. The shipped
+  memory-2 rule (Z after processor 3's phase A drain) and the memory-3 rule for processors 2
+  and 3 are checked by ``a_capture_drained`` in simulation only.
+* ``a_fold_owed_bound`` counts from the capture of the hold's side. The wait from the shift
+  to that capture is the processors' drain time, which the window processor checker bounds
+  in simulation only.

@@ -1138,11 +1138,16 @@ Mutants
 
 Thirty one-line faults are drawn once from the RTL by ``dv/scripts/draw_mutants.py`` and
 kept in ``dv/mutants/mutants.tsv`` with the test that must catch each. Later rows are added
-to them: M45, written by hand, removes the hold of the retired X bank until its capture, and
-M46 to M53 are drawn with ``--since`` from the lines of the soft-readout logic only, half of
-them in control logic. They are deliberate
+to them. M46 to M53 are drawn with ``--since`` from the lines of the soft-readout logic only,
+and M56 to M63 from the lines of the coupling memory 3 logic, once per unit (commit unit,
+sequencer, store and processor), half of each set in control logic. M64 is written by hand.
+It removes the hold of the retired Z bank of a memory-3 bank until its Z capture, as M45 did
+for the X bank. Coupling memory 3 rewrote the lines of M05 and M45, so both left the table
+and M54 and M55 were drawn in the commit unit in their place. The rows are deliberate
 test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in CI, and
-``make mutants-ci`` runs only the rows of the units that have their own testbench. Each
+``make mutants-ci`` runs only the rows of the units that have their own testbench. Its
+``MUTANT_UNITS`` also takes row ids (``make mutants-ci MUTANT_UNITS="M54 M55"``), and the
+copies go under the build folder given to make. Each
 mutant is run against its own test with a wall-clock limit of four times that test's
 baseline run, and at least 120 seconds. A test failure or the testbench's cycle watchdog
 kills a mutant. A copy that does not build or runs past the wall-clock limit is not run,
@@ -1155,6 +1160,82 @@ the RTL or is no longer unique leaves the table, and a later draw adds a row in 
 the class that has fewer rows. Survivors that cannot change any output are proved
 equivalent with a proof file beside the table (``dv/mutants/<id>.eqy``), which the runner
 repeats on every run.
+
+The rows added for coupling memory 3 were run on the committed memory-3 RTL. No row
+already in the table sits on a line that coupling memory 3 changed, so only the new rows ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 20 16 34
+
+   * - Row
+     - Line
+     - Test
+     - Result
+     - Failed check
+   * - M54
+     - commit, walk done flag
+     - ``top_continuous``
+     - killed
+     - commit checker (fold hold)
+   * - M55
+     - commit, H3 target of the hold
+     - ``top_continuous``
+     - killed
+     - commit checker, ``a_fold_hold_live``
+   * - M56
+     - commit, residual
+     - ``top_continuous``
+     - killed
+     - residual invariant, model
+   * - M57
+     - commit walk, last row
+     - ``top_continuous``
+     - killed
+     - residual invariant, model
+   * - M58
+     - sequencer, swap rule
+     - ``top_m3_swaps``
+     - killed
+     - sequencer and table checkers
+   * - M59
+     - store, fold flag
+     - ``store``
+     - survived, proved equivalent
+     - ``dv/mutants/M59.eqy``
+   * - M60
+     - store, fold mask
+     - ``store``
+     - killed
+     - store testbench
+   * - M61
+     - processor, soft prior of processors 1 to 3
+     - ``window_proc``
+     - survived
+     - none
+   * - M62
+     - processor, finish launch
+     - ``window_proc``
+     - killed
+     - window processor checker
+   * - M63
+     - processor, finish from the third stage
+     - ``window_proc``
+     - killed
+     - window processor checker
+   * - M64
+     - commit, retired Z bank hold
+     - ``top_m3_backlog``
+     - killed
+     - commit checker, ``a_retired_blocked``
+
+M61 is not resolved. Its line drives the soft prior of the processors other than processor
+0, which only a FRESH read of a soft measurement block uses, and in every table only
+processor 0 makes such reads. No legal test reaches it, and an equivalence proof without
+that schedule rule fails. The two waivers of the table are taken by M26 and M27, so M61
+stays a survivor and ``make mutants`` fails on it. M64, like M45 before it, is caught only
+by checkers. The new round's first write into the reused Z bank still lands after the Z
+capture in ``top_m3_backlog``, so no output differs from the model.
 
 Not covered yet
 ---------------
