@@ -33,6 +33,7 @@ FILES = {
     "cq_regs.sv": ("regs", "top_errors"),
     "cq_cfg_tables.sv": ("cfg_tables", "top_swap"),
     "cq_cfg_slot_check.sv": ("cfg_tables", "top_slot_refused"),
+    "cq_cfg_slot_memory3.sv": ("cfg_tables", "top_slot_refused"),
     "cq_prior.sv": ("prior", "top_continuous"),
     "cq_chain_seq.sv": ("chain", "top_back_to_back"),
     "cq_seq_phase.sv": ("chain", "top_back_to_back"),
@@ -48,12 +49,12 @@ FILES = {
 }
 # Every part of the result DMA takes its unit test
 DMA_PREFIX = "cq_dma_"
-EXCLUDED = {"cq_pkg.sv", "cq_proc_pkg.sv", "cq_top.sv"}
+EXCLUDED = {"cq_pkg.sv", "cq_proc_pkg.sv", "cq_cfg_slot_pkg.sv", "cq_top.sv"}
 
 # Classification words
 CONTROL_FILES = {
     "cq_chain_seq.sv", "cq_seq_phase.sv", "cq_ingest.sv", "cq_regs.sv", "cq_cfg_tables.sv",
-    "cq_cfg_slot_check.sv",
+    "cq_cfg_slot_check.sv", "cq_cfg_slot_memory3.sv",
     "cq_proc_walk.sv", "cq_proc_issue.sv", "cq_store_scoreboard.sv", "cq_fifo.sv",
     "cq_reset_sync.sv",
 }
@@ -425,10 +426,10 @@ HEADER = """\
 # add_sub (+ and -), const_bit (1'b1 and 1'b0, '1 and '0), off_by_one (a decimal constant plus
 # one), xor_drop (one term of a XOR), ternary_swap (the two results of ?:).
 #
-# Candidates are the lines of rtl/cq_*.sv except cq_pkg.sv, cq_proc_pkg.sv and cq_top.sv that an
-# operator applies to. Comments, declarations, port lists and connections, loop headers,
-# generate conditions, reset tests, reset values of datapath registers, lint sinks and lines
-# whose text repeats in their file are not candidates.
+# Candidates are the lines of rtl/cq_*.sv except cq_pkg.sv, cq_proc_pkg.sv, cq_cfg_slot_pkg.sv
+# and cq_top.sv that an operator applies to. Comments, declarations, port lists and connections,
+# loop headers, generate conditions, reset tests, reset values of datapath registers, lint sinks
+# and lines whose text repeats in their file are not candidates.
 #
 # Class rule: a line takes the class of the signal it drives, or for a condition of the signals
 # it tests. A counter is control. Otherwise the last word of the name, and failing that any word,
