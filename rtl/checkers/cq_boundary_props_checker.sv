@@ -261,7 +261,7 @@ module cq_boundary_props_checker
             check_round.valid && var_round.valid &&
             (check_round.experiment == var_round.experiment) &&
             (var_round.position >= check_round.position) &&
-            (var_round.position - check_round.position <= POS_W'(COUPLING));
+            (int'(var_round.position) - int'(check_round.position) <= COUPLING);
       end
     end
   end

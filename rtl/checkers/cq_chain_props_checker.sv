@@ -530,26 +530,24 @@ module cq_chain_props_checker
   // shift has all its drains in, because each processor drains in order and a shift waits for
   // the phase A drains of the slot that it ends.
   always_comb begin
+    logic still_oldest;
+    logic left;
+    logic reaches;
+    logic phase_a;
     capture_drained = 1'b1;
+    still_oldest = track_q[WINDOW-1].valid &&
+        (commit_store_capture_bank.slot == track_q[WINDOW-1].slot);
+    left = owing_q && (commit_store_capture_bank.slot == owing_slot_q);
     for (int side = 0; side < NUM_SIDES; side++) begin
-      if (capture_side[side]) begin
-        logic still_oldest;
-        logic left;
-        still_oldest = track_q[WINDOW-1].valid &&
-            (commit_store_capture_bank.slot == track_q[WINDOW-1].slot);
-        left = owing_q && (commit_store_capture_bank.slot == owing_slot_q);
-        for (int proc = 0; proc < NUM_PROC; proc++) begin
-          logic reaches;
-          logic phase_a;
-          reaches = (SPAN * proc + SPAN - 1 + (memory3 ? COUPLING : COUPLING_MEM2) >= WINDOW - 1);
-          phase_a = ((proc % 2) == 1) == (side == SIDE_Z);
-          if (reaches && still_oldest && phase_a) begin
-            capture_drained &= (starts_q != '0) && (drains_owed_q[proc] < starts_q);
-          end else if (reaches && still_oldest) begin
-            capture_drained &= (starts_q == 2'd2) && (drains_owed_q[proc] == '0);
-          end else if (reaches && left && !phase_a) begin
-            capture_drained &= (old_drains_owed_q[proc] == '0);
-          end
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        reaches = (SPAN * proc + SPAN - 1 + (memory3 ? COUPLING : COUPLING_MEM2) >= WINDOW - 1);
+        phase_a = ((proc % 2) == 1) == (side == SIDE_Z);
+        if (capture_side[side] && reaches && still_oldest && phase_a) begin
+          capture_drained &= (starts_q != '0) && (drains_owed_q[proc] < starts_q);
+        end else if (capture_side[side] && reaches && still_oldest) begin
+          capture_drained &= (starts_q == 2'd2) && (drains_owed_q[proc] == '0);
+        end else if (capture_side[side] && reaches && left && !phase_a) begin
+          capture_drained &= (old_drains_owed_q[proc] == '0);
         end
       end
     end
