@@ -561,8 +561,11 @@ that come before it. An entry of ``Q`` is marked when a valid entry of the layer
 follows ``Q`` in the walk, skipped or not, reads the same word. A marked entry comes before
 an unmarked one. Among entries with the same mark, the lower key comes first, and for equal
 keys the lower table index. The key is the coupling and then the column block, with the
-couplings taken in the order 2, 1, 0 when the layer that follows ``Q`` has a higher offset
-than ``Q``, and 0, 1, 2 otherwise.
+couplings taken in the order 3, 2, 1, 0 when the layer that follows ``Q`` has a higher
+offset than ``Q``, and 0, 1, 2, 3 otherwise. The last layer of a walk (the last block row at
+the phase's last offset) has no layer after it. None of its entries is marked, and its
+couplings are ordered as if the walk went on at its first offset, which gives 0, 1, 2, 3 in
+phase A and 3, 2, 1, 0 in phase B (3, 2, 1, 0 in both phases of the reduced build).
 
 The first layer of a walk has no wait, backlog or refused read. The figure of a walk is 7
 plus the sum over its counted layers of ``n(L) + W(L) + C(L) + B(P)``. A phase A walk of the
@@ -573,10 +576,11 @@ order 1, 0, and the oldest processor's entries have ``offset + k`` at most 1.
 
 A memory-2 bank gets exactly this bound. A memory-3 bank gets three more terms per walk,
 which count the waits that coupling 3 adds: reads that meet the neighbours' last writes at
-a phase barrier, the X bank held for the retired round's capture, and layer finishes held
-for the retired round's folds. In what follows, ``F`` is the first counted layer of a walk,
-``G`` the second, ``n1 = n(F)``, ``n2 = n(G)``, and ``u2`` is the number of entries of
-``G`` that do not depend on ``F``.
+a phase barrier, reads of the new round's bank held for the retired round's capture, and
+layer finishes held for the retired round's folds. In what follows, ``F`` is the first
+counted layer of a walk, ``G`` the second, ``n1 = n(F)``, ``n2 = n(G)``, and ``u2`` is the
+number of entries of ``G`` that do not depend on ``F``. A walk with only one counted layer
+has no ``G`` and takes ``n2 = u2 = 0``.
 
 *Barrier wait.* Each walk is paired with neighbour walks of the same side in the other
 phase. A walk over every entry is paired with the walk over every entry as its lower and as
@@ -587,8 +591,9 @@ neighbour. For a pair, ``N`` is the last counted layer of the neighbour walk, ``
 before it, and ``B`` the backlog ``B(N)``. An entry of ``F`` at offset ``o`` with coupling
 ``k`` reads the word of an entry of the neighbour at offset ``o'`` with coupling ``k'``
 when the column blocks are equal and ``o' + k' + s = o + k + 3`` for the lower neighbour,
-or ``o' + k' + s + 3 = o + k`` for the upper one. Here ``s`` is 1 when ``F`` is in phase
-A, because a shift lies between the two phases, and 0 otherwise. With ``q(e)`` the number
+or ``o' + k' + s + 3 = o + k`` for the upper one, with 2 in place of 3 in the reduced
+build. Here ``s`` is 1 when ``F`` is in phase A, because a shift lies between the two
+phases, and 0 otherwise. With ``q(e)`` the number
 of counted entries of ``F`` before entry ``e`` in table order, the wait of the pair is the
 largest of these values, or 0 when none is above 0 or either walk has no counted layer:
 
@@ -597,7 +602,8 @@ largest of these values, or 0 when none is above 0 or either walk has no counted
   entry of ``M``,
 * ``B + r - 2 - q(e)`` for each counted entry ``e`` of ``F`` that reads the word of a
   counted entry of ``N`` with write-back rank ``r``. The rank is defined as for ``Q``
-  above, with the layer that follows ``N`` in the walk.
+  above, with the layer that follows ``N`` in the walk, or by the rule for the last layer
+  when ``N`` is the last layer of its walk.
 
 The barrier wait ``X`` of a walk is the largest wait of its pairs.
 
@@ -605,19 +611,20 @@ The barrier wait ``X`` of a walk is the largest wait of its pairs.
 in phase B (in the reduced build also to the walks over every entry on side X in phase A
 and side Z in phase B). With ``E`` the edge buffer depth of a processor (14 words, 8 in the
 reduced build), the slack is the smallest of ``E - n1 - 4``, ``u2 - 4`` when ``u2 < n2``,
-and ``n2 - 4 - max(0, n1 - 3)``, and 0 when that is negative. The hold is
-``D - n1 - 6 - slack``, with ``D`` 25 cycles for side Z and 30 cycles for side X (16 and
-18 in the reduced build).
+and ``n2 - 4 - max(0, n1 - 3)``, and 0 when that is negative. With one counted layer the
+last term is negative, so the slack is 0. The hold is ``D - n1 - 6 - slack``, with ``D``
+25 cycles for side Z and 30 cycles for side X (16 and 18 in the reduced build).
 
 *Capture hold.* It applies to the walks over every entry on side X in phase A and on side
 Z in phase B. With ``z`` the number of counted entries before the first counted layer at
 offset 0, the hold is ``13 - z`` (``7 - z`` in the reduced build). A walk without such a
 layer has none.
 
-The hold ``H`` of a walk is the larger of the two, or 0. A phase A walk counts its figure
-plus the larger of ``X`` and ``H``, and a phase B walk its figure plus ``X``. The largest
-``H`` of a phase B walk is a floor under the phase A part, so the bound is the larger of the
-largest phase A count and that floor, plus the largest phase B count. The check refuses a memory-3 bank whose
+The hold ``H`` of a walk is the larger of the two, or 0. A walk without a counted layer
+has no barrier wait and no hold, so it counts its figure of 7 alone. A phase A walk counts
+its figure plus the larger of ``X`` and ``H``, and a phase B walk its figure plus ``X``. The
+largest ``H`` of a phase B walk is a floor under the phase A part, so the bound is the
+larger of the largest phase A count and that floor, plus the largest phase B count. The check refuses a memory-3 bank whose
 bound exceeds 320 cycles, as it does a memory-2 bank. It takes about 30 cycles longer for a
 memory-3 bank.
 
