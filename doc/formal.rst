@@ -45,53 +45,52 @@ A counterexample is left in the task's ``engine_0`` folder.
      - every property except the flush and clear bounds, and the invariants ``h_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 261 s
+     - 105 s
    * - ``flush_local``
      - the lemmas ``l_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 66 s
+     - 20 s
    * - ``flush``
      - the flush bound and the invariants ``f_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 111 s
+     - 35 s
    * - ``clear``
      - the clear bound and the invariants ``c_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 61 s
+     - 20 s
    * - ``ingest``
      - every assertion of ``cq_ingest_checker`` for the proofs and the invariants ``i_*``,
        on the ingest alone (`Ingest proof`_)
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 56 s
+     - 15 s
    * - ``reads``
      - ``a_read_isolated``, ``a_soft_bins_own`` and the invariants ``h_*`` of
        ``cq_formal_proc``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 161 s
+     - 65 s
    * - ``scoreboard``
      - ``a_row_isolated``, ``a_finish_not_held``, ``a_read_not_pending``,
        ``a_pending_agrees``, ``a_write_after_read`` and the invariants ``w_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 376 s
+     - 275 s
    * - ``writes``
      - ``a_write_isolated``, ``a_row_write_isolated``, ``a_write_after_capture``,
        ``a_z_bank_held``
      - abc bmc3
      - bounded, 20 cycles from reset
-     - 201 s
+     - 100 s
 
 The run times are from one ``make formal`` on the memory-3 RTL with all eight tasks in
-parallel and other jobs sharing the machine (a load average of 12 to 17 on 8 cores), which
-took about 6.5 minutes. The ``scoreboard`` task is the one closest to its limit. Run on their
-own while other jobs shared the machine, ``safety`` took about 145 s and ``scoreboard`` about
-340 s. Every chain proof and the ``ingest``, ``reads`` and ``scoreboard`` tasks
-close by k-induction. The ``writes`` task is bounded, and what its depth reaches is
+parallel and other jobs sharing the machine, which took about 4.6 minutes. In an earlier run
+under a load average of 12 to 17 on 8 cores the same tasks took up to three times as long,
+and ``scoreboard`` took 376 s, so it is the task closest to its limit. Every chain proof and
+the ``ingest``, ``reads`` and ``scoreboard`` tasks close by k-induction. The ``writes`` task is bounded, and what its depth reaches is
 given under `What these tasks leave open`_.
 
 The proof model
