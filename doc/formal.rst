@@ -90,8 +90,8 @@ The run times are from one ``make formal`` on the memory-3 RTL with all eight ta
 parallel and other jobs sharing the machine, which took about 4.6 minutes. In an earlier run
 under a load average of 12 to 17 on 8 cores the same tasks took up to three times as long,
 and ``scoreboard`` took 376 s, so it is the task closest to its limit. Every chain proof and
-the ``ingest``, ``reads`` and ``scoreboard`` tasks close by k-induction. The ``writes`` task is bounded, and what its depth reaches is
-given under `What these tasks leave open`_.
+the ``ingest``, ``reads`` and ``scoreboard`` tasks close by k-induction. The ``writes`` task
+is bounded, and what its depth reaches is given under `What these tasks leave open`_.
 
 The proof model
 ---------------
