@@ -472,9 +472,10 @@ Storage
 -------
 
 The storage limit of 131,072 bits counts the store's arrays (posterior, channel term and
-compressed check messages), the processors' edge buffers, the check-node accumulators and
-the prior, strength and normalization tables. A pipeline register that only carries a
-value from one stage to the next is logic and counts in the cell area that ``make synth``
+compressed check messages), the processors' edge buffers, the check-node accumulators, the
+prior, strength and normalization tables, the soft prior tables and the scaled tables that
+each processor derives from the normalization factor. A pipeline register that only carries
+a value from one stage to the next is logic and counts in the cell area that ``make synth``
 reports, not here. The shipped build holds:
 
 .. list-table::
@@ -512,10 +513,14 @@ reports, not here. The shipped build holds:
      - 6
      - 2 x 2 x 8
      - 192
+   * - Scaled normalization tables (``scaled_q``, one per processor)
+     - 4
+     - 4 x 16
+     - 256
    * - Total
      -
      -
-     - 128,740
+     - 128,996
    * - Pipeline registers of the processors (logic, not counted)
      -
      -
@@ -528,12 +533,13 @@ bits), the r3 magnitude and sign (4 x 16 x 5 = 320 bits), and the ``v2c`` word t
 write-back looks up a cycle ahead (4 x 16 x 7 = 448 bits).
 
 The synthesis summary (``make synth``) counts the arrays of the RAM wrappers, which are the
-first four rows (125,312 bits), and the soft prior tables (192 bits). The accumulators and
-the other tables were counted from the RTL.
+first four rows (125,312 bits), and the soft prior tables (192 bits). The accumulators,
+the scaled tables and the other tables were counted from the RTL.
 Syndrome bits (24 x 80, 1,920 bits) are listed separately and do not count. The
 reliability bins are input data like the syndrome bits, wherever they are held, and do
 not count either: the ingest's assembly register (480 bits), the bin queue beside the
-round queue (16 x 480 = 7,680 bits) and the bin buffer (3 x 480 = 1,440 bits).
+round queue (16 x 480 = 7,680 bits) and the bin buffer, which holds the rounds at
+positions 0 to 3 (4 x 480 = 1,920 bits).
 
 Memory-3 reference codes
 ------------------------

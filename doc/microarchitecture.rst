@@ -35,7 +35,7 @@ Units
        16 column blocks
    * - Bin buffer
      - ``cq_bin_buffer.sv``
-     - Bins of the rounds at positions 0 to 2, soft prior lookup for processor 0
+     - Bins of the rounds at positions 0 to 3, soft prior lookup for processor 0
    * - Message and posterior store
      - ``cq_store.sv``, ``cq_store_bank.sv``, ``cq_store_scoreboard.sv``,
        ``cq_store_state.sv``, ``cq_store_syndrome.sv``, ``cq_ram_1r1w.sv``,
@@ -52,7 +52,8 @@ Units
        credits, soft clear
    * - Commit and residual unit
      - ``cq_commit.sv``, ``cq_commit_walk.sv``
-     - Captures, residual syndromes, folds, fold-busy flags, results in retire order
+     - Captures, residual syndromes, row walk and folds, fold-owed bits, held banks,
+       results in retire order
    * - Observable and frame unit
      - ``cq_obs_frame.sv``, ``cq_obs_flips.sv``
      - Flips, frames, feed-forward queue, record formation and queue
@@ -320,7 +321,7 @@ data by tag. All reads are combinational.
        the capture cycle.
 
 At its start pulse each processor claims the banks of the valid rounds that its phase can
-read: positions ``3i`` to ``3i + 4`` (``2i`` to ``2i + 3`` in the reduced build), clipped to
+read: positions ``3i`` to ``3i + 5`` (``2i`` to ``2i + 4`` in the reduced build), clipped to
 the window, on its side of the phase. By the phase rule of :doc:`decoder` (Window, slots
 and phases) no two processors claim one bank. The bank reads the column block and check row
 of its owner's requests without looking at their valid bits or tags. The valid of a read
@@ -597,7 +598,7 @@ The scaled magnitudes are registered because the path from the normalization fac
 the table into an accumulator missed the clock once the finish update was added. The factor
 changes only at a swap, when no layer is in flight. The registers are derived from the
 normalization table and hold 256 bits in the four processors, which the storage table of
-:doc:`decoder` has to count with the tables.
+:doc:`decoder` counts with the tables.
 
 Hazards
 ~~~~~~~
@@ -634,7 +635,8 @@ Hazards
        syndrome read meets a hold in that cycle or the one before.
    * - Capture interlock
      - Reads of a bank named by ``commit_store_block_*`` are refused. This holds the new
-       round's X bank at position 0 until the retired round's X capture.
+       round's X bank at position 0 until the retired round's X capture, and with a
+       memory-3 bank its Z bank until the Z capture as well.
    * - Issue barrier at the oldest position
      - ``issued`` waits until every layer opened on the check round at position 11 has
        written its message row. A shift right after the barrier sets that slot's rows
@@ -664,10 +666,12 @@ layer's last read.
 The processor chooses the write-back order itself. Write-back rank puts first the words
 that the next layer in walk order reads (the same row at the next offset, or the next row at
 the first offset), whether or not that layer turns out live. Within each group the rank is
-by coupling index and then column block. The coupling order is ascending, and descending
-when the next layer of the walk sits at a higher position (offset 0 of either phase in the
-shipped build). Issue takes the lowest entry whose word is written back, so the entry order
-of a row still moves the slot time by a few cycles.
+by coupling index and then column block. The coupling order is ascending (0 to 3), and
+descending when the next layer of the walk sits at a higher position (offset 0 of either
+phase in the shipped build). The last layer of a phase marks no words and orders its
+couplings as if the walk went on at its first offset. Issue takes the lowest entry whose
+word is written back, so the entry order of a row still moves the slot time by a few
+cycles.
 
 ``make test`` measures the largest slot time, which must stay within 320 cycles. The
 figures below were measured with the r3 stage and the write-back order above:
@@ -1197,7 +1201,7 @@ phase, as the limits ``PROC_ISSUE_LIMIT`` (start pulse to ``issued``) and
 ``PROC_DRAIN_LIMIT`` (``issued`` or the previous ``drained`` to ``drained``), which
 ``cq_pkg`` also holds and the chain proofs assume for the reduced build (:doc:`formal`).
 With the values of this release a phase started in the cycle before the request has issued
-and drained within 1 + 407 + 14 cycles shipped and 1 + 39 + 8 cycles reduced, so the
+and drained within 1 + 406 + 14 cycles shipped and 1 + 39 + 8 cycles reduced, so the
 processor checker fails a slow phase well before this bound would. The commit unit never
 waits for the frame unit here, because a shift needs the newest round's Z capture
 (memory-2 bank) or syndrome copy (memory-3 bank), so the round before it has already left
@@ -1747,18 +1751,21 @@ slot times are unchanged.
    * - ``seq_commit_retire.fold_live_3``
      - sequencer, commit unit
      - the round at position 8 (``WINDOW - 4``) after the shift is valid and no round at
-       positions 8 to 10 is a first round
+       positions 8 to 10 is a first round (positions 0 to 2 in the reduced build)
    * - ``seq_commit_drain_z``, ``seq_commit_drain_x``
      - sequencer, commit unit
      - capture triggers, one of each per slot. A memory-2 bank keeps the release 1.0 points.
-       A memory-3 bank raises both in the same cycle, once processors ``NUM_PROC - 2`` and
-       ``NUM_PROC - 1`` have both drained phase B (processors 2 and 3 shipped, 0 and 1
-       reduced)
+       A memory-3 bank raises both in the same cycle, one cycle after processors
+       ``CAPTURE_PROC_FIRST`` (``NUM_PROC - 2``) and ``NUM_PROC - 1`` have both drained
+       phase B (processors 2 and 3 shipped, 0 and 1 reduced)
    * - ``commit_seq_shift_ready``
      - commit unit, sequencer
-     - memory-2 bank: as in release 1.0. Memory-3 bank: fewer than four descriptors, the
-       newest descriptor's syndromes copied (``ENG_SYN`` passed), and no fold-owed bit set.
-       A memory-3 shift never waits for a capture
+     - level, low in the retire push cycle and while four descriptors are queued.
+       Otherwise, with a memory-2 bank, the newest descriptor is not a valid round or has
+       had its Z capture, and no fold hold names its slot, as in release 1.0. With a
+       memory-3 bank the newest descriptor is not a valid round or has had its syndromes
+       copied (``ENG_SYN`` passed), and no fold-owed bit is set. A memory-3 shift never
+       waits for a capture
    * - ``commit_proc_fold_hold``
      - commit unit, processors
      - level per side and slot: the side's fold-owed bit is set and the slot is a live fold
@@ -1780,10 +1787,11 @@ slot times are unchanged.
 
 Each side has one fold-owed bit in the commit unit. At every shift the bit is set if the
 round retiring from position 11 at that shift has a live fold (``fold_live_1`` to
-``fold_live_3``) and the walk of that side has not finished, and it clears when that walk
-finishes, whether or not the walk wrote a fold. The flush of a soft clear and the reset
-clear it. The bit replaces the fold-busy counters of release 1.0, for both bank kinds and
-both builds.
+``fold_live_3``, the last only with a memory-3 bank) and the walk of that side has not
+finished. A walk that ends in the cycle of the retire push leaves the bit clear. The bit
+clears when that walk finishes, whether or not the walk wrote a fold, and the flush of a
+soft clear and the reset clear it. It is seen on ``commit_proc_fold_hold`` from the second
+cycle after the shift. The same bit serves both bank kinds and both builds.
 
 A processor's layer finishes when its check node takes the syndrome bits of its check
 round, which is the only point at which a layer uses the syndrome. A layer's finish waits
@@ -1794,12 +1802,15 @@ finish in layer order.
 
 The commit walk takes one block row of a side a cycle with all of its entries: the H0
 entries are XORed into the residual and the H1 to H3 entries into the three elements of
-``commit_store_fold``, each only when its ``fold_live_k`` is set. The captures of a
-memory-3 bank come in the same slot for both sides. The Z capture comes first and the X
-capture follows without waiting for the Z walk, and the walks then run in order.
+``commit_store_fold``, each only when its ``fold_live_k`` is set. With a memory-3 bank
+both drain pulses come in one cycle, the Z capture follows in the next cycle and the X
+capture one cycle later, without waiting for the Z walk. The X walk issues its rows right
+after those of the Z walk.
 
-With a memory-3 bank the store keeps the FRESH masks of both sides of the slot that a
-shift refills, and a capture of either side of that slot uses its kept mask.
+At every shift the store keeps the FRESH masks of both sides of the slot that the shift
+refills, until the next shift, and a capture of either side of that slot uses its kept
+mask. A memory-3 bank needs the kept mask for both captures, a memory-2 bank for the X
+capture only.
 
 Sequencer, store and bin buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1838,20 +1849,25 @@ Commit unit
 
 The commit unit serves both bank kinds with one engine and takes its capture points from the
 drain pulses alone. When both pulses come in one cycle it captures Z and then X one cycle
-later. It walks one block row a cycle and keeps one fold-owed bit per side in place of the
-fold-busy counters (Commit and residual unit). A set bit shows on ``commit_proc_fold_hold``
-from the second cycle after the shift. A memory-2 bank has no H3 entry, so ``fold_live_3``
-makes a fold live only with a memory-3 bank, and a memory-2 bank holds at most two targets.
+later. It walks one block row a cycle and keeps one fold-owed bit per side (Commit and
+residual unit). A set bit shows on ``commit_proc_fold_hold`` from the second cycle after
+the shift. A memory-2 bank has no H3 entry, so ``fold_live_3`` makes a fold live only with
+a memory-3 bank, and a memory-2 bank holds at most two targets.
 
 Storage count
 -------------
 
 The storage table of :doc:`decoder` counts the store's arrays, the edge buffers, the
-check-node accumulators, the prior, strength and normalization tables and the soft prior
-tables, 128,740 bits against the limit of 131,072. The synthesis summary of ``make synth``
-counts the arrays of the RAM wrappers and the soft prior tables among them (125,312 and 192
-bits), and lists the bins apart. The accumulators and the other tables were counted from
-the RTL.
+check-node accumulators, the prior, strength and normalization tables, the soft prior
+tables and the processors' scaled normalization tables (``scaled_q``, 256 bits), 128,996
+bits against the limit of 131,072. The synthesis summary of ``make synth`` counts the
+arrays of the RAM wrappers and the soft prior tables among them (125,312 and 192 bits), and
+lists the bins apart. The accumulators, the scaled tables and the other tables were counted
+from the RTL.
+
+The bins are input data and are listed apart from the limit wherever they are held: the
+ingest's assembly register (480 bits), the bin queue (16 x 480 = 7,680 bits) and the bin
+buffer, whose four entries hold the rounds at positions 0 to 3 (4 x 480 = 1,920 bits).
 
 A pipeline register that only carries a value from one stage to the next is logic and
 counts in the cell area of ``make synth``. These are the r1 posterior, channel term and
@@ -1895,54 +1911,80 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        access phase, responses only to a request. Soft clear and swap request are one-cycle
        pulses, and no soft clear while one is busy. A ring setting write while the ring is
        not idle gets ``pslverr``, a restart only on an accepted ring write while idle, an
-       error clear only on a write of ERR_STATUS bit 6 that no new error meets. ``irq``
-       follows status and enable.
+       error clear only on a write of ERR_STATUS bit 6 that no new error meets. FEATURES
+       reads the build options, and STATUS bits 5 and 6 follow the memory-3 flags of the
+       banks. ``irq`` follows status and enable.
    * - ``cq_cfg_tables_checker``
      - ``cq_cfg_tables``
      - A swap only while pending, the active bank stable outside a swap, pending and busy
        exclusive, refused never pending, no shadow write during a check or a pending swap,
        errors only on writes. The soft prior tables exchanged at a swap, the active table on
        ``cfg_core_active``, and a shadow entry changed only by a write to its own address.
+       The active memory-3 flag on ``cfg_core_active`` and equal to whether the active
+       table has a coupling-3 entry, the shadow flag equal to the checked table while a swap
+       is pending, both flags exchanged at a swap, and the shadow flag changed only by a
+       check or a swap.
    * - ``cq_store_checker``
      - ``cq_store``
      - Every request, write, fold and shift inside the window. A write-back only to a
-       pending word, no accepted read of a pending word. The capture block rises before
-       any read after the shift, and no write follows such a read before the capture.
-       Only processor 0 writes rows of the newest round. One writer per posterior word,
-       one per write port and bank, one reader per bank, one channel and one message
+       pending word, no accepted read of a pending word. On either side the capture block
+       rises before any read after the shift, and no write follows such a read before the
+       capture. A write-back of the retired round into its refilled slot lands while the
+       bank is held and not in the capture cycle, and no channel word of a held bank is
+       written. Only processor 0 writes rows of the newest round. One writer per posterior
+       word, one per write port and bank, one reader per bank, one channel and one message
        writer per bank. One owner per bank, and reads only of owned banks. No read in a
-       shift cycle, no fold into the slot being refilled.
+       shift cycle. No fold into the slot being refilled, and the three fold elements of a
+       cycle on one side and row in three different slots. The kept FRESH mask dropped by
+       a soft clear's flush.
    * - ``cq_window_proc_checker``
      - ``cq_window_proc``
      - An accepted read enters r1 and nothing else does. The processor's own scoreboard
        (no read of its pending word, no write without a read, no word
        twice in one layer). One write-back per read of a layer, the message written at
        the start of write-back. ``issued`` once per start and ``drained`` after
-       ``issued``, each within the build's phase latency. No layer opens on a fold-busy
-       round. Edge slots written only when free and read only when full. The r3 update and
-       write-back never share an accumulator. Every variable and check-row read names a
-       bank claimed at the phase start.
+       ``issued``, each within the build's phase latency. No syndrome read while the fold
+       hold of its check bank is set, in that cycle or the one before. No more waiting
+       finishes than the finish queue holds, one finish a cycle, every finish followed by
+       write-back, and a finish never on an accumulator that is updated or written back in
+       the same cycle. Edge slots written only when free and read only when full. The r3
+       update and write-back never share an accumulator. Every variable and check-row read
+       names a bank claimed at the phase start. A FRESH read of a soft measurement block
+       only by the processor that builds the soft priors.
    * - ``cq_chain_seq_checker``
      - ``cq_chain_seq``
      - An independent copy of the window matches the flags, and no empty round or marker
        lies between two rounds of one experiment. Pops only at a shift. Retiring rounds
-       and their fold flags in entry order. Every shift gives a store pulse and a retire
-       push, with slots in arrival order. Shifts only after the phase B barrier, phase
-       starts in order. Empty rounds only under the flush rule, which needs a valid round
-       or a marker in the copy, swaps only with an idle window and units. Credits in range
-       and equal to the reservations, the copy and the reservations emptied by a soft
+       and their fold flags, ``fold_live_3`` included, by the live-edge rule. Drain pulses
+       at the capture points of the active bank kind, no Z capture owed set with a
+       memory-3 bank, and the bank kind changed only while every started phase has drained.
+       Every shift gives a store pulse and a retire push, with slots in arrival order and
+       the store's soft flag from the entered round. Shifts only after the phase B barrier,
+       phase starts in order. Empty rounds only under the flush rule, which needs a valid
+       round or a marker in the copy, swaps only with an idle window and units. Credits in
+       range and equal to the reservations, the copy and the reservations emptied by a soft
        clear flush apart from a kept transfer. During a clear no shift, no pop and no
        phase start after its first cycle. One flush per clear, only once every started
        phase has issued and drained, and the clear ends only after its flush with
        ``dma_seq_busy`` low.
    * - ``cq_commit_checker``
      - ``cq_commit``
-     - Drain pulses only for queued descriptors. Each capture after its drain and of the
-       right bank, X after Z. The retired X bank blocked until its capture, the Z bank
-       never. No shift while the newest round owes its Z capture. Fold targets busy the
-       cycle after the drain and while folded, and every fold lands before its target slot
-       is reused. Results in retire order, after both captures, held until taken or
-       flushed. The history restarts at a soft clear flush.
+     - Drain pulses only for queued descriptors. Each capture after its drain pulse and
+       the syndrome copy, of the right bank, X after Z, and after the drains of every
+       processor that writes its side (with a memory-2 bank in the shipped build the last
+       processor's drain of the phase that works the side, otherwise the phase B drains of
+       the two oldest processors). The retired X bank held until its capture, the Z bank
+       only with a memory-3 bank and until its capture, and no bank held without a retired
+       round that owes it. No shift with a memory-2 bank while the
+       newest round owes its Z capture or its slot is held, and none with a memory-3 bank
+       while it owes its copy or a fold-owed bit is set. Fold-owed bits of one round per
+       side, each clear within ``FOLD_OWED_LIMIT`` cycles, and the fold hold equal to the
+       live targets of the round that owes it. Every fold from a captured round's walk into
+       its live target, before its target slot is reused and into a held target once its
+       round has left, the elements of a cycle in different slots. No syndrome read of a
+       bank while a fold into it is pending. Results in retire order, after both captures
+       and walks, held until taken or flushed. No hold, held bank or result after a soft
+       clear's flush, no fold after it, and the history restarts there.
    * - ``cq_obs_frame_checker``
      - ``cq_obs_frame``
      - Feed-forward transfers and records held until taken. Room in both queues whenever a
@@ -1975,11 +2017,32 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        rounds cleared, folds, residual copies and captures on the committing round's own
        slots, empty rounds only behind the end of an experiment while the window holds a
        valid round or a marker, and a final round with idle input committed within
-       ``WINDOW * 320`` cycles. A soft clear flushed within ``CLEAR_FLUSH_LIMIT`` cycles of
+       ``WINDOW * 320`` cycles. The fold hold naming the live targets of the round that
+       owes it, every fold of that round landing while its target is held, a hold cleared
+       within ``2 * (BLOCK_ROWS + 4)`` cycles of its side's capture, captures only after the
+       drains of every processor that writes the side, and the retired round's banks
+       refused until their captures. A soft clear flushed within ``CLEAR_FLUSH_LIMIT`` cycles of
        its request, the window, commit queue and frame unit empty after the flush apart from
        a kept transfer, and no result, record or transfer after it without an entry after
        it. Every read that a processor issues joins rounds of one experiment. All but the
        last are proven in :doc:`formal`.
+   * - ``cq_bin_buffer_checker``
+     - ``cq_bin_buffer``
+     - Soft entries in distinct slots, at most one entry matched by a request, entries moved
+       one older at a shift and held between shifts, and emptied by a soft clear. The hit
+       flag and a zero word following the match, the bins loaded for a soft round known,
+       and the hit and every lane of the prior equal to a copy of the four newest rounds.
+   * - ``cq_boundary_props_checker``
+     - ``cq_top``
+     - Every read joins valid, uncaptured rounds of one experiment and passes no pending
+       write-back. Every write follows a read owed a write-back and lands in its own round,
+       before that round's capture, and check rows are written only to rounds that the
+       layer read. A capture follows every write-back of its bank, and no access reaches a
+       captured round. Folds stay in the committing round's experiment, and no layer takes a
+       syndrome while a fold to it is owed. The new round's Z bank is written only after the
+       old round's Z capture. The scoreboard equals the reads owed a write-back. A FRESH
+       read of a soft measurement block is processor 0's, from a layer at position 0, and
+       finds its own round's bins.
    * - ``cq_axi_master_checker``
      - ``cq_result_dma``
      - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
@@ -1992,6 +2055,6 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
 
 The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
 ``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv``,
-``cq_binds_axi.sv`` and ``cq_binds_props.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
+``cq_binds_axi.sv``, ``cq_binds_props.sv`` and ``cq_binds_boundary.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
 their own.
 
