@@ -34,14 +34,14 @@ module cq_boundary_props_checker
     input logic [BIN_POSITIONS-1:0] bin_entry_match,
 
     // Commit unit
-    input logic                     capture_z,
-    input logic                     capture_x,
-    input cq_bank_t                 commit_store_capture_bank,
-    input logic                     commit_round_valid,
-    input logic         [EXP_W-1:0] commit_experiment,
-    input logic         [SEQ_W-1:0] commit_seq,
-    input cq_syn_folds_t            commit_store_fold,
-    input logic         [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold
+    input logic                                      capture_z,
+    input logic                                      capture_x,
+    input cq_bank_t                                  commit_store_capture_bank,
+    input logic                                      commit_round_valid,
+    input logic          [    EXP_W-1:0]             commit_experiment,
+    input logic          [    SEQ_W-1:0]             commit_seq,
+    input cq_syn_folds_t                             commit_store_fold,
+    input logic          [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold
 );
 
   localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
@@ -471,8 +471,8 @@ module cq_boundary_props_checker
                         generation_q[chan.bank.slot]);
       end
       if (cmsg.valid && (cmsg.bank.side == 1'(SIDE_Z)) && owed_q[bank_index(cmsg.bank)]) begin
-        z_bank_held &= (row_generation_q[bank_index(cmsg.bank)][cmsg.row] !=
-                        generation_q[cmsg.bank.slot]);
+        z_bank_held &=
+            (row_generation_q[bank_index(cmsg.bank)][cmsg.row] != generation_q[cmsg.bank.slot]);
       end
     end
   end

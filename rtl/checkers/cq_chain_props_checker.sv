@@ -6,49 +6,47 @@ module cq_chain_props_checker
     localparam int unsigned FF_LEVEL_W = $clog2(FF_DEPTH + 1),
     localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_QUEUE_DEPTH + 1)
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 enable,
-    input logic                                 soft_clear,
-    input logic                                 clear_busy,
-    input logic                                 clear_active,
-    input logic                                 clear_flush,
-    input cq_seq_pos_t     [        WINDOW-1:0] seq_window,
-    input logic            [               2:0] commit_queue_count,
-    input logic            [               1:0] frame_state,
-    input logic            [    FF_LEVEL_W-1:0] ff_level,
-    input logic            [RECORD_LEVEL_W-1:0] record_level,
-    input logic            [RECORD_LEVEL_W-1:0] record_tag_level,
-    input cq_round_entry_t                      ingest_seq_head,
-    input logic                                 seq_ingest_pop,
-    input logic                                 shift_fire,
-    input cq_seq_proc_t                         seq_proc_ctrl,
-    input logic                                 commit_obs_valid,
-    input logic                                 obs_commit_ready,
-    input cq_commit_t                           commit_obs_data,
-    input logic            [               2:0] commit_state,
-    input logic                                 capture_z,
-    input logic                                 capture_x,
-    input cq_bank_t                             commit_store_capture_bank,
-    input logic            [        SLOT_W-1:0] commit_store_syn_slot,
-    input cq_syn_folds_t                        commit_store_fold,
-    input logic            [     NUM_SIDES-1:0] commit_store_block_valid,
-    input logic            [     NUM_SIDES-1:0]
-                           [        SLOT_W-1:0] commit_store_block_slot,
-    input logic            [     NUM_SIDES-1:0]
-                           [        WINDOW-1:0] commit_proc_fold_hold,
-    input logic                                 memory3,
-    input cq_proc_status_t [      NUM_PROC-1:0] proc_seq_status,
-    input logic                                 record_push,
-    input cq_record_t                           record_push_data,
-    input logic                                 obs_dma_record_valid,
-    input logic                                 dma_obs_record_ready,
-    input logic            [      NUM_PROC-1:0] issue_accept,
-    input cq_bank_t        [      NUM_PROC-1:0] issue_var_bank,
-    input cq_bank_t        [      NUM_PROC-1:0] issue_check_bank,
-    input logic                                 ff_valid,
-    input logic                                 ff_ready,
-    input cq_ff_payload_t                       ff_payload
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             enable,
+    input logic                                             soft_clear,
+    input logic                                             clear_busy,
+    input logic                                             clear_active,
+    input logic                                             clear_flush,
+    input cq_seq_pos_t     [        WINDOW-1:0]             seq_window,
+    input logic            [               2:0]             commit_queue_count,
+    input logic            [               1:0]             frame_state,
+    input logic            [    FF_LEVEL_W-1:0]             ff_level,
+    input logic            [RECORD_LEVEL_W-1:0]             record_level,
+    input logic            [RECORD_LEVEL_W-1:0]             record_tag_level,
+    input cq_round_entry_t                                  ingest_seq_head,
+    input logic                                             seq_ingest_pop,
+    input logic                                             shift_fire,
+    input cq_seq_proc_t                                     seq_proc_ctrl,
+    input logic                                             commit_obs_valid,
+    input logic                                             obs_commit_ready,
+    input cq_commit_t                                       commit_obs_data,
+    input logic            [               2:0]             commit_state,
+    input logic                                             capture_z,
+    input logic                                             capture_x,
+    input cq_bank_t                                         commit_store_capture_bank,
+    input logic            [        SLOT_W-1:0]             commit_store_syn_slot,
+    input cq_syn_folds_t                                    commit_store_fold,
+    input logic            [     NUM_SIDES-1:0]             commit_store_block_valid,
+    input logic            [     NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot,
+    input logic            [     NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
+    input logic                                             memory3,
+    input cq_proc_status_t [      NUM_PROC-1:0]             proc_seq_status,
+    input logic                                             record_push,
+    input cq_record_t                                       record_push_data,
+    input logic                                             obs_dma_record_valid,
+    input logic                                             dma_obs_record_ready,
+    input logic            [      NUM_PROC-1:0]             issue_accept,
+    input cq_bank_t        [      NUM_PROC-1:0]             issue_var_bank,
+    input cq_bank_t        [      NUM_PROC-1:0]             issue_check_bank,
+    input logic                                             ff_valid,
+    input logic                                             ff_ready,
+    input cq_ff_payload_t                                   ff_payload
 );
 
   localparam int unsigned EXPECT_DEPTH = 8;
@@ -77,105 +75,101 @@ module cq_chain_props_checker
   // Check only once a first reset has cleared the design. The flag starts at zero before
   // any reset, so it carries an initial value on purpose.
   /* verilator lint_off PROCASSINIT */
-  logic                              reset_seen_q = 1'b0;
+  logic                                              reset_seen_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic                              checking;
+  logic                                              checking;
 
-  cq_track_pos_t  [      WINDOW-1:0] track_q;
-  cq_track_pos_t  [      WINDOW-1:0] track_d;
-  cq_track_pos_t                     entering;
-  cq_track_slot_t [      WINDOW-1:0] slot_tag_q;
-  logic           [      SLOT_W-1:0] next_slot_q;
-  logic                              flushing_q;
+  cq_track_pos_t  [      WINDOW-1:0]                 track_q;
+  cq_track_pos_t  [      WINDOW-1:0]                 track_d;
+  cq_track_pos_t                                     entering;
+  cq_track_slot_t [      WINDOW-1:0]                 slot_tag_q;
+  logic           [      SLOT_W-1:0]                 next_slot_q;
+  logic                                              flushing_q;
 
   // Expected results in commit order, with one read pointer per observation point
-  cq_track_pos_t  [EXPECT_DEPTH-1:0] expect_q;
-  logic           [      EXPECT_W:0] push_count_q;
-  logic           [      EXPECT_W:0] commit_count_q;
-  logic           [      EXPECT_W:0] record_count_q;
-  logic           [      EXPECT_W:0] ff_count_q;
-  logic           [      EXPECT_W:0] ff_pending;
-  logic                              expect_push;
-  cq_track_pos_t                     commit_entry;
-  cq_track_pos_t                     record_entry;
-  cq_track_pos_t                     record_last_entry;
-  cq_track_pos_t                     ff_entry;
+  cq_track_pos_t  [EXPECT_DEPTH-1:0]                 expect_q;
+  logic           [      EXPECT_W:0]                 push_count_q;
+  logic           [      EXPECT_W:0]                 commit_count_q;
+  logic           [      EXPECT_W:0]                 record_count_q;
+  logic           [      EXPECT_W:0]                 ff_count_q;
+  logic           [      EXPECT_W:0]                 ff_pending;
+  logic                                              expect_push;
+  cq_track_pos_t                                     commit_entry;
+  cq_track_pos_t                                     record_entry;
+  cq_track_pos_t                                     record_last_entry;
+  cq_track_pos_t                                     ff_entry;
 
   // Flush of a final round with idle input
-  logic                              flush_track_q;
-  logic           [       AGE_W-1:0] flush_age_q;
-  logic           [       POS_W-1:0] flush_position_q;
-  logic                              flush_pushed_q;
-  logic           [      EXPECT_W:0] flush_index_q;
-  logic                              flush_done_now;
-  logic                              flush_abandon;
+  logic                                              flush_track_q;
+  logic           [       AGE_W-1:0]                 flush_age_q;
+  logic           [       POS_W-1:0]                 flush_position_q;
+  logic                                              flush_pushed_q;
+  logic           [      EXPECT_W:0]                 flush_index_q;
+  logic                                              flush_done_now;
+  logic                                              flush_abandon;
 
   // Observation points
-  logic                              commit_taken;
-  logic                              ff_taken;
-  logic                              record_first;
-  logic                              record_end;
-  logic                              marker_entered_q;
-  logic           [       EXP_W-1:0] marker_experiment_q;
+  logic                                              commit_taken;
+  logic                                              ff_taken;
+  logic                                              record_first;
+  logic                                              record_end;
+  logic                                              marker_entered_q;
+  logic           [       EXP_W-1:0]                 marker_experiment_q;
 
   // Property terms
-  logic                              commit_match;
-  logic                              ff_match;
-  logic                              record_match;
-  logic                              end_match;
-  logic                              window_match;
-  logic                              window_isolated;
-  logic                              abort_cleared;
-  logic                              fold_isolated;
-  logic                              syn_isolated;
-  logic                              capture_isolated;
-  logic                              edge_isolated;
-  logic                              empty_behind_end;
-  logic                              flush_in_time;
-  logic                              pending_bounded;
+  logic                                              commit_match;
+  logic                                              ff_match;
+  logic                                              record_match;
+  logic                                              end_match;
+  logic                                              window_match;
+  logic                                              window_isolated;
+  logic                                              abort_cleared;
+  logic                                              fold_isolated;
+  logic                                              syn_isolated;
+  logic                                              capture_isolated;
+  logic                                              edge_isolated;
+  logic                                              empty_behind_end;
+  logic                                              flush_in_time;
+  logic                                              pending_bounded;
 
   // Retired round whose folds may still be owed, and the phases of the slots around it
-  logic                              owing_q;
-  logic           [      SLOT_W-1:0] owing_slot_q;
-  logic           [       EXP_W-1:0] owing_experiment_q;
-  logic           [       SEQ_W-1:0] owing_seq_q;
-  logic           [      EXPECT_W:0] owing_index_q;
-  logic           [    COUPLING-1:0] owing_live_q;
-  logic           [   NUM_SIDES-1:0] owing_captured_q;
-  logic           [   NUM_SIDES-1:0] oldest_captured_q;
-  logic           [   NUM_SIDES-1:0] capture_side;
-  logic           [    COUPLING-1:0] leaving_live;
-  logic           [   NUM_SIDES-1:0]
-                  [      WINDOW-1:0] owing_targets;
-  logic           [   NUM_SIDES-1:0]
-                  [  FOLD_AGE_W-1:0] fold_owed_age_q;
-  logic           [             1:0] starts_q;
-  logic           [      NUM_PROC-1:0]
-                  [             1:0] drains_owed_q;
-  logic           [      NUM_PROC-1:0]
-                  [             1:0] old_drains_owed_q;
-  logic                              fold_hold_live;
-  logic                              fold_owed_covers;
-  logic                              fold_owed_bound;
-  logic                              capture_drained;
-  logic                              retired_blocked;
+  logic                                              owing_q;
+  logic           [      SLOT_W-1:0]                 owing_slot_q;
+  logic           [       EXP_W-1:0]                 owing_experiment_q;
+  logic           [       SEQ_W-1:0]                 owing_seq_q;
+  logic           [      EXPECT_W:0]                 owing_index_q;
+  logic           [    COUPLING-1:0]                 owing_live_q;
+  logic           [   NUM_SIDES-1:0]                 owing_captured_q;
+  logic           [   NUM_SIDES-1:0]                 oldest_captured_q;
+  logic           [   NUM_SIDES-1:0]                 capture_side;
+  logic           [    COUPLING-1:0]                 leaving_live;
+  logic           [   NUM_SIDES-1:0][    WINDOW-1:0] owing_targets;
+  logic           [   NUM_SIDES-1:0][FOLD_AGE_W-1:0] fold_owed_age_q;
+  logic           [             1:0]                 starts_q;
+  logic           [    NUM_PROC-1:0][           1:0] drains_owed_q;
+  logic           [    NUM_PROC-1:0][           1:0] old_drains_owed_q;
+  logic                                              fold_hold_live;
+  logic                                              fold_owed_covers;
+  logic                                              fold_owed_bound;
+  logic                                              capture_drained;
+  logic                                              retired_blocked;
 
   // Soft clear: time to the flush, state after it, and events since it
-  logic                              clear_request;
-  logic                              clear_flushed_q;
-  logic           [CLEAR_WAIT_W-1:0] clear_wait_q;
-  logic                              clear_after_q;
-  logic                              clear_kept_q;
-  logic                              units_empty;
-  logic           [     SINCE_W-1:0] entered_since_q;
-  logic           [     SINCE_W-1:0] results_since_q;
-  logic           [     SINCE_W-1:0] records_since_q;
-  logic           [     SINCE_W-1:0] ff_since_q;
-  logic                              since_counting;
-  logic                              clear_in_time;
-  logic                              clear_no_stale;
+  logic                                              clear_request;
+  logic                                              clear_flushed_q;
+  logic           [CLEAR_WAIT_W-1:0]                 clear_wait_q;
+  logic                                              clear_after_q;
+  logic                                              clear_kept_q;
+  logic                                              units_empty;
+  logic           [     SINCE_W-1:0]                 entered_since_q;
+  logic           [     SINCE_W-1:0]                 results_since_q;
+  logic           [     SINCE_W-1:0]                 records_since_q;
+  logic           [     SINCE_W-1:0]                 ff_since_q;
+  logic                                              since_counting;
+  logic                                              clear_in_time;
+  logic                                              clear_no_stale;
 
-  logic                              unused_fields;
+  logic                                              unused_fields;
 
   assign unused_fields = ^{ingest_seq_head.events, commit_obs_data.faults,
                            commit_obs_data.residual, commit_obs_data.cause,
