@@ -304,8 +304,17 @@ a copy of the RTL or with a mutant of :doc:`verification` (Mutants):
    * - The retired Z bank of a memory-3 bank is not held until its capture (M64)
      - ``top_m3_backlog``
      - ``a_retired_blocked``
+   * - The fold-owed bit clears at the capture instead of the end of the walk
+     - ``top_m3_backlog``
+     - ``a_fold_owed_covers``
+   * - The fold-owed bit is set at a shift whatever the state of the walk
+     - ``top_m3_backlog`` with ``+ff_stall=90``
+     - ``a_fold_owed_bound``
 
-``a_fold_owed_covers`` and ``a_fold_owed_bound`` have not been seen to fail.
+The last fault passes every test of ``dv/tests.list`` that was tried on it (``top_m3_backlog``,
+``top_m3_continuous``, ``top_m3_flush_latency`` and the reduced memory-3 tests). It needs a
+walk that ends just before the shift while the frame unit holds its result, which the heavier
+feed-forward stall gives. The ``safety`` task fails on it in the induction step.
 
 Together the first five give the rule that every accepted round commits exactly once and in
 order unless its experiment is aborted. An aborted experiment's rounds still in the window
