@@ -14,6 +14,8 @@ cq_ram_1r2w.sv
 
 // Front end
 cq_ingest.sv
+cq_cfg_slot_pkg.sv
+cq_cfg_slot_memory3.sv
 cq_cfg_slot_check.sv
 cq_cfg_tables.sv
 cq_regs.sv
