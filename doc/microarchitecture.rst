@@ -933,13 +933,26 @@ issue is in order, so a walk is delayed by the largest of its waits rather than 
 sum. The phase B holds can matter only when phase A is shorter than they are, so they set a
 floor under phase A instead of adding to phase B.
 
-The check records, at its second stage, the first two and the last two live layers of each
-walk and the reads before its first layer at offset 0, and at its last stage each walk's
-figure and final backlog. After the eight walks a pair pass takes 24 steps, one pair a
-cycle in three stages: the rows of the reading layer and of the neighbour's two layers and
-the layer after them, the neighbour's write-back ranks and the shared words, and the wait.
-The per-walk totals are then added and compared in two more cycles, so a memory-3 bank
-takes about 30 cycles longer to check.
+The memory-3 terms are formed in ``cq_cfg_slot_memory3``. It registers each position as it
+leaves the second stage of the walk and records the first two and the last two live layers
+of each walk and the reads before its first layer at offset 0. From the last stage it keeps
+each walk's figure and final backlog. At the end of the walks a pair pass takes 24 steps,
+three for each walk in walk order, one a cycle through six stages:
+
+#. the rows of the reading layer, of the neighbour's two layers and of the layer after them,
+#. the neighbour's write-back ranks and the shared words,
+#. one candidate for each read of the first layer, and the parts of the walk's hold,
+#. the latest of the candidates, and the hold of the walk,
+#. the wait of the pair and the largest wait of the walk's pairs,
+#. the walk's total and its floor.
+
+Because the ranks of one layer differ, the latest rank that a read meets is taken from a
+mask of the ranks met rather than by comparing them. Two running maxima, one for each phase,
+take the walk totals, and the bound is compared with the budget a cycle after the last walk.
+The pass starts two cycles before the sum of the last walk is known, because the first pair
+that reads the last walk comes eight steps in. A memory-3 bank therefore takes 30 cycles
+longer to check than a memory-2 bank (155 cycles from the start pulse of the layer walk to
+the result, against 125).
 
 .. list-table::
    :header-rows: 1
@@ -973,9 +986,8 @@ Twelve more memory-3 tables from a fixed-seed random draw, full and sparse, were
 through the test of ``top_slot_accepted`` with the table as its code. They measured 190 to
 309 cycles against bounds of 224 to 311 cycles, and three of them measured above the figure
 that the memory-2 rules alone give. These tables are not in the test list. The script below
-and the check gave the same bound for every reference, slot and random table of
-``dv/tests/cases`` and for 40 more random tables, in a simulation of ``cq_cfg_slot_check``
-alone.
+and the check gave the same bound for each of the 63 tables of ``dv/tests/cases`` that are
+written for the shipped build, in a simulation of ``cq_cfg_slot_check`` alone.
 
 ``dv/scripts/cq_slot_tables.py --bound FILE`` prints the bound of a bank load, and
 ``--write`` writes the two memory-3 tables (``slot_m3_accepted.apb`` and
