@@ -20,7 +20,7 @@ Units
      - Module files
      - Job
    * - Syndrome ingest
-     - ``cq_ingest.sv``, ``cq_fifo.sv``, ``cq_fifo_companion.sv``, ``cq_ram_1r1w_reg.sv``
+     - ``cq_ingest.sv``, ``cq_fifo_ctrl.sv``, ``cq_ram_1r1w.sv``, ``cq_ram_1r1w_reg.sv``
      - Stream slave, round assembly and checks, detection events, bin assembly, 16-entry
        round queue and the bin queue beside it
    * - Registers
@@ -143,11 +143,11 @@ next number, and a round without the first flag is dropped and counted.
      - Size
      - Bits
      - Reset
-   * - Round queue (``cq_fifo`` on ``cq_ram_1r1w``)
+   * - Round queue (``cq_fifo_ctrl`` with ``cq_ram_1r1w``)
      - 16 x 200
      - 3,200
      - pointers only
-   * - Bin queue (``cq_fifo_companion`` on ``cq_ram_1r1w_reg``)
+   * - Bin queue (``cq_ram_1r1w_reg`` on the round queue's pointers)
      - 16 x 480
      - 7,680
      - pointers only
@@ -1252,20 +1252,20 @@ its FRESH reads. Everything else sees only the soft flag.
      - bin buffer, checkers
      - the request names a measurement block of a soft round that the buffer holds
 
-The bin queue (``cq_fifo_companion``) has the round queue's 16 entries of 480 bits, 7,680
-bits in all. It takes the round queue's push, pop and clear, markers and hard rounds
-included, and keeps its own pointers by the rules of ``cq_fifo``, so both queues hold their
-entries at the same addresses. The ingest checker asserts that their levels agree. The
-queue reads the word at its read pointer in every cycle in which it holds an entry, so that
-the pop, which the sequencer decides late in the cycle, drives no RAM pin. The bins of a
-popped entry are therefore on ``ingest_bin_bins`` in the cycle after the pop, which is the
-cycle in which the sequencer's shift reaches the store.
+The round queue is one pointer and level control (``cq_fifo_ctrl``, the control that
+``cq_fifo`` uses too) with two arrays on its addresses: the entries in ``cq_ram_1r1w`` and
+the bins in ``cq_ram_1r1w_reg``, 16 entries of 480 bits, 7,680 bits in all. Both take every
+push, markers and hard rounds included, so an entry and its bins always share one address.
+The bin array is read at the read pointer in every cycle in which the queue holds an entry,
+so that the pop, which the sequencer decides late in the cycle, drives no RAM pin. The bins
+of a popped entry are therefore on ``ingest_bin_bins`` in the cycle after the pop, which is
+the cycle in which the sequencer's shift reaches the store.
 
-The queue's storage is the RAM wrapper ``cq_ram_1r1w_reg``, which registers its read. The
+The bin array is the RAM wrapper ``cq_ram_1r1w_reg``, which registers its read. The
 data is defined only in the cycle after a read, and not after a read of the word written in
 the same cycle. The queue never reads such a word, because its two addresses meet only
 when it is empty, when it does not read, or full, when it does not write. An array of up to
-4,096 bits is built from flops, and a larger one tiles the ASAP7 register file macro
+4,096 bits is a ``cq_ram_1r1w`` flop array with a register on its read, and a larger one tiles the ASAP7 register file macro
 ``fakeregfile_32x46`` (32 words of 46 bits, one read and one write port) across its width,
 with every write mask bit set. The shipped bin queue takes 11
 macros with 16 of their 32 words used and the top 26 bits of the last macro unused. The

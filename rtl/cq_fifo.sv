@@ -20,20 +20,28 @@ module cq_fifo #(
     output logic [LEVEL_W-1:0] level
 );
 
-  logic [ ADDR_W-1:0] write_ptr_q;
-  logic [ ADDR_W-1:0] read_ptr_q;
-  logic [ ADDR_W-1:0] read_ptr_step;
-  logic [LEVEL_W-1:0] level_q;
-  logic               push_ok;
-  logic               pop_ok;
-  logic               keep_head;
+  logic              write_enable;
+  logic [ADDR_W-1:0] write_addr;
+  logic [ADDR_W-1:0] read_addr;
 
-  assign push_ok = push && !clear && (level_q != LEVEL_W'(DEPTH));
-  assign pop_ok = pop && (level_q != '0);
-  assign read_ptr_step = (read_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
-
-  // A clear may keep an entry that is being presented and not taken
-  assign keep_head = CLEAR_KEEPS_HEAD && (level_q != '0) && !pop_ok;
+  // Pointers and level
+  cq_fifo_ctrl #(
+      .DEPTH           (DEPTH),
+      .CLEAR_KEEPS_HEAD(CLEAR_KEEPS_HEAD)
+  ) u_ctrl (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .push        (push),
+      .pop         (pop),
+      .write_enable(write_enable),
+      .write_addr  (write_addr),
+      .read_addr   (read_addr),
+      .not_empty   (not_empty),
+      .full        (full),
+      .free        (free),
+      .level       (level)
+  );
 
   // Storage
   cq_ram_1r1w #(
@@ -41,40 +49,11 @@ module cq_fifo #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
-      .we   (push_ok),
-      .waddr(write_ptr_q),
+      .we   (write_enable),
+      .waddr(write_addr),
       .wdata(push_data),
-      .raddr(read_ptr_q),
+      .raddr(read_addr),
       .rdata(head)
   );
-
-  // Pointers and level
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      level_q <= '0;
-    end else begin
-      if (pop_ok) begin
-        read_ptr_q <= read_ptr_step;
-      end
-      if (clear) begin
-        write_ptr_q <= (pop_ok || keep_head) ? read_ptr_step : read_ptr_q;
-        level_q <= LEVEL_W'(keep_head);
-      end else begin
-        if (push_ok) begin
-          write_ptr_q <= (write_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
-        end
-        if (push_ok != pop_ok) begin
-          level_q <= push_ok ? level_q + 1'b1 : level_q - 1'b1;
-        end
-      end
-    end
-  end
-
-  assign not_empty = (level_q != '0);
-  assign full = (level_q == LEVEL_W'(DEPTH));
-  assign free = LEVEL_W'(DEPTH) - level_q;
-  assign level = level_q;
 
 endmodule

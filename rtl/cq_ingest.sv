@@ -28,6 +28,7 @@ module cq_ingest
   localparam int unsigned LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1);
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_SOFT_ROUND);
   localparam int unsigned ENTRY_BITS = $bits(cq_round_entry_t);
+  localparam int unsigned QUEUE_ADDR_W = $clog2(ROUND_FIFO_DEPTH);
   localparam logic [BEAT_W-1:0] HARD_LAST_BEAT = BEAT_W'(BEATS_PER_ROUND - 1);
   localparam logic [BEAT_W-1:0] SOFT_LAST_BEAT = BEAT_W'(BEATS_PER_SOFT_ROUND - 1);
 
@@ -72,8 +73,10 @@ module cq_ingest
   logic round_fifo_full;
   logic [LEVEL_W-1:0] round_fifo_free;
   logic [LEVEL_W-1:0] round_fifo_level;
-  logic [LEVEL_W-1:0] bin_queue_level;
   logic unused_level;
+  logic round_queue_write;
+  logic [QUEUE_ADDR_W-1:0] round_queue_write_addr;
+  logic [QUEUE_ADDR_W-1:0] round_queue_read_addr;
 
   // Beat decode
   logic beat_valid_q;
@@ -340,40 +343,52 @@ module cq_ingest
 
   assign round_fifo_pop = seq_ingest_pop;
 
-  cq_fifo #(
+  // Round queue: one pointer set for the entries and their bins
+  cq_fifo_ctrl #(
+      .DEPTH(ROUND_FIFO_DEPTH)
+  ) u_round_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear_flush),
+      .push        (round_fifo_push),
+      .pop         (round_fifo_pop),
+      .write_enable(round_queue_write),
+      .write_addr  (round_queue_write_addr),
+      .read_addr   (round_queue_read_addr),
+      .not_empty   (round_fifo_not_empty),
+      .full        (round_fifo_full),
+      .free        (round_fifo_free),
+      .level       (round_fifo_level)
+  );
+
+  cq_ram_1r1w #(
       .WIDTH(ENTRY_BITS),
       .DEPTH(ROUND_FIFO_DEPTH)
-  ) u_round_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear_flush),
-      .push     (round_fifo_push),
-      .push_data(round_fifo_push_entry),
-      .pop      (round_fifo_pop),
-      .head     (round_fifo_head),
-      .not_empty(round_fifo_not_empty),
-      .full     (round_fifo_full),
-      .free     (round_fifo_free),
-      .level    (round_fifo_level)
+  ) u_round_ram (
+      .clk  (clk),
+      .we   (round_queue_write),
+      .waddr(round_queue_write_addr),
+      .wdata(round_fifo_push_entry),
+      .raddr(round_queue_read_addr),
+      .rdata(round_fifo_head)
   );
 
-  // Keep the bins of every entry in step with the round queue, markers and hard rounds
-  // included, so that both share one pointer sequence
-  cq_fifo_companion #(
+  // Read the head's bins whenever there is a head, so that the pop, which is decided late in
+  // the cycle, never reaches the RAM pins. The word read in a pop cycle is the popped entry's.
+  cq_ram_1r1w_reg #(
       .WIDTH(ROUND_BINS_W),
       .DEPTH(ROUND_FIFO_DEPTH)
-  ) u_bin_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear_flush),
-      .push     (round_fifo_push),
-      .push_data(bins_q),
-      .pop      (round_fifo_pop),
-      .pop_data (ingest_bin_bins),
-      .level    (bin_queue_level)
+  ) u_bin_ram (
+      .clk  (clk),
+      .we   (round_queue_write),
+      .waddr(round_queue_write_addr),
+      .wdata(bins_q),
+      .re   (round_fifo_not_empty),
+      .raddr(round_queue_read_addr),
+      .rdata(ingest_bin_bins)
   );
 
-  assign unused_level = ^{round_fifo_level, bin_queue_level};
+  assign unused_level = ^round_fifo_level;
 
   assign ingest_seq_head_valid = round_fifo_not_empty && !clear_active;
   assign ingest_seq_head = cq_round_entry_t'(round_fifo_head);

@@ -7,7 +7,7 @@ cq_proc_pkg.sv
 // Wrappers and primitives
 cq_reset_sync.sv
 cq_fifo.sv
-cq_fifo_companion.sv
+cq_fifo_ctrl.sv
 cq_ram_1r1w.sv
 cq_ram_1r1w_reg.sv
 cq_ram_1r2w.sv

@@ -525,18 +525,18 @@ module cq_formal_chain
     logic holding;
     logic [2:0] level;
     holding = (u_top.u_obs_frame.state_q != FRAME_IDLE) && (u_top.u_obs_frame.state_q != FRAME_OUT);
-    level = u_top.u_obs_frame.u_ff_fifo.level_q;
+    level = u_top.u_obs_frame.u_ff_fifo.u_ctrl.level_q;
     frame_agrees = (level <= 3'(FF_DEPTH));
     for (int i = 0; i < FF_DEPTH; i++) begin
       if (3'(i) < level) begin
-        queued = u_top.u_obs_frame.u_ff_fifo.u_ram.mem_q[2'(u_top.u_obs_frame.u_ff_fifo.read_ptr_q + 2'(i))];
+        queued = u_top.u_obs_frame.u_ff_fifo.u_ram.mem_q[2'(u_top.u_obs_frame.u_ff_fifo.u_ctrl.read_ptr_q + 2'(i))];
         owed = expect_at(ff_count + EXPECT_COUNT_W'(i));
         frame_agrees &= (queued.experiment == owed.experiment) && (queued.seq == owed.seq) &&
             (queued.aborted == owed.abort_marker) && (queued.final_round == owed.final_round);
       end
     end
-    frame_agrees &= (2'(u_top.u_obs_frame.u_ff_fifo.read_ptr_q + 2'(level)) ==
-                     u_top.u_obs_frame.u_ff_fifo.write_ptr_q);
+    frame_agrees &= (2'(u_top.u_obs_frame.u_ff_fifo.u_ctrl.read_ptr_q + 2'(level)) ==
+                     u_top.u_obs_frame.u_ff_fifo.u_ctrl.write_ptr_q);
     frame_agrees &= (ff_count + EXPECT_COUNT_W'(level) + EXPECT_COUNT_W'(holding) == commit_count);
     if (holding || (u_top.u_obs_frame.state_q == FRAME_OUT)) begin
       owed = expect_at(commit_count - 1'b1);
@@ -727,14 +727,14 @@ module cq_formal_chain
   logic local_records;
 
   always_comb begin
-    local_queues = (u_top.u_obs_frame.u_ff_fifo.level_q <= 3'd1) &&
-        (u_top.u_obs_frame.u_record_fifo.level_q <= 5'd1) &&
-        (u_top.u_obs_frame.u_record_tag_fifo.level_q == u_top.u_obs_frame.u_record_fifo.level_q) &&
-        (4'(u_top.u_obs_frame.u_record_tag_fifo.read_ptr_q +
-            4'(u_top.u_obs_frame.u_record_tag_fifo.level_q)) ==
-         u_top.u_obs_frame.u_record_tag_fifo.write_ptr_q) &&
-        (u_top.u_obs_frame.u_record_tag_fifo.read_ptr_q ==
-         u_top.u_obs_frame.u_record_fifo.read_ptr_q);
+    local_queues = (u_top.u_obs_frame.u_ff_fifo.u_ctrl.level_q <= 3'd1) &&
+        (u_top.u_obs_frame.u_record_fifo.u_ctrl.level_q <= 5'd1) &&
+        (u_top.u_obs_frame.u_record_tag_fifo.u_ctrl.level_q == u_top.u_obs_frame.u_record_fifo.u_ctrl.level_q) &&
+        (4'(u_top.u_obs_frame.u_record_tag_fifo.u_ctrl.read_ptr_q +
+            4'(u_top.u_obs_frame.u_record_tag_fifo.u_ctrl.level_q)) ==
+         u_top.u_obs_frame.u_record_tag_fifo.u_ctrl.write_ptr_q) &&
+        (u_top.u_obs_frame.u_record_tag_fifo.u_ctrl.read_ptr_q ==
+         u_top.u_obs_frame.u_record_fifo.u_ctrl.read_ptr_q);
     local_frame = !frame_busy || ((frame_age_q >= 8'd1) &&
         (int'(frame_age_q) < (u_top.u_obs_frame.result_q.round_valid ? FRAME_ROUND : FRAME_MARKER)));
     case (u_top.u_obs_frame.state_q)
@@ -832,7 +832,7 @@ module cq_formal_chain
     end
     local_records = (32'(u_top.u_chain_seq.record_credit_q) + 32'(RECORDS_PER_ROUND) *
                      (32'(4'(push_count - commit_count)) + 32'(frame_busy) +
-                      32'((u_top.u_obs_frame.u_record_fifo.level_q != '0) &&
+                      32'((u_top.u_obs_frame.u_record_fifo.u_ctrl.level_q != '0) &&
                           u_top.u_obs_frame.tag_head)) == 32'(RECORD_QUEUE_DEPTH));
   end
 

@@ -66,19 +66,17 @@ module cq_formal_ingest
   logic queue_formed;
   logic experiment_formed;
 
-  assign read_ptr = u_ingest.u_round_fifo.read_ptr_q;
-  assign level = u_ingest.u_round_fifo.level_q;
+  assign read_ptr = u_ingest.u_round_queue.read_ptr_q;
+  assign level = u_ingest.u_round_queue.level_q;
   assign stage_count = u_ingest.stage_count_q;
   assign stage_entry = u_ingest.stage_entry_q;
   assign beat_index = u_ingest.beat_index_q;
 
-  // Give the bin queue and the checker's copy the round queue's pointers
+  // Give the checker's copy the round queue's pointers
   assign pointers_agree =
-      (u_ingest.u_bin_queue.read_ptr_q == read_ptr) &&
-      (u_ingest.u_bin_queue.write_ptr_q == u_ingest.u_round_fifo.write_ptr_q) &&
       (u_ingest.u_ingest_checker.queue_read_q == read_ptr) &&
-      (u_ingest.u_ingest_checker.queue_write_q == u_ingest.u_round_fifo.write_ptr_q) &&
-      (u_ingest.u_round_fifo.write_ptr_q == read_ptr + ADDR_W'(level));
+      (u_ingest.u_ingest_checker.queue_write_q == u_ingest.u_round_queue.write_ptr_q) &&
+      (u_ingest.u_round_queue.write_ptr_q == read_ptr + ADDR_W'(level));
 
   // Keep room in the round queue for the staging and a registered beat's two entries
   assign room_kept = (LEVEL_W + 1)'(ROUND_FIFO_DEPTH) >= (LEVEL_W + 1)'(level) +
@@ -109,7 +107,7 @@ module cq_formal_ingest
   // Every live entry of the round queue is a hard marker or matches the checker's copy
   always_comb begin
     for (int slot = 0; slot < ROUND_FIFO_DEPTH; slot++) begin
-      queue_entry[slot] = cq_round_entry_t'(u_ingest.u_round_fifo.u_ram.mem_q[slot]);
+      queue_entry[slot] = cq_round_entry_t'(u_ingest.u_round_ram.mem_q[slot]);
     end
   end
 
@@ -125,7 +123,7 @@ module cq_formal_ingest
           queue_formed = 1'b0;
         end
         if (u_ingest.u_ingest_checker.queue_soft_q[slot] &&
-            (u_ingest.u_bin_queue.u_ram.g_flops.mem_q[slot] !=
+            (u_ingest.u_bin_ram.g_flops.u_array.mem_q[slot] !=
              u_ingest.u_ingest_checker.queue_bins_q[slot])) begin
           queue_formed = 1'b0;
         end

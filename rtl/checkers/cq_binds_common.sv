@@ -1,6 +1,6 @@
 // Common checker binds
 
-bind cq_fifo cq_fifo_checker #(
+bind cq_fifo_ctrl cq_fifo_checker #(
     .DEPTH           (DEPTH),
     .CLEAR_KEEPS_HEAD(CLEAR_KEEPS_HEAD)
 ) u_fifo_checker (

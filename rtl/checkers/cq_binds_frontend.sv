@@ -33,7 +33,6 @@ bind cq_ingest cq_ingest_checker u_ingest_checker (
     .round_good           (round_good),
     .entry_b_soft         (entry_b.soft_round),
     .bin_beat_load        (bin_beat_load),
-    .bin_queue_level      (bin_queue_level),
     .ingest_bin_bins      (ingest_bin_bins)
 );
 

@@ -38,7 +38,6 @@ module cq_ingest_checker
     input logic                                 round_good,
     input logic                                 entry_b_soft,
     input logic            [SOFT_BIN_BEATS-1:0] bin_beat_load,
-    input logic            [       LEVEL_W-1:0] bin_queue_level,
     input cq_round_bins_t                       ingest_bin_bins
 );
 
@@ -185,7 +184,6 @@ module cq_ingest_checker
               !ingest_seq_head.soft_round);
       assert_head_soft_flag :
       assert (!seq_ingest_pop || (ingest_seq_head.soft_round == queue_soft_q[queue_read_q]));
-      assert_bins_in_step : assert (bin_queue_level == round_fifo_level);
       assert_popped_bins : assert (!popped_soft_q || (ingest_bin_bins == popped_bins_q));
       assert_bins_held : assert ((bin_beat_load == '0) || !staged_soft);
       assert_frame_agrees :
@@ -293,11 +291,6 @@ module cq_ingest_checker
       (last_index_q == (frame_count_q + COUNT_W'(1) == held_length)) &&
       ((frame_count_q == '0) || (round_soft_q == frame_soft_q)))
   else $error("beat framing differs from the tlast framing");
-
-  // Check the bin queue against the round queue
-  assert_bins_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) bin_queue_level == round_fifo_level)
-  else $error("bin queue level differs from the round queue level");
 
   assert_queue_agrees :
   assert property (@(posedge clk) disable iff (!rst_n) queue_level_q == round_fifo_level)

@@ -1,18 +1,22 @@
-// FIFO companion with a registered read
+// FIFO pointers and level
 
-module cq_fifo_companion #(
-    parameter  int unsigned WIDTH   = 8,
-    parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+module cq_fifo_ctrl #(
+    parameter  int unsigned DEPTH            = 4,
+    parameter  bit          CLEAR_KEEPS_HEAD = 1'b0,
+    localparam int unsigned ADDR_W           = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LEVEL_W          = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
     input  logic               rst_n,
     input  logic               clear,
     input  logic               push,
-    input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
-    output logic [  WIDTH-1:0] pop_data,
+    output logic               write_enable,
+    output logic [ ADDR_W-1:0] write_addr,
+    output logic [ ADDR_W-1:0] read_addr,
+    output logic               not_empty,
+    output logic               full,
+    output logic [LEVEL_W-1:0] free,
     output logic [LEVEL_W-1:0] level
 );
 
@@ -22,30 +26,14 @@ module cq_fifo_companion #(
   logic [LEVEL_W-1:0] level_q;
   logic               push_ok;
   logic               pop_ok;
-  logic               read_enable;
+  logic               keep_head;
 
-  // Follow the push, pop and clear rules of cq_fifo without a kept head
   assign push_ok = push && !clear && (level_q != LEVEL_W'(DEPTH));
   assign pop_ok = pop && (level_q != '0);
   assign read_ptr_step = (read_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
 
-  // Read the head whenever there is one, so that the pop, which is decided late in the cycle,
-  // never reaches the RAM pins. The word read in a pop cycle is the popped entry.
-  assign read_enable = (level_q != '0);
-
-  // Storage
-  cq_ram_1r1w_reg #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk  (clk),
-      .we   (push_ok),
-      .waddr(write_ptr_q),
-      .wdata(push_data),
-      .re   (read_enable),
-      .raddr(read_ptr_q),
-      .rdata(pop_data)
-  );
+  // A clear may keep an entry that is being presented and not taken
+  assign keep_head = CLEAR_KEEPS_HEAD && (level_q != '0) && !pop_ok;
 
   // Pointers and level
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,8 +46,8 @@ module cq_fifo_companion #(
         read_ptr_q <= read_ptr_step;
       end
       if (clear) begin
-        write_ptr_q <= pop_ok ? read_ptr_step : read_ptr_q;
-        level_q <= '0;
+        write_ptr_q <= (pop_ok || keep_head) ? read_ptr_step : read_ptr_q;
+        level_q <= LEVEL_W'(keep_head);
       end else begin
         if (push_ok) begin
           write_ptr_q <= (write_ptr_q == ADDR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
@@ -71,6 +59,12 @@ module cq_fifo_companion #(
     end
   end
 
+  assign write_enable = push_ok;
+  assign write_addr = write_ptr_q;
+  assign read_addr = read_ptr_q;
+  assign not_empty = (level_q != '0);
+  assign full = (level_q == LEVEL_W'(DEPTH));
+  assign free = LEVEL_W'(DEPTH) - level_q;
   assign level = level_q;
 
 endmodule
