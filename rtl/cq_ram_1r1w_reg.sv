@@ -26,28 +26,26 @@ module cq_ram_1r1w_reg #(
   // The macros give no defined word after a cycle without a read, nor after a read of the word
   // being written in the same cycle.
   if (WIDTH * DEPTH <= FLOP_LIMIT) begin : g_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] array_rdata;
     logic [WIDTH-1:0] rdata_q;
 
-    // Write port
-    always_ff @(posedge clk) begin
-      if (we) begin
-        mem_q[waddr] <= wdata;
-      end
-    end
+    // Flop array
+    cq_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_array (
+        .clk  (clk),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .raddr(raddr),
+        .rdata(array_rdata)
+    );
 
-    // Read port, an address past the last word reading zero
-    if (DEPTH == (1 << ADDR_W)) begin : g_full
-      always_ff @(posedge clk) begin
-        if (re) begin
-          rdata_q <= mem_q[raddr];
-        end
-      end
-    end else begin : g_partial
-      always_ff @(posedge clk) begin
-        if (re) begin
-          rdata_q <= (raddr < ADDR_W'(DEPTH)) ? mem_q[raddr] : '0;
-        end
+    // Register the read
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata_q <= array_rdata;
       end
     end
 
