@@ -28,7 +28,6 @@ FILES = {
     "cq_proc_walk.sv": ("window_proc", "window_proc"),
     "cq_proc_writeback.sv": ("window_proc", "window_proc"),
     "cq_ingest.sv": ("ingest", "top_errors"),
-    "cq_fifo_companion.sv": ("ingest", "top_soft_mix"),
     "cq_bin_buffer.sv": ("bin_buffer", "top_soft_mix"),
     "cq_regs.sv": ("regs", "top_errors"),
     "cq_cfg_tables.sv": ("cfg_tables", "top_swap"),
@@ -42,6 +41,7 @@ FILES = {
     "cq_obs_flips.sv": ("obs", "top_continuous"),
     "cq_obs_frame.sv": ("obs", "top_continuous"),
     "cq_fifo.sv": ("common", "top_continuous"),
+    "cq_fifo_ctrl.sv": ("common", "top_continuous"),
     "cq_ram_1r1w.sv": ("common", "top_continuous"),
     "cq_ram_1r1w_reg.sv": ("ingest", "top_soft_mix"),
     "cq_reset_sync.sv": ("common", "top_reset"),
@@ -55,7 +55,7 @@ EXCLUDED = {"cq_pkg.sv", "cq_proc_pkg.sv", "cq_cfg_slot_pkg.sv", "cq_top.sv"}
 CONTROL_FILES = {
     "cq_chain_seq.sv", "cq_seq_phase.sv", "cq_ingest.sv", "cq_regs.sv", "cq_cfg_tables.sv",
     "cq_cfg_slot_check.sv", "cq_cfg_slot_memory3.sv",
-    "cq_proc_walk.sv", "cq_proc_issue.sv", "cq_store_scoreboard.sv", "cq_fifo.sv",
+    "cq_proc_walk.sv", "cq_proc_issue.sv", "cq_store_scoreboard.sv", "cq_fifo.sv", "cq_fifo_ctrl.sv",
     "cq_reset_sync.sv",
 }
 CONTROL_WORDS = re.compile(
