@@ -27,8 +27,10 @@ Units
      - ``cq_regs.sv``
      - APB4 completer, control, status, interrupts, counters, table forwarding
    * - Configuration tables
-     - ``cq_cfg_tables.sv``, ``cq_cfg_slot_check.sv``
-     - Shadow and active banks, table check and slot-time bound, swap, observable rows
+     - ``cq_cfg_tables.sv``, ``cq_cfg_slot_check.sv``, ``cq_cfg_slot_memory3.sv``,
+       ``cq_cfg_slot_pkg.sv``
+     - Shadow and active banks, table check and slot-time bound with its memory-3 terms,
+       swap, observable rows
    * - Prior unit
      - ``cq_prior.sv``
      - Combinational prior lookup for each processor's read, from the class table padded to
