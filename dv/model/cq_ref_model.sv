@@ -669,7 +669,7 @@ class cq_ref_model;
     for (int entry = 0; entry < LAYER_MAX; entry++) begin
       int position;
       if (!walk_counted[0][entry]) continue;
-      position = first_offset + entry_coupling(bank, side, first_row, entry) + (upper ? -3 : 3) - shift;
+      position = first_offset + entry_coupling(bank, side, first_row, entry) + (upper ? -int'(SPAN) : int'(SPAN)) - shift;
       if (last > 0) begin
         before_row = neighbour_position[last-1] / SPAN;
         before_offset = span_offset(other, neighbour_position[last-1] % SPAN);
@@ -716,15 +716,18 @@ class cq_ref_model;
       int first_count = $countones(walk_counted[0]);
       int hold_end = (side == SIDE_Z) ? FoldHoldZ : FoldHoldX;
       int slack = EdgeBufferWords - first_count - 4;
+      int second_count = 0;
+      int unshared = 0;
+      int candidate;
       int fold_hold;
+
+      // Count the second layer's entries, none when the walk has one layer
       if (walk_position.size() > 1) begin
         int first_row = walk_position[0] / SPAN;
         int first_offset = span_offset(phase, walk_position[0] % SPAN);
         int second_row = walk_position[1] / SPAN;
         int second_offset = span_offset(phase, walk_position[1] % SPAN);
-        int second_count = $countones(walk_counted[1]);
-        int unshared = 0;
-        int candidate;
+        second_count = $countones(walk_counted[1]);
         for (int entry = 0; entry < LAYER_MAX; entry++) begin
           bit depends = 0;
           if (!walk_counted[1][entry]) continue;
@@ -736,10 +739,10 @@ class cq_ref_model;
           end
           unshared += int'(!depends);
         end
-        if (unshared < second_count && unshared - 4 < slack) slack = unshared - 4;
-        candidate = second_count - 4 - ((first_count > 3) ? first_count - 3 : 0);
-        if (candidate < slack) slack = candidate;
       end
+      if (unshared < second_count && unshared - 4 < slack) slack = unshared - 4;
+      candidate = second_count - 4 - ((first_count > 3) ? first_count - 3 : 0);
+      if (candidate < slack) slack = candidate;
       if (slack < 0) slack = 0;
       fold_hold = hold_end - first_count - 6 - slack;
       if (fold_hold > hold) hold = fold_hold;
