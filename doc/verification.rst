@@ -1163,6 +1163,10 @@ repeats on every run.
 
 The rows added for coupling memory 3 were run on the committed memory-3 RTL. No row
 already in the table sits on a line that coupling memory 3 changed, so only the new rows ran.
+When the round queue's pointer control moved into ``cq_fifo_ctrl.sv``, the lines of M08,
+M09, M48, M52 and M53 went, and M65 to M69 were drawn in their place, again half in control
+logic. M66 survived ``top_continuous``, whose round queue never fills, and then
+``top_backlog`` as well.
 
 .. list-table::
    :header-rows: 1
@@ -1228,12 +1232,41 @@ already in the table sits on a line that coupling memory 3 changed, so only the 
      - ``top_m3_backlog``
      - killed
      - commit checker, ``a_retired_blocked``
+   * - M65
+     - queue pointer control, pop
+     - ``top_continuous``
+     - killed
+     -
+   * - M66
+     - queue pointer control, free count
+     - ``top_backlog``
+     - survived
+     - none
+   * - M67
+     - ingest, detection events
+     - ``top_errors``
+     - killed
+     -
+   * - M68
+     - ingest, soft round length
+     - ``top_soft_mix``
+     - killed
+     -
+   * - M69
+     - commit walk, fold target slot
+     - ``top_continuous``
+     - killed
+     -
 
 M61 is not resolved. Its line drives the soft prior of the processors other than processor
 0, which only a FRESH read of a soft measurement block uses, and in every table only
 processor 0 makes such reads. No legal test reaches it, and an equivalence proof without
 that schedule rule fails. The two waivers of the table are taken by M26 and M27, so M61
-stays a survivor and ``make mutants`` fails on it. M64, like M45 before it, is caught only
+stays a survivor and ``make mutants`` fails on it. M66 is not resolved either. Its free count
+only matters once the round queue holds more than 12 entries with entries staged and a beat
+registered behind them, and no test of ``dv/tests.list`` that was tried keeps the queue that
+full. A bounded run of the ingest proof on the mutant breaks the room invariant
+``i_room_kept`` after 18 cycles, so a test can reach it. M64, like M45 before it, is caught only
 by checkers. The new round's first write into the reused Z bank still lands after the Z
 capture in ``top_m3_backlog``, so no output differs from the model.
 
