@@ -1264,9 +1264,9 @@ processor 0 makes such reads. No legal test reaches it, and an equivalence proof
 that schedule rule fails. The two waivers of the table are taken by M26 and M27, so M61
 stays a survivor and ``make mutants`` fails on it. M66 is not resolved either. Its free count
 only matters once the round queue holds more than 12 entries with entries staged and a beat
-registered behind them, and no test of ``dv/tests.list`` that was tried keeps the queue that
-full. A bounded run of the ingest proof on the mutant breaks the room invariant
-``i_room_kept`` after 18 cycles, so a test can reach it. M64, like M45 before it, is caught only
+registered behind them, and neither ``top_continuous`` nor ``top_backlog`` keeps the queue
+that full. A bounded run of the ingest proof on the mutant breaks the room invariant
+``i_room_kept`` after 18 cycles, so a stream exists that reaches that state. M64, like M45 before it, is caught only
 by checkers. The new round's first write into the reused Z bank still lands after the Z
 capture in ``top_m3_backlog``, so no output differs from the model.
 
