@@ -77,6 +77,8 @@ module cq_ingest
   logic round_queue_write;
   logic [QUEUE_ADDR_W-1:0] round_queue_write_addr;
   logic [QUEUE_ADDR_W-1:0] round_queue_read_addr;
+  logic [QUEUE_ADDR_W-1:0] round_queue_read_copy_q;
+  logic [QUEUE_ADDR_W-1:0] round_queue_read_copy_step;
 
   // Beat decode
   logic beat_valid_q;
@@ -373,6 +375,21 @@ module cq_ingest
       .rdata(round_fifo_head)
   );
 
+  // Step a copy of the read pointer for the bin array. The register file macros' address pins
+  // load the pointer heavily, and the round queue's head select runs from it into the
+  // sequencer. The copy steps on its own value so that synthesis keeps it apart.
+  assign round_queue_read_copy_step =
+      (round_queue_read_copy_q == QUEUE_ADDR_W'(ROUND_FIFO_DEPTH - 1)) ? '0 :
+      round_queue_read_copy_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_queue_read_copy_q <= '0;
+    end else if (round_fifo_pop && round_fifo_not_empty) begin
+      round_queue_read_copy_q <= round_queue_read_copy_step;
+    end
+  end
+
   // Read the head's bins whenever there is a head, so that the pop, which is decided late in
   // the cycle, never reaches the RAM pins. The word read in a pop cycle is the popped entry's.
   cq_ram_1r1w_reg #(
@@ -384,7 +401,7 @@ module cq_ingest
       .waddr(round_queue_write_addr),
       .wdata(bins_q),
       .re   (round_fifo_not_empty),
-      .raddr(round_queue_read_addr),
+      .raddr(round_queue_read_copy_q),
       .rdata(ingest_bin_bins)
   );
 

@@ -72,8 +72,9 @@ module cq_formal_ingest
   assign stage_entry = u_ingest.stage_entry_q;
   assign beat_index = u_ingest.beat_index_q;
 
-  // Give the checker's copy the round queue's pointers
+  // Give the bin array's pointer copy and the checker's copy the round queue's pointers
   assign pointers_agree =
+      (u_ingest.round_queue_read_copy_q == read_ptr) &&
       (u_ingest.u_ingest_checker.queue_read_q == read_ptr) &&
       (u_ingest.u_ingest_checker.queue_write_q == u_ingest.u_round_queue.write_ptr_q) &&
       (u_ingest.u_round_queue.write_ptr_q == read_ptr + ADDR_W'(level));

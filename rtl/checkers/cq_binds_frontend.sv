@@ -16,6 +16,8 @@ bind cq_ingest cq_ingest_checker u_ingest_checker (
     .round_fifo_full      (round_fifo_full),
     .round_fifo_free      (round_fifo_free),
     .round_fifo_level     (round_fifo_level),
+    .round_queue_read_addr(round_queue_read_addr),
+    .round_queue_read_copy(round_queue_read_copy_q),
     .stage_count_q        (stage_count_q),
     .stage_kept           (stage_kept),
     .stage_produced       (stage_produced),

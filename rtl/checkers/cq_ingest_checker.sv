@@ -4,7 +4,8 @@ module cq_ingest_checker
   import cq_pkg::*;
 #(
     localparam int unsigned LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1),
-    localparam int unsigned BEAT_W  = $clog2(BEATS_PER_SOFT_ROUND)
+    localparam int unsigned BEAT_W = $clog2(BEATS_PER_SOFT_ROUND),
+    localparam int unsigned QUEUE_ADDR_W = $clog2(ROUND_FIFO_DEPTH)
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -21,6 +22,8 @@ module cq_ingest_checker
     input logic                                 round_fifo_full,
     input logic            [       LEVEL_W-1:0] round_fifo_free,
     input logic            [       LEVEL_W-1:0] round_fifo_level,
+    input logic            [  QUEUE_ADDR_W-1:0] round_queue_read_addr,
+    input logic            [  QUEUE_ADDR_W-1:0] round_queue_read_copy,
     input logic            [               1:0] stage_count_q,
     input logic            [               1:0] stage_kept,
     input logic            [               1:0] stage_produced,
@@ -194,6 +197,7 @@ module cq_ingest_checker
               (frame_count_q == COUNT_W'(beat_index_q)) && (frame_count_q < held_length) &&
               (last_index_q == (frame_count_q + COUNT_W'(1) == held_length)) &&
               ((frame_count_q == '0) || (round_soft_q == frame_soft_q)));
+      assert_read_copy_agrees : assert (round_queue_read_copy == round_queue_read_addr);
       assert_queue_agrees : assert (queue_level_q == round_fifo_level);
     end
   end
@@ -291,6 +295,11 @@ module cq_ingest_checker
       (last_index_q == (frame_count_q + COUNT_W'(1) == held_length)) &&
       ((frame_count_q == '0) || (round_soft_q == frame_soft_q)))
   else $error("beat framing differs from the tlast framing");
+
+  assert_read_copy_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      round_queue_read_copy == round_queue_read_addr)
+  else $error("bin array read pointer differs from the round queue's");
 
   assert_queue_agrees :
   assert property (@(posedge clk) disable iff (!rst_n) queue_level_q == round_fifo_level)
