@@ -200,7 +200,7 @@ module cq_proc_read
       if (refresh_r1) begin
         chan_new_r1[k] = chan_new;
       end else if (state_r1_q == BLOCK_FRESH) begin
-        chan_new_r1[k] = tag_r1_q.soft_measurement ? soft_prior_r1_q[k] : chan;
+        chan_new_r1[k] = (SOFT_PRIORS && tag_r1_q.soft_measurement) ? soft_prior_r1_q[k] : chan;
       end else begin
         chan_new_r1[k] = '0;
       end
