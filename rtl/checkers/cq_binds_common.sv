@@ -11,5 +11,6 @@ bind cq_fifo_ctrl cq_fifo_checker #(
     .pop      (pop),
     .not_empty(not_empty),
     .full     (full),
+    .free     (free),
     .level    (level)
 );

@@ -12,6 +12,7 @@ module cq_fifo_checker #(
     input logic               pop,
     input logic               not_empty,
     input logic               full,
+    input logic [LEVEL_W-1:0] free,
     input logic [LEVEL_W-1:0] level
 );
 
@@ -28,6 +29,10 @@ module cq_fifo_checker #(
   a_level_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH))
   else $error("fifo: level above depth");
+
+  a_free_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) free == LEVEL_W'(DEPTH) - level)
+  else $error("fifo: free count differs from the level");
 
   a_level_step :
   assert property (@(posedge clk) disable iff (!rst_n)

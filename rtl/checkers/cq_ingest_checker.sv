@@ -214,7 +214,7 @@ module cq_ingest_checker
 
   assert_tready_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tready |-> round_fifo_free >= LEVEL_W'(2))
+      s_axis_tready |-> round_fifo_level <= LEVEL_W'(ROUND_FIFO_DEPTH - 2))
   else $error("tready high with fewer than two free entries");
 
   assert_master_holds_beat :
