@@ -73,7 +73,8 @@ class cq_tests;
         boundary = new(env);
         boundary.run_case();
       end
-      "slot_worst", "slot_accepted", "slot_refused", "slot_review_layers", "slot_review_shared": begin
+      "slot_worst", "slot_accepted", "slot_refused", "slot_m3_refused", "slot_review_layers",
+          "slot_review_shared": begin
         cq_slot_tests slot;
         slot = new(env);
         slot.run_case();

@@ -4,6 +4,7 @@ class cq_slot_tests extends cq_tests;
   localparam string WorstTable = "dv/tests/cases/slot_worst.apb";
   localparam string AcceptedTable = "dv/tests/cases/slot_accepted.apb";
   localparam string RefusedTable = "dv/tests/cases/slot_refused.apb";
+  localparam string Memory3RefusedTable = "dv/tests/cases/slot_m3_refused.apb";
   localparam string ReviewLayersTable = "dv/tests/cases/slot_review_layers.apb";
   localparam string ReviewSharedTable = "dv/tests/cases/slot_review_shared.apb";
 
@@ -11,6 +12,7 @@ class cq_slot_tests extends cq_tests;
   localparam int unsigned WorstBound = 336;
   localparam int unsigned AcceptedBound = 320;
   localparam int unsigned RefusedBound = 321;
+  localparam int unsigned Memory3RefusedBound = 321;
 
   function new(cq_env env);
     super.new(env);
@@ -20,6 +22,7 @@ class cq_slot_tests extends cq_tests;
     case (cfg.test)
       "slot_worst": slot_refusal(WorstTable, WorstBound);
       "slot_refused": slot_refusal(RefusedTable, RefusedBound);
+      "slot_m3_refused": slot_refusal(Memory3RefusedTable, Memory3RefusedBound);
       "slot_accepted": slot_accepted();
       "slot_review_layers": slot_review(ReviewLayersTable);
       "slot_review_shared": slot_review(ReviewSharedTable);
