@@ -121,9 +121,11 @@ covers it. Test names are those of ``dv/tests.list``.
      - High
      - The commit unit marks the target rows fold-busy, and a processor does not start a
        layer on a busy check round.
-     - ``top_back_to_back`` (flush with a following experiment), ``top_errors``, the
-       processor checker's fold-busy assertion, and the commit checker's assertion that no
-       syndrome read meets a pending fold
+     - ``top_back_to_back`` (flush with a following experiment), ``top_errors``, and the
+       commit checker's assertion that no syndrome read meets a pending fold
+       (``a_syndrome_after_fold``). Coupling memory 3 replaced the fold-busy wait at a
+       layer's first read by the fold-owed bits and a wait at the layer's finish (Memory C2
+       below), which the processor checker asserts (``a_finish_not_held``)
    * - S3
      - The room check at the shift does not cover the round that commits next, so the
        record queue overflows.
@@ -334,3 +336,91 @@ the second reading above.
      - The storage table of ``make synth``, which counts the soft prior tables and lists
        the bin queue, the assembly register and the bin buffer apart
 
+Coupling memory 3, the second feature after the release, changed the architecture again,
+and its plan had a review of its own by a reviewer who had no part in it. Its six cases are
+listed below under the names they carry in that review (C1 to C6), each with the prefix
+Memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Memory C1
+     - With a memory-3 bank the Z capture waited only for processor 2's phase B drain. In
+       the flush after a final round processor 2 has no phase B work, so the capture took the
+       Z signs while processor 3's phase A write-backs into position 11 were still landing.
+       The mirror case hits X when processor 3's phase B work is short and processor 2's
+       layer on check 8 is long.
+     - High
+     - A side is captured only after the drains of both processors that write it in the
+       slot, so both captures of a memory-3 bank wait for the phase B drains of processors 2
+       and 3 (0 and 1 in the reduced build). A memory-2 bank keeps its release capture points
+       (:doc:`microarchitecture`, Coupling memory 3).
+     - ``top_m3_flush_latency``, ``top_m3_back_to_back``, ``top_m3_row_h3_flush`` (flush after
+       a final round), ``top_m3_aborts`` and ``top_m3_reduced_aborts`` (aborts that empty
+       positions 6 to 8), ``top_m3_row_h3`` (a row of one H0 and seven H3 data entries), each
+       bit-exact against the model. The commit checker's ``a_capture_after_writers``, the
+       chain proof's ``a_capture_drained`` and the processor proof's
+       ``a_write_after_capture`` (no write-back into a slot after its capture)
+   * - Memory C2
+     - The fold-pending flags were set at the shift and cleared by the walk. At the nominal
+       round rate the walk ends long before the shift, so the flags never cleared, processor
+       3's first layer never finished and the chain hung. The same happened whenever the live
+       rule skipped a fold.
+     - High
+     - One fold-owed bit per side, set at a shift only while the retiring round's walk of
+       that side is unfinished, cleared when that walk ends whether or not it wrote, and by
+       the soft clear's flush and reset. It gates a layer's finish, not its first read.
+     - ``top_m3_nominal``, ``top_m3_backlog``, ``top_m3_backlog_stall`` (which hangs when the
+       bit is set whatever the walk's state), ``top_m3_back_to_back``, ``top_m3_errors``,
+       ``top_m3_continuous_errors``, ``top_m3_flush_stop`` and ``top_m3_continuous_long``.
+       The commit checker's ``a_owed_bound`` and the chain proof's ``a_fold_owed_bound``
+       (a set bit clears within the walk's bound, proven unbounded)
+   * - Memory C3
+     - At each phase barrier a processor's first layer shares rounds with both neighbours'
+       last layers, and no offset order avoids both. The slot bound did not count these
+       stalls, so the table check could accept banks over 320 cycles.
+     - High
+     - The slot bound adds the first layer's wait at both barriers for both neighbours from
+       the real read and write-back orders, and the ordering rule covers the H3 columns
+       (:doc:`interface`, Slot-time bound). The largest memory-3 code is bounded at 309
+       cycles and measures 306.
+     - ``top_m3_continuous`` and ``top_m3_random_01`` to ``top_m3_random_20`` (slot time
+       against 320 cycles), ``top_slot_m3_accepted`` (a memory-3 table at its bound of 320,
+       measuring 316) and ``top_slot_m3_refused`` (a table bounded at 321, refused)
+   * - Memory C4
+     - In the reduced build the H3 fold lands in the round that processor 0 reads on side X
+       in the next slot's phase A. The X capture follows processor 1's phase B drain after
+       the shift, so a layer could finish on the unfolded X syndrome.
+     - High
+     - The fold-owed bit serves both sides in both builds and gates a layer's finish.
+     - ``top_m3_reduced_backlog``, ``top_m3_reduced_backlog_ports``,
+       ``top_m3_reduced_continuous``, and the chain and processor proofs on the reduced build
+       with the bank kind left free (``make formal``, ``a_fold_owed_covers``,
+       ``a_finish_not_held``)
+   * - Memory C5
+     - While a layer's finish waits for a fold, its ``v2c`` values hold ten words of the
+       edge buffer, so the next layer reads only the rest, and the stall estimate was
+       optimistic.
+     - Medium
+     - The slot bound counts the wait with the buffer as built (14 words). The buffers were
+       not grown, because the largest memory-3 code is bounded within 320 cycles without it.
+     - The slot bound's figures (``top_slot_m3_accepted``, ``top_m3_random_*``) and the
+       storage table of ``make synth`` (128,996 counted bits)
+   * - Memory C6
+     - A soft clear between a shift and its late Z capture left the reused Z bank held and
+       the fold flags set, or let a cleared round's capture and walk write after the flush.
+     - Medium
+     - The clear's flush cancels pending captures and walks and resets the held banks, the
+       kept FRESH masks and the fold-owed bits.
+     - ``top_m3_clear_sweep_a``, ``top_m3_clear_sweep_b``, ``top_m3_reset_sweep_a``,
+       ``top_m3_reset_sweep_b`` and ``top_m3_reduced_reset_sweep`` (a soft clear or reset at
+       every cycle 0 to 60 after a shift whose round is captured late, with a beat and an APB
+       access in the first cycle after it), the commit checker's ``a_no_fold_after_flush``
+       and ``a_flush_empties``. ``top_m3_reduced_clear_sweep`` fails on a burst address issued
+       in the cycle after the clear write and is a listed known issue
