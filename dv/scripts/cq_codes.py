@@ -194,17 +194,18 @@ RANDOM_B_CIRCULANTS = 28
 RANDOM_LINE_MAX = 6
 
 
-def random_blocks(rng):
-    """One draw of A = a(y) I and a sparse B, or None when B cannot be placed."""
+def draw_blocks(rng, couplings):
+    """One draw of A = a(y) I and a sparse B over the given couplings, or None when B cannot be
+    placed."""
     block_rows = common.BLOCK_ROWS
-    couplings = rng.choice(3, size=2, replace=False)
+    a_couplings = rng.choice(couplings, size=2, replace=False)
     shifts = rng.choice(CIRC, size=2, replace=False)
-    a_blocks = {(row, row): [(int(shifts[0]), int(couplings[0])), (int(shifts[1]), int(couplings[1]))]
+    a_blocks = {(row, row): [(int(shifts[0]), int(a_couplings[0])), (int(shifts[1]), int(a_couplings[1]))]
                 for row in range(block_rows)}
 
     # Place B on distinct (row, column, coupling) places, at most six in a block row or column
     places = [(row, col, coupling) for row in range(block_rows) for col in range(block_rows)
-              for coupling in range(3)]
+              for coupling in range(couplings)]
     row_count = [0] * block_rows
     col_count = [0] * block_rows
     b_blocks = {}
@@ -220,6 +221,11 @@ def random_blocks(rng):
         if placed == RANDOM_B_CIRCULANTS:
             return block_rows, a_blocks, b_blocks
     return None
+
+
+def random_blocks(rng):
+    """One draw of a random memory-2 code's blocks, or None when B cannot be placed."""
+    return draw_blocks(rng, 3)
 
 
 def largest_blocks():
@@ -692,31 +698,10 @@ RANDOM_M3_SEEDS = range(301, 321)
 
 def random_m3_rows(rng):
     """One draw of a random memory-3 code at the largest limits, or None to draw again."""
-    block_rows = common.BLOCK_ROWS
-    couplings = rng.choice(common.COUPLINGS, size=2, replace=False)
-    shifts = rng.choice(CIRC, size=2, replace=False)
-    a_blocks = {(row, row): [(int(shifts[0]), int(couplings[0])), (int(shifts[1]), int(couplings[1]))]
-                for row in range(block_rows)}
-
-    # Place B on distinct (row, column, coupling) places, at most six in a block row or column
-    places = [(row, col, coupling) for row in range(block_rows) for col in range(block_rows)
-              for coupling in range(common.COUPLINGS)]
-    row_count = [0] * block_rows
-    col_count = [0] * block_rows
-    b_blocks = {}
-    placed = 0
-    for index in rng.permutation(len(places)):
-        row, col, coupling = places[index]
-        if row_count[row] == RANDOM_LINE_MAX or col_count[col] == RANDOM_LINE_MAX:
-            continue
-        b_blocks.setdefault((row, col), []).append((int(rng.integers(CIRC)), coupling))
-        row_count[row] += 1
-        col_count[col] += 1
-        placed += 1
-        if placed == RANDOM_B_CIRCULANTS:
-            break
-    else:
+    drawn = draw_blocks(rng, common.COUPLINGS)
+    if drawn is None:
         return None
+    block_rows, a_blocks, b_blocks = drawn
 
     # Give the measurement entries of every row two couplings of their own
     rows_x = block_matrix_x(block_rows, a_blocks, b_blocks)
