@@ -300,11 +300,11 @@ and sets ``IRQ_STATUS.record written``. The records written counter counts those
 For a response handshaken in cycle ``c``, ``RING_TAIL`` changes at the end of cycle
 ``c + 1``, and the counter and the status bit at the end of cycle ``c + 2``.
 
-With idle input after a final round, the end record's burst address is issued about 3,710
+With idle input after a final round, the end record's burst address is issued about 3,670
 cycles after the shift at which the final round entered the window (``make test``,
 ``top_ring_flush_latency``). The end record's write response therefore arrives within the
 12 x 320 = 3,840 cycles of use case 2 only when the bus takes the burst's beats and returns
-its response within about 130 cycles of the address. A slower bus moves the response later
+its response within about 170 cycles of the address. A slower bus moves the response later
 by the same amount.
 
 The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
