@@ -65,42 +65,10 @@ module cq_formal_proc
     assume (!u_top.regs_core_ctrl.soft_clear);
   end
 
-  // Tables: the active bank changes only with a swap, and holds rows that the table check
-  // accepts
-  cq_cfg_active_t active_q;
-  logic           swap_q;
-  logic           pending_q;
-  logic           memory3_entries;
-
-  // Find a live entry with coupling 3, which makes the bank a memory-3 bank
+  // Tables: every live entry is one that the table check accepts
   always_comb begin
-    memory3_entries = 1'b0;
     for (int side = 0; side < NUM_SIDES; side++) begin
       for (int row = 0; row < BLOCK_ROWS; row++) begin
-        for (int entry = 0; entry < LAYER_MAX; entry++) begin
-          if ((COUNT_W'(entry) < u_top.cfg_core_active.row[side][row].count) &&
-              (u_top.cfg_core_active.row[side][row].entry[entry].coupling == COUPLING_W'(3))) begin
-            memory3_entries = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    active_q <= u_top.cfg_core_active;
-    swap_q <= u_top.seq_cfg_swap;
-    pending_q <= u_top.cfg_seq_swap_pending;
-  end
-
-  always_comb begin
-    if (started_q && !swap_q) begin
-      assume (u_top.cfg_core_active == active_q);
-      assume (!pending_q || u_top.cfg_seq_swap_pending);
-    end
-    for (int side = 0; side < NUM_SIDES; side++) begin
-      for (int row = 0; row < BLOCK_ROWS; row++) begin
-        assume (u_top.cfg_core_active.row[side][row].count <= COUNT_W'(LAYER_MAX));
         for (int entry = 0; entry < LAYER_MAX; entry++) begin
           if (COUNT_W'(entry) < u_top.cfg_core_active.row[side][row].count) begin
             assume (u_top.cfg_core_active.row[side][row].entry[entry].coupling <=
@@ -116,7 +84,6 @@ module cq_formal_proc
         end
       end
     end
-    assume (u_top.cfg_core_active.memory3 == memory3_entries);
   end
 
   // Induction strengthening for the read proofs
