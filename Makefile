@@ -106,7 +106,7 @@ help:
 	@echo "make gate          the synthesized reduced build in one test, started from unknown flops"
 	@echo "make lint-verible  style lint of rtl/"
 	@echo "make test-long     the long regression of dv/tests_long.list, run in CI as well"
-	@echo "make accuracy      fixed-point against floating-point failure rates, hard and soft, 2,000 experiments"
+	@echo "make accuracy      fixed-point against floating-point failure rates, hard, soft and memory 3, 2,000 experiments"
 	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
 	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store, window_proc and result_dma)"
 	@echo "make formal        the chain and processor proofs on the reduced build, summary in build/formal/summary.txt"
