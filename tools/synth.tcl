@@ -230,7 +230,8 @@ if {[llength $storage] == 0} {
   puts "ERROR: no RAM wrapper storage was found in the netlist"
   exit 1
 }
-if {[dict size $table_bits] == 0} {
+# Only the whole block holds the configuration tables, so a unit alone has no soft prior table
+if {$top eq "cq_top" && [dict size $table_bits] == 0} {
   puts "ERROR: no soft prior table was found in the netlist"
   exit 1
 }
