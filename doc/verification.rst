@@ -246,7 +246,8 @@ of the cycles.
      - every read value and capture against the store model
    * - ``window_proc``
      - single layers, layers that share columns, every block state, every dead-edge rule,
-       saturation, fold-busy hold, a random table at the largest size
+       saturation, a layer finish held by the fold hold while the next layer reads, random holds
+       on memory-2 and memory-3 tables, a random table at the largest size
      - bank contents and messages after each phase against a layer model
    * - ``result_dma``
      - bursts cut by every 4 KiB offset, the ring end and 0 to 3 free records, results
@@ -1258,26 +1259,27 @@ logic. M66 survived ``top_continuous``, whose round queue never fills, and then
      - killed
      -
 
-M61 is not resolved. Its line drives the soft prior of the processors other than processor
-0, which only a FRESH read of a soft measurement block uses, and in every table only
-processor 0 makes such reads. No legal test reaches it, and an equivalence proof without
-that schedule rule fails. The two waivers of the table are taken by M26 and M27, so M61
-stays a survivor and ``make mutants`` fails on it. M66 is not resolved either. Its free count
-only matters once the round queue holds more than 12 entries with entries staged and a beat
-registered behind them, and neither ``top_continuous`` nor ``top_backlog`` keeps the queue
-that full. A bounded run of the ingest proof on the mutant breaks the room invariant
-``i_room_kept`` after 18 cycles, so a stream exists that reaches that state. M64, like M45 before it, is caught only
+M61 drives the soft prior word of the processors other than processor 0, which only a FRESH
+read of a soft measurement block uses, and only processor 0 makes such reads. Those
+processors are built without soft priors and now take their FRESH channel term from the
+prior alone, so the word reaches no output, and ``dv/mutants/M61.eqy`` proves the mutant
+equal to the unmutated read stages of such a processor. M66 makes the round queue's free
+count too large, which only lets ``tready`` stay high a little longer once the queue holds
+more than 12 entries. It survived ``top_continuous``, ``top_backlog``, ``top_ring_full`` and
+``top_enable_toggle``. The FIFO checker now asserts that every FIFO's free count equals its
+depth less its level, and the ingest checker takes the stream's room rule from the level, so
+``top_backlog`` kills it. M64, like M45 before it, is caught only
 by checkers. The new round's first write into the reused Z bank still lands after the Z
 capture in ``top_m3_backlog``, so no output differs from the model.
 
 Not covered yet
 ---------------
 
-Removing the hold of the retired X bank until its capture (mutant M45) fails 17 tests of
-``dv/tests.list``, but only through the commit checker and the capture rules of
-``cq_boundary_props_checker``. In none of them does an output differ from the model, because
-the new round's first write-back still lands after the capture, so a test in which that
-write-back lands first is still missing. The soft tests check the decoded outputs of soft
+Removing the hold of the retired X bank until its capture (mutant M45 of release 1.0) or of
+the retired Z bank (M64) fails tests only through the commit checker and the capture rules
+of ``cq_boundary_props_checker``. In none of them does an output differ from the model,
+because the new round's first write-back still lands after the capture, so a test in which
+that write-back lands first is still missing. The soft tests check the decoded outputs of soft
 rounds against the model, which reads the same bins, so a bin that the block and the model
 place on the same wrong variable would pass. The stimulus-file tests (``top_stim_soft``,
 ``top_stim_mixed`` and ``top_stim_meas_shift``) compare every commit with the NumPy model as

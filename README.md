@@ -10,7 +10,8 @@ the decoder reports the logical-observable flips of every round within thirteen
 rounds of its arrival.
 A round can also be soft: it then carries a 3-bit reliability bin for every
 measurement, and each measurement-fault variable of that round starts from the prior
-of its bin.
+of its bin. A code may have coupling memory 3, so that a fault flips detectors up to
+three rounds after it, as circuit-level noise models give.
 
 ## Block diagram
 
@@ -58,7 +59,10 @@ has no known data corruption or hang. Use case 2 is met only with the bus respon
 `doc/interface.rst` (Write bursts) states, and the accuracy limit of use case 3 is missed with
 the memory term off.
 
-Soft readout is the first feature added after the release. Hard rounds keep their format
+Soft readout is the first feature added after the release, and coupling memory 3 the second.
+A table with no H3 entry decodes bit for bit as in release 1.0 with the same slot times, and
+every release target still holds with memory-3 tables, soft rounds in the stream and swaps
+between the two kinds of table (results below). Hard rounds keep their format
 and their results bit for bit, and every release target still holds with soft rounds in the
 stream (results below).
 
@@ -66,8 +70,12 @@ stream (results below).
 
 - One syndrome round per microsecond per side, X and Z time-multiplexed on the
   same processors.
-- Coupling memory up to 2 through the blocks H0, H1 and H2, loaded at
-  configuration from circulant shifts of size 16.
+- Coupling memory up to 3 through the blocks H0 to H3, loaded at configuration from
+  circulant shifts of size 16. The table check marks a table with an H3 entry as a memory-3
+  table (`STATUS` bits 5 and 6), whose captures of the retiring round follow the phase B
+  drains of the two oldest processors. Each side has one fold-owed bit that holds a layer's
+  finish, not its reads, until the retiring round's folds have landed. `FEATURES` (0x054)
+  tells software that soft rounds and coupling memory 3 are supported.
 - Compressed check messages (two minima, an index and the signs) and a
   per-variable memory term on the posterior.
 - Active and shadow configuration banks that swap only at an experiment boundary, with a
@@ -112,8 +120,8 @@ make lint test elab coverage formal mutants test-long
 | `make pnr` | synthesis and layout of the reduced build and of one full-size window processor with the stock OpenROAD flow, at the slow and the fast corner, in `build/pnr/reduced/` and `build/pnr/proc/`, then `make equiv` and `make gate` (`PNR_DESIGN=reduced` or `proc` for one design, `PNR_DESIGN=full` for the shipped build in `build/pnr/full/`) |
 | `make equiv` | each routed netlist of `make pnr` against its RTL in the equivalence checker |
 | `make gate` | `top_reduced_smoke_ports` on the synthesized netlist of the reduced build, with every flop starting unknown |
-| `make test-long` | the 20,000-round continuous tests of `dv/tests_long.list`, one with hard rounds and one with soft rounds |
-| `make accuracy` | use case 3 on 2,000 experiments: fixed-point against floating-point NumPy models with hard rounds and with soft rounds, and soft against hard decoding |
+| `make test-long` | the 20,000-round continuous tests of `dv/tests_long.list`: hard rounds, soft rounds, and a memory-3 code with a quarter of its rounds soft |
+| `make accuracy` | use case 3 on 2,000 experiments: fixed-point against floating-point NumPy models with hard rounds, with soft rounds and on the memory-3 code under its circuit-level fault model, and soft against hard decoding |
 | `make coverage` | every test of `dv/tests.list` under Verilator with line, branch and cover-point coverage, checked against 90 % of lines and branches and the test plan's cover points, with the figures in `build/coverage/summary.txt` |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutants-ci` | the mutants of the units that have their own testbench (store, window processor and result DMA) |
@@ -169,8 +177,8 @@ named, by the make target in the last column. Targets are those of the requireme
 | Soft and mixed rounds against the NumPy model's expected files (every round soft, hard and soft mixed within and across experiments, a code with nonzero measurement shifts) | bit-exact | every commit matched | `make test` (`top_stim_soft`, `top_stim_mixed`, `top_stim_meas_shift`) |
 | Observable latency after the last beat, 20,000 rounds | at most 12 x 480 + 320 = 6,080 cycles | 5,769 cycles worst, mean 5,462 | `make test-long` |
 | Records of 20,000 rounds through the ring | every record bit-exact, none lost | 80,861 records in 21,309 bursts (476 split at 4 KiB), all read back and matched, none dropped | `make test-long` |
-| Final round with idle input, entry to the end record's write response, answers within 24 cycles, half-rate `awready` and `wready` | at most 12 x 320 = 3,840 cycles | 3,782 cycles worst | `make test` (`top_ring_flush_latency`) |
-| Same, answers delayed up to 150 cycles | at most 3,840 cycles | 3,855 to 3,891 cycles in three of five experiments (missed, listed as a known issue) | `make test TESTS=top_ring_flush_latency_slow_bus` |
+| Final round with idle input, entry to the end record's write response, answers within 24 cycles, half-rate `awready` and `wready` | at most 12 x 320 = 3,840 cycles | 3,729 cycles worst | `make test` (`top_ring_flush_latency`) |
+| Same, answers delayed up to 150 cycles | at most 3,840 cycles | 3,836 cycles worst, met by 4 cycles (missed by up to 51 cycles before the commit walk took a block row a cycle) | `make test` (`top_ring_flush_latency_slow_bus`) |
 | Boundary cost, first round arriving during a flush slot, last beat to its shift | the rest of that slot, at most one slot time (4 + 304 cycles) | 220 cycles worst over 8 arrival points | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round at the nominal rate after a final round | at most one slot time (4 + 304 cycles) | 53 cycles | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round after the flush has stopped | 0 beyond the path of any round (4 cycles from the last beat to the shift) | 4 cycles, 0 extra | `make test` (`top_boundary_costs`) |
@@ -179,19 +187,29 @@ named, by the make target in the last column. Targets are those of the requireme
 | Soft rounds, fixed-point against floating-point failure rate, 2,000 experiments of 16 soft rounds at p = 0.008, where the floating-point soft model fails 3.35 % | at most 1.25 | 1.224 (4.10 % against 3.35 %); met by a small margin, the two 95 % intervals overlap widely | `make accuracy` |
 | Soft rounds against hard rounds, fixed point, the same 2,000 experiments decoded both ways at p = 0.003, the rate of use case 3 | soft lower | 0.70 % soft against 3.60 % hard | `make accuracy` |
 | Same, memory term off (`largest_nomem`) | at most 1.25 | 1.43 (missed, listed as a known issue) | `python3 dv/scripts/cq_accuracy.py --code dv/tests/cases/largest_nomem.json` |
-| Message, posterior and prior storage (the store's arrays, edge buffers, check-node accumulators and tables, the soft prior tables included) | at most 131,072 bits | 128,740 bits; the processors' pipeline registers (3,176 bits) count as logic | `make synth` (arrays and soft prior tables, 125,504 bits) and the storage table in `doc/decoder.rst` |
-| Reliability bins, input data listed apart from the storage | listed apart | assembly register 480 bits, bin queue 7,680 bits in 11 macros of 1,472 bits (16,192 bits of capacity), bin buffer 1,440 bits | `make synth` |
-| Cell area | reported | 113,674 µm² (771,753 cells in the layout estimate, 172,020 of them registers) | `make synth` |
+| Memory-3 codes (`largest_m3` at the largest limits with nonzero H2 and H3, `row_h3`, `h3_meas`, 20 random codes, `reduced_m3`): hard and soft rounds mixed, back to back, aborts, swaps with memory-2 tables, soft clear and reset at every cycle 0 to 60 after a late-captured shift | bit-exact with the reference model | every output matched in the 55 memory-3 tests but `top_m3_reduced_clear_sweep` (a burst address one cycle after a soft clear write, known issues) | `make test` (`top_m3_*`) |
+| Memory-3 stimulus files against the NumPy model's expected files (hard, soft mixed, all-zero, soft rounds on H3-only measurement blocks) | bit-exact | every commit matched | `make test` (`top_m3_stim_largest`) and `model_selftest` |
+| Processor slot time, largest memory-3 code (`largest_m3`) | at most 320 cycles | 306 cycles worst; the table check bounds it at 309 | `make test-long` (`top_m3_continuous_long`) |
+| Processor slot time, 20 random memory-3 codes at the largest limits, half with shuffled rows | at most 320 cycles | 303 to 308 cycles in reference order and 306 to 312 with shuffled rows; bounds 308 to 318 | `make test` (`top_m3_random_01` to `top_m3_random_20`) |
+| Memory-3 tables at the slot-time bound | accepted at most 320, refused above | a table bounded at 320 accepted and measuring 316 cycles, one bounded at 321 refused with `ERR_STATUS.table refused` | `make test` (`top_slot_m3_accepted`, `top_slot_m3_refused`) |
+| Memory-3 code, 20,000 rounds, a quarter of them soft with readout bins: acceptance, latency after the last beat, ring records | within 480 and at most 6,080 cycles; every record bit-exact | acceptance 22 and latency 5,761 cycles worst; 80,833 records written, read back and matched, none dropped | `make test-long` (`top_m3_continuous_long`) |
+| Memory-3 final round with idle input, entry to the end record's write response | at most 3,840 cycles | 3,688 cycles worst | `make test` (`top_m3_flush_latency`) |
+| Memory-3 boundary costs: first round in a flush slot, back to back with no idle input | the rest of the slot; 0 | 199 cycles worst over the flush slots (bound 307); 0 extra cycles | `make test` (`top_m3_boundary_costs`) |
+| Memory-2 slot times with the memory-3 RTL | unchanged | 306 (`top_continuous`, `top_shared_columns`), 319 (`top_random_19`) and 320 (`top_slot_accepted`) cycles, as in release 1.0 | `make test` |
+| Fixed-point against floating-point failure rate, memory-3 code under its circuit-level fault model, 2,000 experiments of 16 rounds at p = 0.005, where the floating-point model fails 2.75 % | at most 1.25 | 1.164 (3.20 % against 2.75 %); the two 95 % intervals overlap widely | `make accuracy` |
+| Message, posterior and prior storage (the store's arrays, edge buffers, check-node accumulators and tables, the soft prior tables and the processors' scaled normalization tables included) | at most 131,072 bits | 128,996 bits; the processors' pipeline registers count as logic | `make synth` (arrays and soft prior tables, 125,504 bits) and the storage table in `doc/decoder.rst` |
+| Reliability bins, input data listed apart from the storage | listed apart | assembly register 480 bits, bin queue 7,680 bits in 11 macros of 1,472 bits (16,192 bits of capacity), bin buffer of four positions 1,920 bits | `make synth` |
+| Cell area | reported | 118,422.2 µm² (807,279 cells in the layout estimate, 174,850 of them registers) | `make synth` |
 | Macro area | reported | 906.5 µm², the 11 `fakeregfile_32x46` register files of the bin queue; every other array is flops | `make synth` |
-| Setup slack at the slow corner, ideal clock, 2,083 ps with 50 ps uncertainty | no negative slack | +85.4 ps (arrival 1,918 ps against 2,003 ps required); the synthesis estimate of the layout meets the clock with 10 ps to spare. The register-file macro has a typical-corner Liberty only, so its paths are timed at typical | `make synth` |
-| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`): routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | 0 of 67,878 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +397.9 ps (WC) and +652.8 ps (BC), hold +67.8 ps (WC) and +7.4 ps (BC); 50,750 cells after synthesis, 69,215 standard cells placed on 20,095 µm² | `make pnr` |
-| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`), same checks | every net routed, no DRC violation, no negative slack | 0 of 46,952 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +136.1 ps (WC) and +534.0 ps (BC), hold +59.1 ps (WC) and +3.4 ps (BC); 32,211 cells after synthesis, 45,462 standard cells placed on 12,100 µm², first attempt | `make pnr` |
+| Setup slack at the slow corner, ideal clock, 2,083 ps with 50 ps uncertainty | no negative slack | +66.5 ps, worst at the found-layer register of processor 1's walk; the synthesis estimate of the layout meets the clock with 19 ps to spare. The register-file macro has a typical-corner Liberty only, so its paths are timed at typical | `make synth` |
+| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | 0 of 78,666 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +296.8 ps (WC) and +562.3 ps (BC), hold +68.2 ps (WC) and +8.1 ps (BC); 58,909 cells after synthesis, 80,241 standard cells placed on 23,462 µm², first attempt | `make pnr` |
+| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), memory-3 RTL, same checks | every net routed, no DRC violation, no negative slack | 0 of 50,728 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +157.3 ps (WC) and +783.5 ps (BC), hold +72.7 ps (WC) and +7.5 ps (BC); 35,186 cells after synthesis, 49,350 standard cells placed on 12,100 µm², first attempt | `make pnr` |
 | Shipped build layout (`cq_top` of `rtl/cq_rtl.f` with the units of `PNR_UNITS_full` kept), RTL of release 1.0, same checks | every net routed, no DRC violation, no negative slack | missed: 0 of 1,038,702 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup -67.1 ps (WC, total -1,154.8 ps) and +687.6 ps (BC), hold +16.4 ps (WC) and -7.6 ps (BC, total -535.4 ps); 772,344 cells after synthesis, 1,057,174 standard cells placed on a die of 532.5 µm by 532.5 µm (48.1 % of the core), first attempt | `make pnr PNR_DESIGN=full` |
 | Shipped build layout with the soft-readout units and the bin queue macros, clock tree of strong buffers | as above | missed on hold: 0 of 1,053,460 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +13.6 ps (WC) and +519.2 ps (BC), hold +58.3 ps (WC) and -4.7 ps (BC, total -34.3 ps); 771,303 cells after synthesis with 11 `fakeregfile_32x46` macros, 1,073,300 standard cells placed on a die of 289,521 µm² (49.0 % of the core); 45 min 41 s in all and 12.5 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
 | Shipped build's routed netlist against its RTL, unit by unit, first attempt | proven equal | not proven: 30 of 38 modules proven in 362 s (the store and its 24 banks, one processor, the commit, observable, prior and result DMA units); the top module, three processors, the tables, the sequencer, the ingest and the registers refused (exit status 3) because the routed netlist leaves some unit outputs or inputs undriven | `tools/equiv_units.py`, as `make equiv PNR_DESIGN=full` runs it, on the RTL of that attempt |
 | Shipped build's routed netlist against its RTL, unit by unit, with the soft-readout units | proven equal | not proven: 37 of 38 modules proven in 662 s (the four processors, the store and its 24 banks, and every other unit); the top module refused (exit status 3) because 19 of the 40 bits of the prior unit's input `proc_prior_var_req` read nets that nothing in `cq_top` drives | `make equiv PNR_DESIGN=full` |
-| Routed netlists against their RTL | proven equal | both proven (exit status 0), the reduced build in 47 s and the processor in 25 s | `make pnr` (`make equiv`) |
-| Synthesized reduced netlist in one top-level test, started from unknown flops | passes, every control output known after reset | `top_reduced_smoke_ports` passed (40 rounds, 42 records and 40 feed-forward transfers matched), and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
+| Routed netlists against their RTL, memory-3 RTL | proven equal | both proven (exit status 0), the reduced build in 53 s and the processor in 31 s | `make pnr` (`make equiv`) |
+| Synthesized reduced netlist in one top-level test, started from unknown flops, memory-3 RTL | passes, every control output known after reset | `top_reduced_smoke_ports` passed (40 rounds, 42 records and 40 feed-forward transfers matched), and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
 | Chain proofs on the reduced build: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 94 cycles of its request with the window and queues empty after it | proven | 42 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 18 on the ingest alone with its soft path (task `ingest`) | `make formal` |
 | Processor proofs on the reduced build: reads only of live rounds of one experiment, no read past a pending write, writes after their reads, processor 0 reading its own round's bins | proven | 21 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`); 4 assertions bounded at 20 cycles (task `writes`) | `make formal` |
 | Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.9 % (2,512 of 2,515 coverage points) | `make coverage` |
@@ -205,12 +223,13 @@ The latency and acceptance figures were taken with random feed-forward backpress
 `wready` and the host's reads at half rate with write responses delayed up to 300 cycles.
 
 The worst setup endpoints of the shipped build at the slow corner with an ideal clock, from
-`build/synth/timing.rpt` of `make synth`, are ten bits of the ingest's staging register
-(`u_ingest.stage_entry_q`), all on one path from the registered beat valid through the
-round's length and abort decisions. It arrives at 1,918 ps, 85.4 ps before its required
-time of 2,003 ps (the 2,083 ps period less the 50 ps uncertainty and the flop's setup time).
-The result DMA's ring address adder and the processors' read stage, the worst paths of the
-release, are no longer among the ten. The timing report lists only these ten endpoints.
+`build/synth/timing.rpt` of `make synth`, are the found-layer register of a processor's walk
+(`u_walk.found_q`, +66.5 ps from the walk's queue count), two bits of the result DMA's next
+record address (+81.8 and +97.7 ps), the sequencer's record credit from the round queue's
+read pointer (+103.8 ps) and a processor's issue choice (+107.2 ps). The memory-3 slot-time
+terms of the table check, which first missed the clock by 11.9 ns, are pipelined in a module
+of their own (`cq_cfg_slot_memory3.sv`) and are no longer among the ten. The timing report
+lists only these ten endpoints.
 
 Line and branch coverage per unit, from `build/coverage/summary.txt` of `make coverage`:
 
@@ -252,10 +271,11 @@ Line and branch coverage per unit, from `build/coverage/summary.txt` of `make co
 Tests that fail for a known reason are listed in `dv/known_issues.list`, one a line with
 the reason. Other known issues:
 
-- With write responses slower than about 130 cycles, the end record of a final round with
-  idle input misses the 3,840-cycle budget of use case 2 (`top_ring_flush_latency_slow_bus`).
-  The final round commits about 3,710 cycles after it enters, so the budget leaves the bus
-  about 130 cycles, as `doc/interface.rst` (Write bursts) states.
+- With write responses slower than about 170 cycles, the end record of a final round with
+  idle input misses the 3,840-cycle budget of use case 2. Its burst address is issued about
+  3,670 cycles after the final round enters, so the budget leaves the bus about 170 cycles,
+  as `doc/interface.rst` (Write bursts) states. `top_ring_flush_latency_slow_bus`, with
+  answers delayed up to 150 cycles, now meets it by 4 cycles.
 - With the memory term off, the largest reference code misses the accuracy limit (ratio
   1.43). Its weight-2 columns meet a single check in the final round, and a check message
   is limited to 11 after normalization, so the variable cannot flip without the memory
@@ -301,15 +321,15 @@ the reason. Other known issues:
 - The processor proofs check where write-backs land only to 20 cycles, which reaches the
   first round's first write-backs but no reused slot. The capture and fold rules of the
   boundary checker run in simulation only (`doc/formal.rst`). Removing the hold of the
-  retired X bank until its capture (mutant M45) fails 17 tests of `dv/tests.list` through the
-  commit and boundary checkers, but in none of them does an output differ from the model,
-  because the new round's write-back still lands after the capture.
+  retired X bank until its capture (mutant M45 of release 1.0, whose line coupling memory 3
+  rewrote) failed 17 tests of `dv/tests.list` through the commit and boundary checkers, but
+  in none of them did an output differ from the model, because the new round's write-back
+  still lands after the capture. The same holds for the retired Z bank (M64).
 - The chain proofs still cut the processors and the store, and the proofs exclude a reset
-  after the first cycle. The soft clear's bound of 94 cycles on the reduced build rests on
-  processor latencies of 33 cycles to `issued` and 17 to `drained`, which the processor
-  checker asserts in every test but which are not proven. The derived reduced-build table
-  allows 85 cycles to `issued`, so a reduced-build phase that waits longer on the commit
-  unit fails its test rather than passing unproven. After a clear the proofs let the
+  after the first cycle. The soft clear's bound of 101 cycles on the reduced build rests on
+  processor latencies of 39 cycles to `issued` and 8 to `drained` (`PROC_ISSUE_LIMIT` and
+  `PROC_DRAIN_LIMIT` in `cq_pkg`), which the processor checker asserts in every test and
+  which the proofs assume but do not prove. After a clear the proofs let the
   experiment number jump by up to 31, which is argued from the ingest, not proven.
 - The reference model has no timing. It cannot tell whether a soft clear met a swap before
   or after the swap took effect, so `top_clear_swap` reads the outcome from the registers
@@ -340,12 +360,49 @@ the reason. Other known issues:
 - The register-file macro of the bin queue has a Liberty at the typical corner only, so its
   paths are timed at typical while the cells are timed at the slow corner. Its simulation
   model (`dv/models/`) is written from the macro's pin list, not taken from the kit.
-- Mutant M52 (the bin queue's flop branch) is caught only on the reduced build, because the
-  shipped bin queue is built from macros, and the equivalence proof of M53 is made at the
-  reduced build's size only.
 - The NumPy models know only the shipped sizes, so the reduced build's soft rounds are
   checked against the reference model alone. `sw/cq_regs.h` describes the shipped build's
   soft round layout only.
 - The mutant runner recognizes a started test by the first line of its baseline log. A
   simulator warning that names a file path on that line makes every mutant of that test
   read as not run, as a testbench declaration order once did.
+- Coupling memory 3: `top_m3_reduced_clear_sweep` fails and is listed in
+  `dv/known_issues.list`. On the reduced build, a soft clear written 33 cycles after a shift
+  meets a burst whose address rises in the cycle after the CTRL write, where
+  `doc/interface.rst` (Reset and soft clear) allows no new burst address from that cycle on.
+  The burst completes as an issued one and no record is lost or changed. Either the result
+  DMA must see the clear one cycle earlier or the interface must allow that cycle. The
+  shipped-build sweeps do not meet it.
+- Coupling memory 3: the memory-3 terms of the slot-time bound (barrier wait, fold hold and
+  capture hold) are argued upper bounds, not proven, and are conservative: the largest
+  memory-3 code is bounded at 309 cycles and measures 306. The bound equals
+  `dv/scripts/cq_slot_tables.py` and the reference model on every stored table, and stayed
+  at or above the measured slot time on every memory-3 table run. The tables of
+  `cq_slot_tables.py` depend on `PROC_DRAIN_LIMIT` and the commit walk's latency, and must be
+  written again when either changes.
+- Coupling memory 3: the reference model has no timing, so a capture that misses a late
+  write-back shows only where that write-back changes a sign; the commit and boundary
+  checkers assert the capture rule in every test. On the reduced build both kinds of table
+  capture after all phase B drains, so the proofs do not tell the two capture rules apart,
+  and the shipped rules are checked in simulation only. Mutant M64 (no hold of the retired Z
+  bank) is caught by the checkers only, because no test makes the new round's first Z write
+  land before the Z capture.
+- Coupling memory 3: the memory-3 accuracy ratio (1.164 at p = 0.005) meets 1.25 within
+  sampling noise, and the circuit-level fault model is simplified (one fault point a round,
+  no hook or ancilla faults, independent sides, one probability for every class). The table
+  check still does not refuse a check row with more than 8 data or 2 measurement entries, as
+  before, because legal release tables have such rows.
+- Coupling memory 3: a table swap now also waits until every started phase has drained, so
+  that a change of the capture rule never meets a phase in flight. A memory-2 swap can take
+  effect a few cycles later than in release 1.0. No slot time or decoded bit changes.
+- Coupling memory 3: the shipped build's whole layout (`make pnr PNR_DESIGN=full`) was not
+  run on the memory-3 RTL. Its figures above are those of the soft-readout RTL, and its port
+  constraints still sit on the ideal clock, so its layout needs heavy hold padding. The
+  reduced build and the processor were laid out and proven equal on the memory-3 RTL, with
+  hold slack at the fast corner of 8.1 and 7.5 ps. The synthesis summary asked for the soft
+  prior tables in every design since soft readout, which stopped the processor's layout at
+  synthesis; it now asks for them only in the whole block.
+- The ingest keeps a copy of the round queue's read pointer for the bin array
+  (`round_queue_read_copy_q`), which the ingest checker asserts equal to the pointer. The
+  copy keeps the register file macros' address pins off the head select into the
+  sequencer, which otherwise missed the clock by 81.9 ps in `make synth`.
