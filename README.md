@@ -210,11 +210,11 @@ named, by the make target in the last column. Targets are those of the requireme
 | Shipped build's routed netlist against its RTL, unit by unit, with the soft-readout units | proven equal | not proven: 37 of 38 modules proven in 662 s (the four processors, the store and its 24 banks, and every other unit); the top module refused (exit status 3) because 19 of the 40 bits of the prior unit's input `proc_prior_var_req` read nets that nothing in `cq_top` drives | `make equiv PNR_DESIGN=full` |
 | Routed netlists against their RTL, memory-3 RTL | proven equal | both proven (exit status 0), the reduced build in 53 s and the processor in 31 s | `make pnr` (`make equiv`) |
 | Synthesized reduced netlist in one top-level test, started from unknown flops, memory-3 RTL | passes, every control output known after reset | `top_reduced_smoke_ports` passed (40 rounds, 42 records and 40 feed-forward transfers matched), and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
-| Chain proofs on the reduced build: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 94 cycles of its request with the window and queues empty after it | proven | 42 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 18 on the ingest alone with its soft path (task `ingest`) | `make formal` |
-| Processor proofs on the reduced build: reads only of live rounds of one experiment, no read past a pending write, writes after their reads, processor 0 reading its own round's bins | proven | 21 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`); 4 assertions bounded at 20 cycles (task `writes`) | `make formal` |
-| Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.9 % (2,512 of 2,515 coverage points) | `make coverage` |
-| Branch coverage, same files | at least 90 % | 99.3 % (1,197 of 1,206 branches) | `make coverage` |
-| Test plan cover points, the 16 of soft rounds included | every one hit | 36 of 36 hit | `make coverage` |
+| Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 18 on the ingest alone with its soft path (task `ingest`) | `make formal` |
+| Processor proofs on the reduced build, same tables: reads only of live rounds of one experiment, no read past a pending write, no layer finishing while its check round is held for a fold, writes after their reads, processor 0 reading its own round's bins | proven | 23 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`); 6 assertions bounded at 20 cycles (task `writes`), among them no write-back after a capture and no write into the retired Z bank before its capture | `make formal` |
+| Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,981 of 2,988 coverage points) | `make coverage` |
+| Branch coverage, same files | at least 90 % | 99.3 % (1,515 of 1,525 branches) | `make coverage` |
+| Test plan cover points, the 16 of soft rounds and the 6 of coupling memory 3 included | every one hit | 42 of 42 hit | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` (39 rows: 30 drawn once, M45 written by hand, M46 to M53 drawn on the soft-readout logic) | every one killed or proved equivalent, at most two waived | 34 killed, 3 proved equivalent (M21, M30, M53), 2 waived (M26, M27); M03, M19 and M40 left the table when their lines went, and M42 to M44 were drawn in their place | `make mutants` |
 | CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 36.3 minutes (2,176 s) on a fresh clone with an empty HOME, with a layout run on four cores sharing the machine; `make coverage` took 971 s and the two runs of `make test-long` about 4.5 minutes side by side | `.ci/run` |
 
@@ -236,35 +236,35 @@ Line and branch coverage per unit, from `build/coverage/summary.txt` of `make co
 | Unit (file) | Lines | Branches |
 | --- | --- | --- |
 | `cq_bin_buffer.sv` | 100.0 % (31 of 31) | 100.0 % (19 of 19) |
-| `cq_cfg_slot_check.sv` | 100.0 % (277 of 277) | 100.0 % (90 of 90) |
-| `cq_cfg_tables.sv` | 100.0 % (244 of 244) | 100.0 % (91 of 91) |
-| `cq_chain_seq.sv` | 100.0 % (136 of 136) | 98.3 % (58 of 59) |
-| `cq_commit.sv` | 100.0 % (166 of 166) | 100.0 % (86 of 86) |
-| `cq_commit_walk.sv` | 100.0 % (84 of 84) | 100.0 % (42 of 42) |
-| `cq_fifo.sv` | 100.0 % (17 of 17) | 100.0 % (29 of 29) |
-| `cq_fifo_companion.sv` | 100.0 % (17 of 17) | 96.6 % (28 of 29) |
-| `cq_ingest.sv` | 100.0 % (131 of 131) | 98.3 % (57 of 58) |
+| `cq_cfg_slot_check.sv` | 100.0 % (284 of 284) | 100.0 % (88 of 88) |
+| `cq_cfg_slot_memory3.sv` | 98.9 % (360 of 364) | 98.4 % (127 of 129) |
+| `cq_cfg_tables.sv` | 100.0 % (258 of 258) | 100.0 % (95 of 95) |
+| `cq_chain_seq.sv` | 100.0 % (137 of 137) | 98.3 % (58 of 59) |
+| `cq_commit.sv` | 100.0 % (167 of 167) | 100.0 % (87 of 87) |
+| `cq_commit_walk.sv` | 100.0 % (105 of 105) | 100.0 % (46 of 46) |
+| `cq_fifo_ctrl.sv` | 100.0 % (17 of 17) | 100.0 % (29 of 29) |
+| `cq_ingest.sv` | 100.0 % (138 of 138) | 98.4 % (61 of 62) |
 | `cq_obs_flips.sv` | 100.0 % (45 of 45) | 100.0 % (14 of 14) |
 | `cq_obs_frame.sv` | 100.0 % (132 of 132) | 100.0 % (44 of 44) |
-| `cq_proc_check.sv` | 100.0 % (42 of 42) | 100.0 % (24 of 24) |
+| `cq_proc_check.sv` | 100.0 % (57 of 57) | 100.0 % (27 of 27) |
 | `cq_proc_issue.sv` | 100.0 % (136 of 136) | 100.0 % (36 of 36) |
-| `cq_proc_read.sv` | 100.0 % (170 of 170) | 100.0 % (63 of 63) |
+| `cq_proc_read.sv` | 100.0 % (218 of 218) | 100.0 % (261 of 261) |
 | `cq_proc_walk.sv` | 100.0 % (140 of 140) | 100.0 % (158 of 158) |
 | `cq_proc_writeback.sv` | 100.0 % (105 of 105) | 100.0 % (37 of 37) |
 | `cq_ram_1r1w.sv` | 100.0 % (4 of 4) | 100.0 % (6 of 6) |
-| `cq_ram_1r1w_reg.sv` | 100.0 % (6 of 6) | 100.0 % (4 of 4) |
+| `cq_ram_1r1w_reg.sv` | 100.0 % (3 of 3) | 100.0 % (2 of 2) |
 | `cq_ram_1r2w.sv` | 100.0 % (5 of 5) | 100.0 % (9 of 9) |
-| `cq_regs.sv` | 98.9 % (186 of 188) | 94.4 % (68 of 72) |
+| `cq_regs.sv` | 99.0 % (189 of 191) | 94.6 % (70 of 74) |
 | `cq_reset_sync.sv` | 100.0 % (5 of 5) | 100.0 % (2 of 2) |
 | `cq_result_dma.sv` | 100.0 % (167 of 167) | 100.0 % (81 of 81) |
-| `cq_seq_phase.sv` | 100.0 % (78 of 78) | 100.0 % (29 of 29) |
+| `cq_seq_phase.sv` | 100.0 % (80 of 80) | 100.0 % (33 of 33) |
 | `cq_store.sv` | 100.0 % (31 of 31) | 100.0 % (9 of 9) |
 | `cq_store_bank.sv` | 100.0 % (36 of 36) | 100.0 % (5 of 5) |
 | `cq_store_scoreboard.sv` | 100.0 % (7 of 7) | 100.0 % (6 of 6) |
-| `cq_store_state.sv` | 100.0 % (41 of 41) | 100.0 % (22 of 22) |
-| `cq_store_syndrome.sv` | 100.0 % (23 of 23) | 100.0 % (18 of 18) |
+| `cq_store_state.sv` | 100.0 % (43 of 43) | 100.0 % (22 of 22) |
+| `cq_store_syndrome.sv` | 100.0 % (31 of 31) | 100.0 % (21 of 21) |
 | `cq_window_proc.sv` | 98.0 % (50 of 51) | 96.9 % (62 of 64) |
-| **total** | 99.9 % (2,512 of 2,515) | 99.3 % (1,197 of 1,206) |
+| **total** | 99.8 % (2,981 of 2,988) | 99.3 % (1,515 of 1,525) |
 
 ## Known issues
 
