@@ -406,3 +406,11 @@ the reason. Other known issues:
   (`round_queue_read_copy_q`), which the ingest checker asserts equal to the pointer. The
   copy keeps the register file macros' address pins off the head select into the
   sequencer, which otherwise missed the clock by 81.9 ps in `make synth`.
+- Repeated code left after a scan of the tree for repeated lines: the port lists of the top,
+  the units and their bound checkers, which the house style connects by name; reset and
+  soft-clear branches that return the same registers to the same values (for example in
+  `cq_commit.sv`), kept apart because the reset is asynchronous and the flush synchronous;
+  the declarations of the pipeline stages of the slot-time bound; and similar cases in the
+  unit testbenches and the model self-test, each of which sets up its own stimulus. The
+  random code draws of `cq_codes.py` and the table assumptions of the two block proof
+  harnesses were merged into one piece each.
