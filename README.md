@@ -215,7 +215,7 @@ named, by the make target in the last column. Targets are those of the requireme
 | Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,981 of 2,988 coverage points) | `make coverage` |
 | Branch coverage, same files | at least 90 % | 99.3 % (1,515 of 1,525 branches) | `make coverage` |
 | Test plan cover points, the 16 of soft rounds and the 6 of coupling memory 3 included | every one hit | 42 of 42 hit | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` (39 rows: 30 drawn once, M45 written by hand, M46 to M53 drawn on the soft-readout logic) | every one killed or proved equivalent, at most two waived | 34 killed, 3 proved equivalent (M21, M30, M53), 2 waived (M26, M27); M03, M19 and M40 left the table when their lines went, and M42 to M44 were drawn in their place | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` (48 rows: 30 drawn once, M46 to M53 drawn on the soft-readout logic, M54 to M69 drawn on the memory-3 logic and on the lines the round queue's pointer control rewrote, M64 written by hand) | every one killed or proved equivalent, at most two waived | 42 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52 and M53 left the table when their lines went, and replacements were drawn in their place | `make mutants` |
 | CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 36.3 minutes (2,176 s) on a fresh clone with an empty HOME, with a layout run on four cores sharing the machine; `make coverage` took 971 s and the two runs of `make test-long` about 4.5 minutes side by side | `.ci/run` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
