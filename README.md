@@ -172,10 +172,10 @@ named, by the make target in the last column. Targets are those of the requireme
 | Processor slot time, slowest table found that the table check accepts | at most 320 cycles | 320 cycles, equal to its slot-time bound | `make test` (`top_slot_accepted`) |
 | Tables whose slot-time bound exceeds 320 cycles | refused | bounds of 321, 326 and 336 cycles refused, `ERR_STATUS.table refused` set and the active table kept | `make test` (`top_slot_refused`, `top_slot_review_shared`, `top_slot_worst`) |
 | Round acceptance, 20,000 rounds | within 480 cycles | 7 cycles worst, mean 3 | `make test-long` |
-| Soft rounds, 20,000 rounds with readout bins: slot time, acceptance, latency after the last beat, ring records | at most 320, within 480 and at most 6,080 cycles; every record bit-exact | slot 306, acceptance 24 and latency 5,773 cycles worst; 80,856 records written, read back and matched, none dropped | `make test-long` (`top_soft_continuous_long`) |
-| Soft rounds, largest code, both sides, feed-forward and result-bus backpressure up to 50 % | the same | slot 306, acceptance 22 and latency 5,761 cycles worst | `make test` (`top_soft_continuous`) |
+| Soft rounds, 20,000 rounds with readout bins: slot time, acceptance, latency after the last beat, ring records | at most 320, within 480 and at most 6,080 cycles; every record bit-exact | slot 306, acceptance 24 and latency 5,729 cycles worst; 80,856 records written, read back and matched, none dropped | `make test-long` (`top_soft_continuous_long`) |
+| Soft rounds, largest code, both sides, feed-forward and result-bus backpressure up to 50 % | the same | slot 306, acceptance 22 and latency 5,717 cycles worst | `make test` (`top_soft_continuous`) |
 | Soft and mixed rounds against the NumPy model's expected files (every round soft, hard and soft mixed within and across experiments, a code with nonzero measurement shifts) | bit-exact | every commit matched | `make test` (`top_stim_soft`, `top_stim_mixed`, `top_stim_meas_shift`) |
-| Observable latency after the last beat, 20,000 rounds | at most 12 x 480 + 320 = 6,080 cycles | 5,769 cycles worst, mean 5,462 | `make test-long` |
+| Observable latency after the last beat, 20,000 rounds | at most 12 x 480 + 320 = 6,080 cycles | 5,725 cycles worst, mean 5,418 (44 cycles earlier than release 1.0, because the commit walk takes a block row a cycle) | `make test-long` |
 | Records of 20,000 rounds through the ring | every record bit-exact, none lost | 80,861 records in 21,309 bursts (476 split at 4 KiB), all read back and matched, none dropped | `make test-long` |
 | Final round with idle input, entry to the end record's write response, answers within 24 cycles, half-rate `awready` and `wready` | at most 12 x 320 = 3,840 cycles | 3,729 cycles worst | `make test` (`top_ring_flush_latency`) |
 | Same, answers delayed up to 150 cycles | at most 3,840 cycles | 3,836 cycles worst, met by 4 cycles (missed by up to 51 cycles before the commit walk took a block row a cycle) | `make test` (`top_ring_flush_latency_slow_bus`) |
@@ -216,7 +216,7 @@ named, by the make target in the last column. Targets are those of the requireme
 | Branch coverage, same files | at least 90 % | 99.3 % (1,515 of 1,525 branches) | `make coverage` |
 | Test plan cover points, the 16 of soft rounds and the 6 of coupling memory 3 included | every one hit | 42 of 42 hit | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` (48 rows: 30 drawn once, M46 to M53 drawn on the soft-readout logic, M54 to M69 drawn on the memory-3 logic and on the lines the round queue's pointer control rewrote, M64 written by hand) | every one killed or proved equivalent, at most two waived | 42 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52 and M53 left the table when their lines went, and replacements were drawn in their place | `make mutants` |
-| CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 36.3 minutes (2,176 s) on a fresh clone with an empty HOME, with a layout run on four cores sharing the machine; `make coverage` took 971 s and the two runs of `make test-long` about 4.5 minutes side by side | `.ci/run` |
+| CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 66.6 minutes (3,994 s) on a fresh clone with an empty HOME, with the layouts of the reduced build and the processor sharing the machine for its first 25 minutes; `make coverage` took 2,060 s and the three runs of `make test-long` about 7.5 minutes side by side. This is over the 40 minutes that the memory-3 work aimed at | `.ci/run` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
 50 %, arrival jitter around the nominal round period and, in `make test-long`, `awready`,
