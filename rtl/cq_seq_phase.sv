@@ -102,6 +102,14 @@ module cq_seq_phase
     end
   end
 
+  // A phase B has drained on a set of processors once one of them was owed a drain and none
+  // still is
+  function automatic logic phase_b_drained(input logic [NUM_PROC-1:0] wait_b,
+                                           input logic [NUM_PROC-1:0] hit_b,
+                                           input logic [NUM_PROC-1:0] procs);
+    return ((wait_b & procs) != '0) && ((wait_b & ~hit_b & procs) == '0);
+  endfunction
+
   // Derive the capture points of a memory-2 bank
   if (MEM2_Z_AFTER_A) begin : g_z_after_a
     assign mem2_drain_z = drain_hit[PHASE_A][NUM_PROC-1];
@@ -110,16 +118,14 @@ module cq_seq_phase
   end else begin : g_z_after_b
     logic all_b_drained;
 
-    assign all_b_drained = (drain_wait_q[PHASE_B] != '0) &&
-        ((drain_wait_q[PHASE_B] & ~drain_hit[PHASE_B]) == '0);
+    assign all_b_drained = phase_b_drained(drain_wait_q[PHASE_B], drain_hit[PHASE_B], '1);
     assign mem2_drain_z = all_b_drained;
     assign mem2_drain_x = all_b_drained;
     assign z_phase = PHASE_B;
   end
 
   // Capture both sides of a memory-3 bank once the two oldest processors have drained phase B
-  assign pair_b_drained = ((drain_wait_q[PHASE_B] & CAPTURE_PROCS) != '0) &&
-      ((drain_wait_q[PHASE_B] & ~drain_hit[PHASE_B] & CAPTURE_PROCS) == '0);
+  assign pair_b_drained = phase_b_drained(drain_wait_q[PHASE_B], drain_hit[PHASE_B], CAPTURE_PROCS);
 
   // The active bank changes only while every started phase has drained, so one rule covers
   // every drain of a slot
