@@ -115,13 +115,6 @@ module cq_commit
   assign clear_flush = seq_commit_clear.flush;
   assign unused_clear = seq_commit_clear.active;
 
-  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
-                                                 input int unsigned steps);
-    int unsigned sum;
-    sum = int'(slot) + steps;
-    return SLOT_W'((sum >= WINDOW) ? sum - WINDOW : sum);
-  endfunction
-
   // Queue descriptors at every shift
   always_ff @(posedge clk) begin
     if (seq_commit_retire_push) begin

@@ -84,13 +84,6 @@ module cq_commit_walk
     cfg_commit_active.memory3
   };
 
-  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
-                                                 input int unsigned steps);
-    int unsigned sum;
-    sum = int'(slot) + steps;
-    return SLOT_W'((sum >= WINDOW) ? sum - WINDOW : sum);
-  endfunction
-
   // Queue side requests, Z ahead of X
   assign issue_last = (issue_row_q == ROW_LAST);
   assign issue_free = !issue_valid_q || issue_last;

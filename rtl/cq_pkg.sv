@@ -599,4 +599,13 @@ package cq_pkg;
     return logic'(proc % 2) ^ logic'(phase == PHASE_B);
   endfunction
 
+  // Window slot some rounds later. Steps must stay below WINDOW, because a single subtraction
+  // wraps the sum.
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input int unsigned steps);
+    int unsigned sum;
+    sum = int'(slot) + steps;
+    return SLOT_W'((sum >= WINDOW) ? sum - WINDOW : sum);
+  endfunction
+
 endpackage

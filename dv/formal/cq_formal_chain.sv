@@ -195,8 +195,8 @@ module cq_formal_chain
   assign desc_count = u_top.u_commit.count_q;
   assign head_desc = desc[desc_head];
 
-  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
-                                                 input int unsigned distance);
+  function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] slot,
+                                                   input int unsigned distance);
     return SLOT_W'((int'(slot) + distance) % WINDOW);
   endfunction
 
@@ -234,10 +234,10 @@ module cq_formal_chain
       if (4'(pos) >= shifts_q) begin
         window_formed &= (track[pos] == '0);
       end else begin
-        window_formed &= (track[pos].slot == slot_add(next_slot, WINDOW - 1 - pos));
+        window_formed &= (track[pos].slot == slot_after(next_slot, WINDOW - 1 - pos));
       end
       if (track[pos].occupied) begin
-        window_formed &= (track[pos].slot == slot_add(next_slot, WINDOW - 1 - pos)) &&
+        window_formed &= (track[pos].slot == slot_after(next_slot, WINDOW - 1 - pos)) &&
             (slot_tag[track[pos].slot].round == !track[pos].abort_marker) &&
             (slot_tag[track[pos].slot].experiment == track[pos].experiment) &&
             (slot_tag[track[pos].slot].seq == track[pos].seq);
@@ -356,8 +356,8 @@ module cq_formal_chain
         if (int'(shifts_q) - int'(u_top.u_chain_seq.retire_push_q) - (int'(desc_count) - 1 - i) >=
             WINDOW) begin
           queue_terms[1] &=
-              (slot_add(desc[2'(desc_head+2'(i))].slot, int'(desc_count) - 1 - i) ==
-               (u_top.u_chain_seq.retire_push_q ? slot_add(next_slot, WINDOW - 1) : next_slot));
+              (slot_after(desc[2'(desc_head+2'(i))].slot, int'(desc_count) - 1 - i) ==
+               (u_top.u_chain_seq.retire_push_q ? slot_after(next_slot, WINDOW - 1) : next_slot));
         end else begin
           queue_terms[1] &= (desc[2'(desc_head+2'(i))] == '0);
         end
@@ -467,9 +467,9 @@ module cq_formal_chain
         (engine != ENGINE_RELEASE) && (head_walked_q != '1)) begin
       for (int k = 1; k <= COUPLING; k++) begin
         if (head_live[k-1]) begin
-          queue_terms[9] &= slot_tag[slot_add(head_desc.slot, k)].round &&
-              (slot_tag[slot_add(head_desc.slot, k)].experiment == head_desc.experiment) &&
-              (slot_tag[slot_add(head_desc.slot, k)].seq == head_desc.seq + SEQ_W'(k));
+          queue_terms[9] &= slot_tag[slot_after(head_desc.slot, k)].round &&
+              (slot_tag[slot_after(head_desc.slot, k)].experiment == head_desc.experiment) &&
+              (slot_tag[slot_after(head_desc.slot, k)].seq == head_desc.seq + SEQ_W'(k));
         end
       end
       if ((engine == ENGINE_IDLE) || (engine == ENGINE_SYN)) begin
@@ -558,7 +558,7 @@ module cq_formal_chain
       walk_agrees &= (u_top.u_commit.u_commit_walk.live_q == head_live);
       for (int k = 1; k <= COUPLING; k++) begin
         walk_agrees &= (u_top.u_commit.u_commit_walk.target_slot_q[k-1] ==
-                        slot_add(head_desc.slot, k));
+                        slot_after(head_desc.slot, k));
       end
     end
     if (u_top.u_commit.u_commit_walk.request_q[SIDE_X] && walking[SIDE_Z]) begin
@@ -595,7 +595,7 @@ module cq_formal_chain
     targets = '0;
     for (int k = 1; k <= COUPLING; k++) begin
       if (head_live[k-1]) begin
-        targets[slot_add(head_desc.slot, k)] = 1'b1;
+        targets[slot_after(head_desc.slot, k)] = 1'b1;
       end
     end
     owed_agrees = 1'b1;
