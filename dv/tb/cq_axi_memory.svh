@@ -55,6 +55,7 @@ class cq_axi_memory;
   cq_record_t discarded[$];
   bit discarded_last[$];
   int unsigned late_group_bursts = 0;
+  int unsigned clear_edge_bursts = 0;
   bit abandon_allowed = 0;
   int unsigned abandoned_records = 0;
   time last_cross_time = 0;
@@ -268,7 +269,16 @@ class cq_axi_memory;
       env.fail($sformatf("burst %0d issued before the %0d bursts of the failed group answered", burst.number,
                          stale_left));
     end
-    if (env.clear_running()) env.fail($sformatf("burst %0d issued during a soft clear", burst.number));
+
+    // A burst decided in the cycle of the CTRL write that starts a soft clear raises its address
+    // in the next cycle, and it completes like any issued burst with the records it took
+    if (env.clear_running() && period != 0 && $time - env.clear_request_time == period) begin
+      clear_edge_bursts++;
+      $display("[tb] %0d: burst %0d issued in the cycle after the soft clear write completes as issued", env.cycle,
+               burst.number);
+    end else if (env.clear_running()) begin
+      env.fail($sformatf("burst %0d issued during a soft clear", burst.number));
+    end
     if (flight.size() >= DMA_MAX_BURSTS) env.fail($sformatf("burst %0d is a fifth burst in flight", burst.number));
 
     // Address and limits
@@ -459,6 +469,7 @@ class cq_axi_memory;
   // Records leaving the frame unit, with the model's value
   function void on_record_port(cq_record_t record, bit last);
     records_ever++;
+    if (env.clear_running()) env.fail("the DMA took a record from the record queue during a soft clear");
     if (dma_error || error_clear_time == $time) begin
       expected_dropped++;
       return;
