@@ -58,12 +58,6 @@ export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_32x46.lib
 export MACRO_PLACEMENT_TCL = $(CQ_ROOT)/syn/macro_place.tcl
 export MACRO_PLACE_HALO = 4 2
-
-# Build the clock tree from strong buffers only, to shorten the tree that the input ports wait
-# on for hold. The port budgets sit on the ideal clock, so the input paths must be padded by
-# about the tree latency at BC. The tree of the second layout was not shorter (567 to 675 ps
-# at WC), so this alone does not remove that padding.
-export CTS_BUF_LIST = BUFx16f_ASAP7_75t_R BUFx12f_ASAP7_75t_R BUFx8_ASAP7_75t_R
 else
 $(error PNR_DESIGN must be reduced, proc or full, not '$(PNR_DESIGN)')
 endif
