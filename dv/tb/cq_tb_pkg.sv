@@ -23,4 +23,5 @@ package cq_tb_pkg;
   `include "cq_tests_soft.svh"
   `include "cq_tests_codes.svh"
   `include "cq_tests_mem3.svh"
+  `include "cq_tests_review.svh"
 endpackage

@@ -4,6 +4,7 @@ typedef class cq_boundary_tests;
 typedef class cq_slot_tests;
 typedef class cq_code_tests;
 typedef class cq_mem3_tests;
+typedef class cq_review_tests;
 
 class cq_tests;
   cq_env env;
@@ -88,6 +89,11 @@ class cq_tests;
         cq_mem3_tests memory3;
         memory3 = new(env);
         memory3.run_case();
+      end
+      "review_clear_early", "review_slot_bound", "review_no_h0_row": begin
+        cq_review_tests review;
+        review = new(env);
+        review.run_case();
       end
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase

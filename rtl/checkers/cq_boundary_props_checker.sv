@@ -110,6 +110,8 @@ module cq_boundary_props_checker
   // Banks captured and not yet read again by the round that claims the slot
   logic           [    NUM_BANKS-1:0]                      sealed_q;
   logic           [    NUM_BANKS-1:0]                      row_read_hit;
+  logic           [    NUM_BANKS-1:0]                      bank_read;
+  logic           [    NUM_BANKS-1:0]                      refill_read_q;
 
   function automatic int unsigned bank_index(input cq_bank_t bank);
     return int'(bank.side) * WINDOW + int'(bank.slot);
@@ -406,7 +408,7 @@ module cq_boundary_props_checker
     end
   end
 
-  // Note the check-row and syndrome reads of each bank
+  // Note the reads of each bank, check-row and syndrome reads apart
   always_comb begin
     row_read_hit = '0;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
@@ -417,18 +419,37 @@ module cq_boundary_props_checker
         row_read_hit[bank_index(proc_store_syn_req[proc].bank)] = 1'b1;
       end
     end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_read[bank] = (read_hit[bank] != '0) || row_read_hit[bank];
+    end
+  end
+
+  // Note the banks read since the shift that refilled their slot
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_flush) begin
+      refill_read_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (shift_fire && (bank % WINDOW == int'(next_slot))) begin
+          refill_read_q[bank] <= 1'b0;
+        end else if (bank_read[bank]) begin
+          refill_read_q[bank] <= 1'b1;
+        end
+      end
+    end
   end
 
   // Seal a bank at its capture until the next read of it, which only the round that claims the
-  // slot may make
+  // slot may make. Leave a late capture unsealed once the new round has read the bank. That
+  // round's own write-back may follow the capture, which takes only the retired round's signs.
   always_ff @(posedge clk) begin
     if (!rst_n || clear_flush) begin
       sealed_q <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if ((capture_z || capture_x) && (bank_index(commit_store_capture_bank) == bank)) begin
-          sealed_q[bank] <= 1'b1;
-        end else if ((read_hit[bank] != '0) || row_read_hit[bank]) begin
+          sealed_q[bank] <= !(owed_q[bank] && (refill_read_q[bank] || bank_read[bank]));
+        end else if (bank_read[bank]) begin
           sealed_q[bank] <= 1'b0;
         end
       end

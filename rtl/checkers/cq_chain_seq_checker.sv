@@ -88,7 +88,10 @@ module cq_chain_seq_checker
 
   typedef logic [NUM_PROC-1:0] cq_proc_mask_t;
 
-  localparam cq_proc_mask_t PAIR_PROCS = '1 << CAPTURE_PROC_FIRST;
+  // Derive the processors that reach the oldest round through H3 from the window shape, not
+  // from the package's capture constant, so that a wrong constant shows here
+  localparam int unsigned FIRST_REACHING_PROC = (WINDOW - 1 - COUPLING) / SPAN;
+  localparam cq_proc_mask_t PAIR_PROCS = '1 << FIRST_REACHING_PROC;
   localparam cq_proc_mask_t OLDEST_PROC = 1 << (NUM_PROC - 1);
 
   cq_phase_e                ring_phase_q    [RING];

@@ -1,0 +1,201 @@
+// Memory-3 review cases
+
+class cq_review_tests extends cq_mem3_tests;
+  // Rows of a memory-3 bank, both sides alike, whose X row 0 has no H0 entry: coupling in the
+  // high nibble and column block in the low nibble of each byte, 8'hFF for no entry
+  localparam bit [7:0] NoH0Rows[5][10] = '{
+      '{8'h26, 8'h32, 8'h12, 8'h2B, 8'h3C, 8'h3E, 8'h16, 8'hFF, 8'hFF, 8'hFF},
+      '{8'h38, 8'h34, 8'h27, 8'h0A, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF},
+      '{8'h2C, 8'h26, 8'h3D, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF},
+      '{8'h20, 8'h32, 8'h07, 8'h2C, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF},
+      '{8'h33, 8'h3A, 8'h30, 8'h3D, 8'h32, 8'h1E, 8'h26, 8'h27, 8'h3C, 8'h28}
+  };
+
+  // The same for the reduced build, by side
+  localparam bit [7:0] NoH0RowsReduced[2][2][4] = '{
+      '{'{8'h30, 8'hFF, 8'hFF, 8'hFF}, '{8'h20, 8'h12, 8'h01, 8'h10}},
+      '{'{8'h31, 8'hFF, 8'hFF, 8'hFF}, '{8'h32, 8'h11, 8'h21, 8'h30}}
+  };
+
+  longint clear_rise = -1;
+
+  function new(cq_env env);
+    super.new(env);
+  endfunction
+
+  task run_case();
+    fork
+      watch_commit_timing();
+      watch_clear();
+    join_none
+    case (cfg.test)
+      "review_clear_early": early_clear_sweep();
+      "review_slot_bound": slot_against_bound(code(cfg.code_file == "" ? LargestMemory3 : cfg.code_file));
+      "review_no_h0_row": slot_against_bound(no_h0_table());
+      default: env.fail($sformatf("unknown test %s", cfg.test));
+    endcase
+  endtask
+
+  // Stamp the first cycle of each soft clear on the shift clock
+  task watch_clear();
+    bit active;
+    bit active_q = 0;
+    forever begin
+      @(posedge env.probe.clk);
+      active = (env.probe.rst_n === 1'b1) && (env.probe.clear_active === 1'b1);
+      @(negedge env.probe.clk);
+      if (active && !active_q) clear_rise = tick;
+      active_q = active;
+    end
+  endtask
+
+  // Start soft clears in the cycles around a shift whose retiring round is captured late. A
+  // register write takes effect four cycles after it is driven, so each cut is planned from the
+  // shift before the target, with that slot's length taken from a pass without a cut.
+  task early_clear_sweep();
+    cq_code_table table_image;
+    int first = -6;
+    int last = 1;
+    int unsigned fill = 14;
+    int unsigned target = WINDOW + 1;
+    int unsigned cuts = 0;
+    longint base;
+    longint lead;
+    longint shift_tick;
+    void'($value$plusargs("early_first=%d", first));
+    void'($value$plusargs("early_last=%d", last));
+    void'($value$plusargs("fill=%d", fill));
+    void'($value$plusargs("sweep_shift=%d", target));
+    cfg.ring_checks = 1;
+    cfg.defaults(LargestMemory3, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    table_image = code(cfg.code_file);
+    if (!table_image.memory3()) env.fail($sformatf("%s has no H3 entry", cfg.code_file));
+    apply_reset(8);
+    env.bring_up(table_image, 1);
+
+    // Measure the slot before the target shift once, without a cut
+    fill_window(fill, base);
+    wait_shift(base + target, shift_tick);
+    lead = shift_tick - shift_ticks[base+target-2];
+    $display("[tb] %0d: shift %0d of the experiment comes %0d cycles after shift %0d", env.cycle, target, lead,
+             target - 1);
+    void'(gen.next(0, 1));
+    stream_rounds();
+    env.drain();
+
+    for (int start = first; start <= last; start++) begin
+      longint previous_tick;
+      longint planned;
+      longint shifts_before;
+      fill_window(fill, base);
+
+      // Keep the register port free, so that the write starts in the planned cycle
+      env.host_enabled = 0;
+      while (env.apb.locked) @(posedge env.probe.clk);
+      wait_shift(base + target - 1, previous_tick);
+      planned = previous_tick + lead + start;
+      if (tick > planned) env.fail($sformatf("shift %0d came too late to plan a cut at %0d", target - 1, start));
+      while (tick < planned) @(negedge env.probe.clk);
+      shifts_before = shifts_seen;
+      clear_rise = -1;
+      env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable}, 0, 1);
+      report_cut(start, base + target, shifts_before);
+      if (env.clear_requested) @(env.clear_done);
+      check_commit_counter();
+      next_experiment();
+      cuts++;
+    end
+
+    $display("[tb] %0d: sweep done, %0d cuts, clean experiments follow", env.cycle, cuts);
+    env.host_enabled = 1;
+    gen.experiment_rounds(10);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Report where the clear began against the target shift
+  task report_cut(int start, longint target_count, longint shifts_before);
+    for (int unsigned waited = 0; clear_rise < 0; waited++) begin
+      if (waited == 100) begin
+        env.fail("the soft clear write did not start a clear");
+        return;
+      end
+      @(posedge env.probe.clk);
+    end
+    if (shifts_seen >= target_count) begin
+      $display("[tb] %0d: write driven %0d cycles from the planned shift, clear active from %0d cycles after it",
+               env.cycle, start, clear_rise - shift_ticks[target_count-1]);
+    end else begin
+      $display("[tb] %0d: write driven %0d cycles from the planned shift, clear active first, the shift held (%0d shifts)",
+               env.cycle, start, shifts_seen - shifts_before);
+    end
+  endtask
+
+  // Run a table at the nominal rate and then as a backlog, so that the captures and folds of
+  // each retiring round come after the shift, and hold the slot counter to the check's bound
+  task slot_against_bound(cq_code_table table_image);
+    bit accepted;
+    int bound;
+    bit [31:0] value;
+    cfg.defaults(LargestMemory3, 60, 0);
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.setup_ring();
+    gen.code = table_image;
+    env.load_table(table_image);
+    bound = env.model.slot_bound(!env.model.active_bank);
+    $display("[tb] %0d: request a swap to %s, memory %0d, slot-time bound %0d cycles", env.cycle, table_image.name,
+             table_image.memory3() ? 3 : 2, bound);
+    if (bound > int'(FLUSH_INTERVAL)) env.fail($sformatf("%s is over the bound, so it cannot run", table_image.name));
+    env.request_swap(1, accepted);
+    env.set_ctrl(1, 1);
+
+    // Send half at the nominal rate, then the rest as fast as the block takes them
+    random_experiments(cfg.rounds / 2, 10, 30);
+    stream_rounds();
+    env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
+    $display("[tb] %0d: largest slot time at the nominal rate %0d cycles", env.cycle, value);
+    gen.asap = 1;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    random_experiments(cfg.rounds - cfg.rounds / 2, 10, 30);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+    env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
+    $display("[tb] %s: largest slot time %0d cycles, bound %0d cycles", table_image.name, value, bound);
+    if (value > bound) env.fail($sformatf("slot time %0d cycles exceeds the bound of %0d", value, bound));
+  endtask
+
+  // Build the bank of NoH0Rows, or NoH0RowsReduced, on the settings of the build's memory-3
+  // code. The shift of each entry only spreads the data, because the schedule does not depend
+  // on it.
+  function cq_code_table no_h0_table();
+    bit reduced = (BLOCK_ROWS == 2);
+    cq_code_table table_image = code(reduced ? "dv/tests/cases/reduced_m3.apb" : LargestMemory3).copy(
+        "memory-3 bank without H0 in X row 0");
+    if (!reduced && (BLOCK_ROWS != 5 || LAYER_MAX != 10)) env.fail("no bank without H0 in X row 0 for this build");
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int row = 0; row < BLOCK_ROWS && row < 5; row++) begin
+        for (int index = 0; index < LAYER_MAX && index < 10; index++) begin
+          bit [7:0] entry = reduced ? NoH0RowsReduced[side%2][row%2][index%4] : NoH0Rows[row][index];
+          bit [31:0] word = '0;
+          if (entry != 8'hFF) begin
+            word[31] = 1'b1;
+            word[9:8] = entry[5:4];
+            word[7:4] = entry[3:0];
+            word[3:0] = reduced ? 4'((row + index + int'(entry[5:4])) % 4) :
+                4'((3 * row + 5 * index + int'(entry[5:4])) % 16);
+          end
+          table_image.circ_word[side][row][index] = word;
+        end
+      end
+    end
+    return table_image;
+  endfunction
+endclass
