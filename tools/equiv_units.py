@@ -71,14 +71,20 @@ def instances(lines, names):
     return found
 
 
-# Give the RTL module of a netlist variant. The router writes a copy of a module that it
-# changed as the module's name, an underscore and the instance path, escaped.
+# Give the RTL module of a netlist variant. Synthesis names a variant with a hash or a
+# dollar and a number (escaped by the router), and the router writes a copy of a module that
+# it changed as the module's name, an underscore and the instance path, escaped. Test the
+# synthesis names first, because a bank variant (cq_store_bank$7) also begins with the name
+# of its parent and an underscore.
 def rtl_module(name):
-    if name.startswith("\\"):
-        plain = [m for m in modules if not m.startswith("\\") and name[1:].startswith(m + "_")]
-        if plain:
-            return rtl_module(max(plain, key=len))
-    return re.sub(r"(__[0-9a-f]+)?(\$\w+)?$", "", name)
+    body = name[1:] if name.startswith("\\") else name
+    variant = re.fullmatch(r"([A-Za-z_]\w*?)(__[0-9a-f]+)?(\$\w+)?", body)
+    if variant and (variant.group(2) or variant.group(3) or body in modules):
+        return variant.group(1)
+    copied = [m for m in modules if m != name and body.startswith(m.lstrip("\\") + "_")]
+    if copied:
+        return rtl_module(max(copied, key=len))
+    return body
 
 
 modules = read_modules(netlist)

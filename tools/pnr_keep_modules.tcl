@@ -68,3 +68,103 @@ foreach inst [$block getInsts] {
   }
 }
 puts "Kept $kept cells whose outputs no port reads"
+
+# Tell whether logic inside a unit reads one of its input bits
+proc port_is_read {moditerm} {
+  set net [$moditerm getChildModNet]
+  if {$net eq "NULL"} {
+    return 0
+  }
+  foreach iterm [$net getITerms] {
+    if {[$iterm isInputSignal]} {
+      return 1
+    }
+  }
+  set port [$moditerm getChildModBTerm]
+  foreach modbterm [$net getModBTerms] {
+    if {$modbterm ne $port} {
+      return 1
+    }
+  }
+  foreach inner [$net getModITerms] {
+    if {[[$inner getChildModBTerm] getIoType] eq "INPUT" && [port_is_read $inner]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# Name the driver of a module net, and through buffers the drivers before it, because the
+# steps may take out a buffer of synthesis and leave its unread loads on a net of their own
+proc net_sources {net} {
+  set sources {}
+  while {$net ne "NULL" && [llength $sources] < 24} {
+    set next "NULL"
+    set found 0
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        set inst [$iterm getInst]
+        lappend sources cell [$inst getName] [[$iterm getMTerm] getName]
+        set found 1
+        if {[regexp {^(BUF|HB)} [[$inst getMaster] getName]]} {
+          foreach input [$inst getITerms] {
+            if {[$input isInputSignal]} {
+              set next [$input getModNet]
+            }
+          }
+        }
+        break
+      }
+    }
+    if {$found} {
+      set net $next
+      continue
+    }
+    foreach moditerm [$net getModITerms] {
+      if {[[$moditerm getChildModBTerm] getIoType] eq "OUTPUT"} {
+        return [concat $sources \
+          [list unit [[$moditerm getParent] getHierarchicalName] [$moditerm getName]]]
+      }
+    }
+    foreach modbterm [$net getModBTerms] {
+      if {[$modbterm getIoType] eq "INPUT"} {
+        return [concat $sources [list port [$modbterm getName] {}]]
+      }
+    }
+    foreach bterm [$net getBTerms] {
+      if {[$bterm getIoType] eq "INPUT"} {
+        return [concat $sources [list port [$bterm getName] {}]]
+      }
+    }
+    break
+  }
+  return $sources
+}
+
+# Record each unit input that nothing inside its unit reads, with its drivers. Such an
+# input has no pin on the flat net, so when a step buffers or unbuffers the net and moves
+# the loads to another net, the input stays on the old net without a driver, and no
+# LPN-0191 names it. pnr_mend_ports.tcl reconnects it before the netlist is written.
+set records {}
+foreach modinst [$block getModInsts] {
+  foreach moditerm [$modinst getModITerms] {
+    set net [$moditerm getModNet]
+    if {$net eq "NULL" || [[$moditerm getChildModBTerm] getIoType] ne "INPUT"} {
+      continue
+    }
+    if {[port_is_read $moditerm]} {
+      continue
+    }
+    set driver [net_sources $net]
+    if {[llength $driver] > 0} {
+      lappend records [list [$modinst getHierarchicalName] [$moditerm getName] {*}$driver]
+    }
+  }
+}
+set property [odb::dbStringProperty_find $block cq_unread_ports]
+if {$property eq "NULL"} {
+  odb::dbStringProperty_create $block cq_unread_ports $records
+} else {
+  $property setValue $records
+}
+puts "Recorded [llength $records] unit inputs that nothing inside their unit reads"

@@ -38,9 +38,11 @@ PNR_EXE := $(shell command -v laypnr)
 
 # Router settings given to the stock flow, for every design and for one design alone.
 # Under link_design -hier the kept units keep the ports of their text, as the unit-by-unit
-# equivalence check needs.
+# equivalence check needs, and the final report step puts unit inputs that lost their driver
+# back on it.
 PNR_FLOW_OPTIONS :=
-PNR_FLOW_OPTIONS_full := PRE_SYNTH_TCL=$(TOOLS_DIR)/pnr_keep_modules.tcl
+PNR_FLOW_OPTIONS_full := PRE_SYNTH_TCL=$(TOOLS_DIR)/pnr_keep_modules.tcl \
+	PRE_FINAL_REPORT_TCL=$(TOOLS_DIR)/pnr_mend_ports.tcl
 
 # Equivalence checker
 EQCHECK := eqcheck

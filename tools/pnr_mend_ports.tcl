@@ -1,0 +1,123 @@
+# Unread unit inputs before the final netlist
+
+# Find the driver of a module net
+proc net_driver {net} {
+  foreach iterm [$net getITerms] {
+    if {[$iterm isOutputSignal]} {
+      return $iterm
+    }
+  }
+  foreach moditerm [$net getModITerms] {
+    if {[[$moditerm getChildModBTerm] getIoType] eq "OUTPUT"} {
+      return $moditerm
+    }
+  }
+  foreach modbterm [$net getModBTerms] {
+    if {[$modbterm getIoType] eq "INPUT"} {
+      return $modbterm
+    }
+  }
+  foreach bterm [$net getBTerms] {
+    if {[$bterm getIoType] eq "INPUT"} {
+      return $bterm
+    }
+  }
+  return {}
+}
+
+# Read the record of the netlist step
+set block [ord::get_db_block]
+set property [odb::dbStringProperty_find $block cq_unread_ports]
+if {$property eq "NULL"} {
+  error "the design holds no record of unread unit inputs, so pnr_keep_modules.tcl did not run"
+}
+
+# Index the unit instances by path
+set units [dict create]
+foreach modinst [$block getModInsts] {
+  dict set units [$modinst getHierarchicalName] $modinst
+}
+
+# Find the unread inputs that lost their driver. When a step buffers a net or takes out a
+# buffer of synthesis, the loads move to another net, but an input that nothing inside its
+# unit reads stays on the old net, which is left without a driver. Such an input has no pin
+# on a flat net, so reconnecting it changes no cell, wire or timing, only the module
+# connections of the written netlist.
+set orphans {}
+foreach record [$property getValue] {
+  lassign $record unit port
+  set net [[[dict get $units $unit] findModITerm $port] getModNet]
+  if {$net eq "NULL" || [net_driver $net] eq {}} {
+    lappend orphans $record
+  }
+}
+puts "Reconnecting [llength $orphans] unread unit inputs that lost their driver"
+
+# Name the net of the first recorded driver that is still there, in the scope of the unit
+proc driver_net_name {block units record} {
+  set unit [lindex $record 0]
+  foreach {kind source pin} [lrange $record 2 end] {
+    set modnet "NULL"
+    set flat_net "NULL"
+    if {$kind eq "cell"} {
+      set inst [$block findInst $source]
+      if {$inst eq "NULL" || [$inst findITerm $pin] eq "NULL"} {
+        continue
+      }
+      set modnet [[$inst findITerm $pin] getModNet]
+      set flat_net [[$inst findITerm $pin] getNet]
+    } elseif {$kind eq "unit"} {
+      set modnet [[[dict get $units $source] findModITerm $pin] getModNet]
+    } elseif {[[[dict get $units $unit] getParent] isTop]} {
+      set modnet [[$block findBTerm $source] getModNet]
+      set flat_net [[$block findBTerm $source] getNet]
+    } else {
+      set modnet [[[[dict get $units $unit] getParent] findModBTerm $source] getModNet]
+    }
+    if {$modnet ne "NULL"} {
+      return [$modnet getHierarchicalName]
+    }
+    if {$flat_net ne "NULL"} {
+      return [$flat_net getName]
+    }
+  }
+  return {}
+}
+
+# Reconnect them. connect_pin took about 1.5 s a pin on the shipped build, so the count
+# is printed as it goes.
+set mended 0
+set lost {}
+foreach record $orphans {
+  lassign $record unit port
+  set name [driver_net_name $block $units $record]
+  if {$name eq {} || [catch {connect_pin $name "$unit/$port"}]} {
+    lappend lost "$unit/$port"
+    continue
+  }
+  set net [[[dict get $units $unit] findModITerm $port] getModNet]
+  if {$net eq "NULL" || [net_driver $net] eq {}} {
+    lappend lost "$unit/$port"
+    continue
+  }
+  incr mended
+  if {$mended % 50 == 0} {
+    puts "Reconnected $mended of [llength $orphans]"
+  }
+}
+puts "Reconnected $mended unread unit inputs to their drivers"
+
+# Report every unit input left without a driver
+foreach modinst [$block getModInsts] {
+  foreach moditerm [$modinst getModITerms] {
+    set net [$moditerm getModNet]
+    if {$net ne "NULL" && [[$moditerm getChildModBTerm] getIoType] eq "INPUT"
+        && [net_driver $net] eq {}} {
+      lappend lost "[$modinst getHierarchicalName]/[$moditerm getName]"
+    }
+  }
+}
+foreach name [lsort -unique $lost] {
+  puts "Unit input $name has no driver in the netlist"
+}
+puts "[llength [lsort -unique $lost]] unit inputs left without a driver"
