@@ -364,8 +364,13 @@ Memory.
      - ``top_m3_flush_latency``, ``top_m3_back_to_back``, ``top_m3_row_h3_flush`` (flush after
        a final round), ``top_m3_aborts`` and ``top_m3_reduced_aborts`` (aborts that empty
        positions 6 to 8), ``top_m3_row_h3`` (a row of one H0 and seven H3 data entries), each
-       bit-exact against the model. The commit checker's ``a_capture_after_writers``, the
-       chain proof's ``a_capture_drained`` and the processor proof's
+       bit-exact against the model. On a copy of the RTL that captures after processor 3's
+       drain alone (``CAPTURE_PROC_FIRST`` set to ``NUM_PROC - 1``), ``top_m3_row_h3``,
+       ``top_m3_row_h3_flush`` and ``top_m3_swaps_soft`` differ from the model, and every
+       test named here fails through the chain property checker's ``a_capture_drained`` and
+       the sequencer checker's ``a_drain_z_point``. The commit checker's
+       ``a_capture_after_writers`` takes the package's capture constant and does not fail on
+       that copy. The chain proof's ``a_capture_drained`` and the processor proof's
        ``a_write_after_capture`` (no write-back into a slot after its capture)
    * - Memory C2
      - The fold-pending flags were set at the shift and cleared by the walk. At the nominal
@@ -390,9 +395,13 @@ Memory.
        the real read and write-back orders, and the ordering rule covers the H3 columns
        (:doc:`interface`, Slot-time bound). The largest memory-3 code is bounded at 309
        cycles and measures 306.
-     - ``top_m3_continuous`` and ``top_m3_random_01`` to ``top_m3_random_20`` (slot time
-       against 320 cycles), ``top_slot_m3_accepted`` (a memory-3 table at its bound of 320,
-       measuring 316) and ``top_slot_m3_refused`` (a table bounded at 321, refused)
+     - ``top_m3_continuous``, ``top_m3_review_slot_random_03``,
+       ``top_m3_review_slot_random_07`` and ``top_m3_reduced_review_slot_bound`` (half of the
+       rounds as a backlog, so that the three waits occur, and the slot time held to the bound:
+       313 cycles against 318, 312 against 312, and 58 against 70 on the reduced build),
+       ``top_slot_m3_accepted`` (a memory-3 table at its bound of 320, measuring 316) and
+       ``top_slot_m3_refused`` (a table bounded at 321, refused). ``top_m3_random_01`` to
+       ``top_m3_random_20`` run at the nominal rate only, where none of these waits occurs
    * - Memory C4
      - In the reduced build the H3 fold lands in the round that processor 0 reads on side X
        in the next slot's phase A. The X capture follows processor 1's phase B drain after
@@ -419,8 +428,60 @@ Memory.
      - The clear's flush cancels pending captures and walks and resets the held banks, the
        kept FRESH masks and the fold-owed bits.
      - ``top_m3_clear_sweep_a``, ``top_m3_clear_sweep_b``, ``top_m3_reset_sweep_a``,
-       ``top_m3_reset_sweep_b`` and ``top_m3_reduced_reset_sweep`` (a soft clear or reset at
-       every cycle 0 to 60 after a shift whose round is captured late, with a beat and an APB
-       access in the first cycle after it), the commit checker's ``a_no_fold_after_flush``
-       and ``a_flush_empties``. ``top_m3_reduced_clear_sweep`` fails on a burst address issued
-       in the cycle after the clear write and is a listed known issue
+       ``top_m3_reset_sweep_b`` and ``top_m3_reduced_reset_sweep`` (``rst_n`` or the
+       ``CTRL`` write at every cycle 0 to 60 after a shift whose round is captured late, the
+       clear starting 4 cycles after its write, with a beat and an APB access in the first
+       cycle after it), ``top_m3_review_clear_early`` and
+       ``top_m3_reduced_review_clear_early`` (clears that start at +0 to +5 and two that
+       start before the shift), the commit checker's ``a_no_fold_after_flush`` and
+       ``a_flush_empties``. ``top_m3_reduced_clear_sweep`` met a burst address issued in
+       the cycle after the clear write (Later L1)
+
+Later findings
+--------------
+
+Cases that tests found after their feature had landed are listed here with the prefix
+Later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Later L1
+     - On the reduced build with a memory-3 table, a soft clear written 33 cycles after a
+       shift (``top_m3_reduced_clear_sweep``) met a burst that the result DMA had decided in
+       the cycle of the ``CTRL`` write. Its ``awvalid`` rose in the cycle after the write,
+       where the interface allowed no new burst address. The burst completed as issued, and
+       no record was lost or changed.
+     - Low
+     - The interface states the one-cycle lag and lets that burst complete as issued
+       (:doc:`interface`, Reset and clear). The DMA is unchanged, because it decides each
+       burst from registered state, as its timing needs.
+     - ``top_m3_reduced_clear_sweep``, ``top_m3_reduced_clear_sweep_b`` (two such bursts,
+       one with another burst in flight) and ``top_m3_clear_sweep_c`` (the shipped build,
+       where a cut 65 cycles after the shift meets such a burst). The host memory accepts
+       an address only in the cycle after the write and reads the burst's records back
+   * - Later L2
+     - On a legal memory-3 bank whose X row 0 has no H0 entry, run as a backlog
+       (``top_m3_review_no_h0_row``), the boundary checker's ``a_write_after_capture``
+       fired although every commit matched the model. Processor 0 reads the new round's X
+       check row of the refilled slot 8 to 12 cycles after the shift, the retired round's X
+       capture comes at +14, and the new round writes the row back at +15. The checker
+       sealed a bank at its capture until the next read of it, so the new round's own
+       write-back looked like a late write of the retired round.
+     - Low
+     - The design is unchanged, because the store refuses only the variable reads of a held
+       bank and the capture takes only the retired round's posterior signs. The checker no
+       longer seals a bank at a capture that follows the shift once the new round has read
+       that bank since the shift. A late write-back of the retired round still fails the
+       store checker and ``a_write_isolated``.
+     - ``top_m3_review_no_h0_row`` and ``top_m3_reduced_review_no_h0_row`` with the
+       checkers on. The mended assertion still fires on real late write-backs: in
+       ``top_m3_backlog`` on a copy of the RTL whose Z capture does not wait for its drain
+       pulse, and in ``top_m3_row_h3``, ``top_m3_row_h3_flush`` and ``top_m3_swaps_soft`` on
+       the copy of Memory C1 that captures after processor 3's drain alone

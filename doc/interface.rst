@@ -85,6 +85,45 @@ Ports
      - 1
      - interrupt, level, active high
 
+Port timing
+~~~~~~~~~~~
+
+Every port but ``clk`` is timed against ``core_clk`` (2,083 ps), with its delays counted from
+the arrival of the clock at one register inside the block rather than from the clock pin.
+A placed block has its neighbours' registers on the same balanced tree as its own, so the
+clock edge reaches them at about the time it reaches the block's registers. The constraints
+(``syn/cq_top.sdc``) take the first register of the reset synchronizer
+(``u_reset_sync.sync_q[0]``) as that reference, or the first register of a design without
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Minimum delay
+     - Maximum delay
+   * - every input but ``clk``, ``rst_n`` included
+     - 50 ps after the clock at the reference register
+     - 625 ps after the clock at the reference register
+   * - every output
+     - 50 ps before the clock at the reference register
+     - 625 ps before the clock at the reference register
+
+A clock uncertainty of 50 ps applies to setup and hold on every path, the port paths
+included.
+
+When you place the block in a chip, count the delays of the neighbouring blocks from the
+clock at their own registers in the same way. The budgets above then hold as long as your
+tree reaches those registers within the clock uncertainty of its arrival at the reference
+register. The layouts of ``make pnr`` time each corner with that corner's own arrival at
+the reference register, and the README gives the insertion delay that each layout reached.
+Synthesis times an ideal clock, where the reference changes nothing, so it counts the
+delays from the clock pin.
+
+Before placement the reset input and the synchronized reset are not timed, because the
+reset tree is only buffered in the layout. The layout times reset recovery against the same
+clock.
+
 Syndrome stream
 ---------------
 
@@ -669,10 +708,14 @@ The soft clear (``CTRL.soft_clear``) empties the chain but keeps the tables, the
 and the counters. It runs in three steps:
 
 #. From the cycle after the write, ``STATUS.clear busy`` is set, ``tready`` is low, no
-   round enters the window, no new burst address is issued, the DMA takes no record from
-   the record queue, and the processors finish the phase that they are in. No new phase
-   starts, and no new feed-forward transfer or record is formed. Transfers already queued
-   are still presented and may be taken.
+   round enters the window, the DMA takes no record from the record queue, and the
+   processors finish the phase that they are in. No new phase starts, and no new
+   feed-forward transfer or record is formed. Transfers already queued are still presented
+   and may be taken. The DMA decides a burst one cycle before ``awvalid`` rises, and it
+   sees the clear only from the cycle after the write. A burst decided in the cycle of the
+   write therefore raises ``awvalid`` in the cycle after it and is issued like any other,
+   with the records that it took. No burst address rises from the second cycle after the
+   write until ``STATUS.clear busy`` falls.
 #. Once the processors have stopped, the window, the round queue, the partly received
    round in the ingest, the commit unit, the frame unit's record queue and the records in
    the DMA buffer that no issued burst needs are emptied in one cycle. The open experiment
@@ -736,6 +779,9 @@ Where requests meet
        queue head (possible with ``CTRL.enable`` cleared)
      - the swap stays in effect (``STATUS.swap pending`` reads 0), and the round is emptied
        with the round queue
+   * - soft clear written in the cycle that the DMA decides a burst
+     - the burst's address rises in the cycle after the write, and the burst completes as
+       issued
    * - soft clear while a feed-forward transfer is presented and not taken
      - the transfer stays presented until taken, and the clear does not wait for it
    * - soft clear in the same CTRL write as a change of ``enable``

@@ -319,8 +319,9 @@ data by tag. All reads are combinational.
      - Three fold elements (``cq_syn_folds_t``) of one side and row. Element ``k - 1``
        XORs its 16-bit mask into the row of slot ``r + k``, and lands at the clock edge.
    * - ``commit_store_block_valid``, ``commit_store_block_slot``
-     - Per side, reads of the named bank are refused while valid. The hold lasts through
-       the capture cycle.
+     - Per side, variable (posterior and channel) reads of the named bank are refused while
+       valid. Check-row and syndrome reads are not refused. The hold lasts through the
+       capture cycle.
 
 At its start pulse each processor claims the banks of the valid rounds that its phase can
 read: positions ``3i`` to ``3i + 5`` (``2i`` to ``2i + 4`` in the reduced build), clipped to
@@ -636,9 +637,10 @@ Hazards
        written in the cycle that the hold falls is read. The checker asserts that no
        syndrome read meets a hold in that cycle or the one before.
    * - Capture interlock
-     - Reads of a bank named by ``commit_store_block_*`` are refused. This holds the new
-       round's X bank at position 0 until the retired round's X capture, and with a
-       memory-3 bank its Z bank until the Z capture as well.
+     - Variable reads of a bank named by ``commit_store_block_*`` are refused. This holds the
+       new round's X bank at position 0 until the retired round's X capture, and with a
+       memory-3 bank its Z bank until the Z capture as well. The capture reads only
+       posterior signs, so check-row and syndrome reads of the new round go ahead.
    * - Issue barrier at the oldest position
      - ``issued`` waits until every layer opened on the check round at position 11 has
        written its message row. A shift right after the barrier sets that slot's rows
@@ -972,7 +974,7 @@ the result, against 125).
      - 316 cycles
      - 320 cycles
    * - memory-3 table just over the bound
-     - none yet, the check refuses it
+     - ``top_slot_m3_refused``
      - refused
      - 321 cycles
    * - random memory-3 codes ``random_m3_07``, ``_09``, ``_11``, ``_13``, ``_15``
@@ -1356,11 +1358,14 @@ queued. Otherwise it depends on the bank kind.
      - the newest descriptor is not valid or its syndromes have been copied, and no
        fold-owed bit is set. The shift never waits for a capture
 
-The head descriptor's X bank is refused to the processors while the head is valid and not
-yet X-captured and a newer descriptor is queued. With a memory-3 bank its Z bank is refused
-by the same rule until the Z capture. The head is the retired round in both cases, because
-a shift past a valid round needs that round's copy (memory-3) or Z capture (memory-2), and
-the engine reaches a descriptor only after the one before it has left.
+While the head is valid and not yet X-captured and a newer descriptor is queued, the store
+refuses the processors' variable reads (posterior and channel) of the head descriptor's X
+bank. With a memory-3 bank the variable reads of its Z bank are refused by the same rule
+until the Z capture. Check-row and syndrome reads of the new round in that slot are not
+refused, because the capture takes only the retired round's posterior signs. The head is the
+retired round in both cases, because a shift past a valid round needs that round's copy
+(memory-3) or Z capture (memory-2), and the engine reaches a descriptor only after the one
+before it has left.
 
 ``commit_seq_idle`` is high when no valid round or marker descriptor is queued and no result
 is offered.
@@ -1792,7 +1797,7 @@ slot times are unchanged.
        different slots
    * - ``commit_store_block_valid``, ``commit_store_block_slot``
      - commit unit, store
-     - per side, reads of the named bank are refused. Side X as in release 1.0. Side Z, with
+     - per side, variable reads of the named bank are refused. Side X as in release 1.0. Side Z, with
        a memory-3 bank only, from the cycle that a newer descriptor is queued until the
        retired round's Z capture
    * - ``seq_store_clear``
@@ -1833,10 +1838,11 @@ The sequencer reads ``cfg_core_active.memory3`` as ``cfg_seq_memory3`` and raise
 pulses of that bank kind, as the sequencer's capture table gives. With a memory-3 bank it
 never sets the Z capture owed, so a shift waits for neither capture. A swap waits until the
 started phases have drained, so the kind never changes under the drains of a slot. The
-store XORs all three fold elements in one cycle, refuses reads of a held bank of either
-side alike, and keeps the FRESH masks of both sides of the refilled slot until the next
-shift or a soft clear. The bin buffer holds positions 0 to 3, and only processor 0 reads
-it.
+store XORs all three fold elements in one cycle and keeps the FRESH masks of both sides of
+the refilled slot until the next shift or a soft clear. On either side alike it refuses the
+variable reads (posterior and channel) of a held bank's blocks. The new round's check-row
+and syndrome reads of that bank are served, because the capture takes only posterior signs.
+The bin buffer holds positions 0 to 3, and only processor 0 reads it.
 
 Tables and slot bound
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2052,8 +2058,10 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        write-back. Every write follows a read owed a write-back and lands in its own round,
        before that round's capture, and check rows are written only to rounds that the
        layer read. A capture follows every write-back of its bank, and no access reaches a
-       captured round. Folds stay in the committing round's experiment, and no layer takes a
-       syndrome while a fold to it is owed. The new round's Z bank is written only after the
+       captured round. No write lands in a captured bank before the next read of it, except
+       after a capture that follows the shift, once the new round has read the bank. Folds
+       stay in the committing round's experiment, and no layer takes a syndrome while a fold
+       to it is owed. The new round's Z bank is written only after the
        old round's Z capture. The scoreboard equals the reads owed a write-back. A FRESH
        read of a soft measurement block is processor 0's, from a layer at position 0, and
        finds its own round's bins.

@@ -70,7 +70,8 @@ Each burst address takes the oldest records held, and the testbench checks again
 * that a burst shorter than every limit ends at the last record of a round or abort,
 * at most four bursts in flight, and no address while the error is set (apart from one
   issued in the cycle after the failing answer, which joins the failed group), while a
-  failed group still owes answers, or during a soft clear,
+  failed group still owes answers, or during a soft clear (apart from one issued in the
+  cycle after the ``CTRL`` write, which completes as issued),
 * every W beat against the record that the burst took, with no gap inside a burst once its
   first beat has gone,
 * ``bready`` high whenever the block is out of reset,
@@ -88,8 +89,9 @@ testbench's counts at the end of each test. Every test runs the host. The full r
 applies in the ring tests and, in the other tests, as soon as the block has issued a burst.
 
 A soft clear is followed from the ``CTRL`` write to the fall of the clear, seen on the
-sequencer's clear signal. While it runs, ``tready`` must be low and no address may be
-issued, and every burst must have been answered when it ends. The model then forgets the
+sequencer's clear signal. While it runs, ``tready`` must be low, no record may leave the
+record queue and no address may rise after the cycle that follows the write, and every
+burst must have been answered when it ends. The model then forgets the
 cleared experiment and every output that the block has not given (``soft_clear()``),
 apart from the feed-forward transfer that ``ff_valid`` still presents. After each clear the
 rounds committed counter must equal the commit results that the frame unit took. The host
@@ -389,7 +391,7 @@ of the cycles.
      - soft clear with W beats and answers owed, with a stalled feed-forward transfer,
        while the window flushes, with a response error set, while a failed group still owes
        answers and with a round partly received
-     - ``STATUS.clear busy``, ``tready`` low and no address during the clear, the stalled
+     - ``STATUS.clear busy``, ``tready`` low and no new address during the clear, the stalled
        transfer kept, no output of the cleared experiment, a beat and an APB access in the
        first cycle after the clear, bit-exact next experiment
    * - ``top_ring_clear_after_commit``
@@ -636,19 +638,43 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
        bits 5 and 6 are read while each swap is pending and after it, with
        ``cfg_core_active.memory3``, and once more after a refused memory-3 table
      - C1
-   * - ``top_m3_clear_sweep_a``, ``top_m3_clear_sweep_b``, ``top_m3_reset_sweep_a``,
-       ``top_m3_reset_sweep_b``, ``top_m3_reduced_clear_sweep``, ``top_m3_reduced_reset_sweep``
-     - a soft clear or ``rst_n`` at every cycle from 0 to 60 after a shift whose retiring
-       round is captured late, each followed by a beat and an APB access in the first cycle
-       after it (below). The reduced build cuts after the 10th shift
+   * - ``top_m3_review_swaps_odd``
+     - as ``top_m3_swaps`` with five swaps, so that the refused memory-3 table meets a
+       memory-2 shadow bank and a flag that it set wrongly would show. With an even count the
+       shadow flag is already set and the check cannot fail
+     - none
+   * - ``top_m3_clear_sweep_a``, ``top_m3_clear_sweep_b``, ``top_m3_clear_sweep_c``,
+       ``top_m3_reset_sweep_a``, ``top_m3_reset_sweep_b``, ``top_m3_reduced_clear_sweep``,
+       ``top_m3_reduced_clear_sweep_b``, ``top_m3_reduced_reset_sweep``
+     - ``rst_n`` asserted, or the ``CTRL.soft_clear`` write made, at every cycle from 0 to 60
+       after a shift whose retiring round is captured late (the write also 61 to 100 on the
+       shipped build), each followed by a beat and an APB access in the first cycle after it
+       (below). The clear starts 4 cycles after its write, so the clear sweeps cut from +4
+       on. The reduced build cuts after the 10th shift, and after the 11th with another seed
+     - C6
+   * - ``top_m3_review_clear_early``, ``top_m3_reduced_review_clear_early``
+     - the ``CTRL.soft_clear`` write made from 6 cycles before to 1 cycle after such a
+       shift, so that the clear starts 2 and 1 cycles before it and at +0 to +5
      - C6
    * - ``top_m3_stim_largest``
      - the stimulus file ``largest_m3_p.stim``, also against the NumPy model's expected file
      - none
    * - ``top_m3_random_01`` to ``top_m3_random_20``
      - 40 rounds on each random memory-3 code, the odd ones with shuffled rows, with the
-       largest slot time printed
+       largest slot time printed. The rounds come at the nominal rate only, so the barrier
+       wait, the fold hold and the capture hold of the slot bound never occur
+     - none
+   * - ``top_m3_review_slot_random_03``, ``top_m3_review_slot_random_07``,
+       ``top_m3_reduced_review_slot_bound``
+     - 60 rounds on ``random_m3_03``, ``random_m3_07`` and ``reduced_m3``, the first half at
+       the nominal rate and the second half as a backlog, with the largest slot time held to
+       the table check's bound
      - C3
+   * - ``top_m3_review_no_h0_row``, ``top_m3_reduced_review_no_h0_row``
+     - the test above on a legal memory-3 bank whose X row 0 has no H0 entry (40 rounds on
+       the shipped build). In the backlog processor 0 reads the new round's X check row
+       before the retired round's late X capture and writes it back after it
+     - Later L2
    * - ``top_m3_reduced_backlog``, ``top_m3_reduced_backlog_ports``,
        ``top_m3_reduced_continuous``
      - the reduced build on ``reduced_m3``: 300 rounds as a backlog with feed-forward held
@@ -693,6 +719,11 @@ runs passed.
      - ``top_m3_random_01`` to ``top_m3_random_19``, odd numbers
      - 306 to 312 cycles
      - 320 cycles
+   * - Largest slot time, half of the rounds as a backlog, against the table check's bound
+     - ``top_m3_review_slot_random_03``, ``top_m3_review_slot_random_07``
+     - 313 cycles against a bound of 318, and 312 against 312. The nominal half alone
+       measured 311 and 312 cycles
+     - the bound, at most 320 cycles
    * - Round acceptance from the first beat, 20,000 rounds
      - ``top_m3_continuous_long``
      - at most 22 cycles, no round refused
@@ -720,7 +751,9 @@ runs passed.
      - 0 cycles
    * - Drain pulses and last fold after a backlogged shift
      - sweeps
-     - +10 and +24 cycles, so 10 cuts fall before the captures, 15 in the walk and 36 after it
+     - +10 and +24 cycles. Of the resets at +0 to +60, 10 fall before the captures, 15 in
+       the walk and 36 after it. The clears start 4 cycles after their writes, so 6 fall
+       before the captures, 15 in the walk and 40 after it
      - 
 
 NumPy models

@@ -52,9 +52,9 @@ three rounds after it, as circuit-level noise models give.
 This release decodes the largest configuration of the requirements at 480 MHz in ASAP7 with
 every feature below built. It meets the clock after synthesis at the slow corner, and the
 reduced build and one full-size window processor are laid out, routed and proven equal to
-their RTL. The shipped build is laid out whole with every net routed and no DRC violation,
-but it misses hold at the fast corner by 4.7 ps, and its routed netlist is proven equal to
-the RTL unit by unit everywhere but at its top module (Known issues). Its measured results and known issues follow the build instructions. The block
+their RTL. The shipped build is laid out whole with every net routed, no DRC violation and setup and
+hold met at both corners, and its routed netlist is proven equal to the RTL unit by unit,
+the top module included. Its measured results and known issues follow the build instructions. The block
 has no known data corruption or hang. Use case 2 is met only with the bus response time that
 `doc/interface.rst` (Write bursts) states, and the accuracy limit of use case 3 is missed with
 the memory term off.
@@ -131,14 +131,16 @@ make lint test elab coverage formal mutants test-long
 The shipped build is far past 40,000 cells, so `make pnr` lays out the reduced build
 (`cq_top` of `rtl/cq_rtl_reduced.f`) and one window processor at full size
 (`cq_window_proc` of `rtl/cq_rtl.f`, which holds the worst paths), both from
-`syn/config.mk` and `syn/cq_top.sdc`. The processor alone is timed against the port budgets
-of the constraints, not against the store and its neighbours. The shipped build is
-synthesized and timed whole by `make synth`, and you can lay it out whole with
-`make pnr PNR_DESIGN=full`, from the same configuration and constraints. That run keeps
-the units of `PNR_UNITS_full` in the Makefile apart in synthesis and layout, so that its
-routed netlist can be proved unit by unit. On four cores and the RTL with the soft-readout
-units, `make pnr PNR_DESIGN=full` took 46 minutes with a peak of 12.5 GB of memory, and
-`make equiv PNR_DESIGN=full` 12 minutes (`tools/README.rst`). `make pnr` runs outside CI.
+`syn/config.mk` and `syn/cq_top.sdc`. The port delays count from the clock at one register
+of the block, at each corner, because a placed block has its neighbours on the same balanced
+tree (Interface, Port timing). The processor alone is timed against these port budgets, not
+against the store and its neighbours. The shipped build is synthesized and timed whole by
+`make synth`, and you can lay it out whole with `make pnr PNR_DESIGN=full`, from the same
+configuration and constraints. That run keeps the units of `PNR_UNITS_full` in the Makefile
+apart in synthesis and layout, so that its routed netlist can be proved unit by unit. On four
+cores and the memory-3 RTL, with other jobs keeping the machine's load near 20,
+`make pnr PNR_DESIGN=full` took 70 to 92 minutes up to its report check with a peak of
+13.0 GB of memory, and needs about 16 GB free (`tools/README.rst`). `make pnr` runs outside CI.
 
 All output goes to `build/`. Tests run in parallel, each in its own folder under
 `build/test/`, and the run ends with a line such as `test: 12 passed, 0 failed`.
@@ -187,10 +189,11 @@ named, by the make target in the last column. Targets are those of the requireme
 | Soft rounds, fixed-point against floating-point failure rate, 2,000 experiments of 16 soft rounds at p = 0.008, where the floating-point soft model fails 3.35 % | at most 1.25 | 1.224 (4.10 % against 3.35 %); met by a small margin, the two 95 % intervals overlap widely | `make accuracy` |
 | Soft rounds against hard rounds, fixed point, the same 2,000 experiments decoded both ways at p = 0.003, the rate of use case 3 | soft lower | 0.70 % soft against 3.60 % hard | `make accuracy` |
 | Same, memory term off (`largest_nomem`) | at most 1.25 | 1.43 (missed, listed as a known issue) | `python3 dv/scripts/cq_accuracy.py --code dv/tests/cases/largest_nomem.json` |
-| Memory-3 codes (`largest_m3` at the largest limits with nonzero H2 and H3, `row_h3`, `h3_meas`, 20 random codes, `reduced_m3`): hard and soft rounds mixed, back to back, aborts, swaps with memory-2 tables, soft clear and reset at every cycle 0 to 60 after a late-captured shift | bit-exact with the reference model | every output matched in the 54 memory-3 tests of `dv/tests.list` but `top_m3_reduced_clear_sweep` (a burst address one cycle after a soft clear write, known issues) | `make test` (`top_m3_*`) |
+| Memory-3 codes (`largest_m3` at the largest limits with nonzero H2 and H3, `row_h3`, `h3_meas`, 20 random codes, `reduced_m3`): hard and soft rounds mixed, back to back, aborts, swaps with memory-2 tables, a reset or the soft clear's `CTRL` write at every cycle 0 to 60 after a late-captured shift (the write also 61 to 100 on the shipped build), where the clear starts 4 cycles after its write, and clears that start at +0 to +5 and before the shift | bit-exact with the reference model | every output matched in the 62 memory-3 tests of `dv/tests.list` | `make test` (`top_m3_*`) |
 | Memory-3 stimulus files against the NumPy model's expected files (hard, soft mixed, all-zero, soft rounds on H3-only measurement blocks) | bit-exact | every commit matched | `make test` (`top_m3_stim_largest`) and `model_selftest` |
 | Processor slot time, largest memory-3 code (`largest_m3`) | at most 320 cycles | 306 cycles worst; the table check bounds it at 309 | `make test-long` (`top_m3_continuous_long`) |
-| Processor slot time, 20 random memory-3 codes at the largest limits, half with shuffled rows | at most 320 cycles | 303 to 308 cycles in reference order and 306 to 312 with shuffled rows; bounds 308 to 318 | `make test` (`top_m3_random_01` to `top_m3_random_20`) |
+| Processor slot time, 20 random memory-3 codes at the largest limits, half with shuffled rows, rounds at the nominal rate only | at most 320 cycles | 303 to 308 cycles in reference order and 306 to 312 with shuffled rows; bounds 308 to 318 | `make test` (`top_m3_random_01` to `top_m3_random_20`) |
+| Processor slot time, half of the rounds as a backlog, so that the barrier wait, fold hold and capture hold occur: `random_m3_03`, `random_m3_07` and the reduced build's `reduced_m3` | at most 320 cycles and the table check's bound | 313 cycles against a bound of 318, 312 against 312, and 58 against 70 | `make test` (`top_m3_review_slot_random_03`, `top_m3_review_slot_random_07`, `top_m3_reduced_review_slot_bound`) |
 | Memory-3 tables at the slot-time bound | accepted at most 320, refused above | a table bounded at 320 accepted and measuring 316 cycles, one bounded at 321 refused with `ERR_STATUS.table refused` | `make test` (`top_slot_m3_accepted`, `top_slot_m3_refused`) |
 | Memory-3 code, 20,000 rounds, a quarter of them soft with readout bins: acceptance, latency after the last beat, ring records | within 480 and at most 6,080 cycles; every record bit-exact | acceptance 22 and latency 5,761 cycles worst; 80,833 records written, read back and matched, none dropped | `make test-long` (`top_m3_continuous_long`) |
 | Memory-3 final round with idle input, entry to the end record's write response | at most 3,840 cycles | 3,688 cycles worst | `make test` (`top_m3_flush_latency`) |
@@ -202,21 +205,24 @@ named, by the make target in the last column. Targets are those of the requireme
 | Cell area | reported | 118,422.2 µm² (807,279 cells in the layout estimate, 174,850 of them registers) | `make synth` |
 | Macro area | reported | 906.5 µm², the 11 `fakeregfile_32x46` register files of the bin queue; every other array is flops | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps with 50 ps uncertainty | no negative slack | +66.5 ps, worst at the found-layer register of processor 1's walk; the synthesis estimate of the layout meets the clock with 19 ps to spare. The register-file macro has a typical-corner Liberty only, so its paths are timed at typical | `make synth` |
-| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | 0 of 78,666 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +296.8 ps (WC) and +562.3 ps (BC), hold +68.2 ps (WC) and +8.1 ps (BC); 58,909 cells after synthesis, 80,241 standard cells placed on 23,462 µm², first attempt | `make pnr` |
-| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), memory-3 RTL, same checks | every net routed, no DRC violation, no negative slack | 0 of 50,728 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +157.3 ps (WC) and +783.5 ps (BC), hold +72.7 ps (WC) and +7.5 ps (BC); 35,186 cells after synthesis, 49,350 standard cells placed on 12,100 µm², first attempt | `make pnr` |
+| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL, port delays from the clock at a register: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | 0 of 77,422 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +426.8 ps (WC) and +682.2 ps (BC), hold +33.0 ps (WC) and +7.3 ps (BC); clock tree 229.5 to 235.4 ps at WC; 14,111 hold buffers, of which the clock tree step inserted 12,977 for 10,966 endpoints and stopped at its buffer limit (15,355 with the ports on the clock pin); 58,909 cells after synthesis, 78,997 standard cells placed on 23,462 µm² | `make pnr` |
+| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), memory-3 RTL, same checks | every net routed, no DRC violation, no negative slack | 0 of 47,353 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +307.3 ps (WC) and +875.1 ps (BC), hold +35.5 ps (WC) and +8.6 ps (BC); clock tree 181.6 to 183.7 ps at WC; 4,564 hold buffers (8,006 with the ports on the clock pin); 35,186 cells after synthesis, 45,975 standard cells placed on 12,100 µm² | `make pnr` |
 | Shipped build layout (`cq_top` of `rtl/cq_rtl.f` with the units of `PNR_UNITS_full` kept), RTL of release 1.0, same checks | every net routed, no DRC violation, no negative slack | missed: 0 of 1,038,702 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup -67.1 ps (WC, total -1,154.8 ps) and +687.6 ps (BC), hold +16.4 ps (WC) and -7.6 ps (BC, total -535.4 ps); 772,344 cells after synthesis, 1,057,174 standard cells placed on a die of 532.5 µm by 532.5 µm (48.1 % of the core), first attempt | `make pnr PNR_DESIGN=full` |
 | Shipped build layout with the soft-readout units and the bin queue macros, clock tree of strong buffers | as above | missed on hold: 0 of 1,053,460 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +13.6 ps (WC) and +519.2 ps (BC), hold +58.3 ps (WC) and -4.7 ps (BC, total -34.3 ps); 771,303 cells after synthesis with 11 `fakeregfile_32x46` macros, 1,073,300 standard cells placed on a die of 289,521 µm² (49.0 % of the core); 45 min 41 s in all and 12.5 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
+| Shipped build layout, memory-3 RTL, port delays on a virtual clock whose latency followed the clock tree, default clock buffers, first attempt | as above | missed on hold: 0 of 1,108,662 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +7.5 ps (WC) and +231.9 ps (BC), hold -54.7 ps (WC) and -218.8 ps (BC, total -410.8 ps); clock tree 662.7 to 690.0 ps at WC; 179,865 hold buffers; 811,364 cells after synthesis, 1,129,663 standard cells placed on a die of 301,191 µm²; 92 minutes and 12.9 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
+| Shipped build layout, memory-3 RTL, port delays from the clock at a register, second attempt | as above | met: 0 of 1,084,269 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +119.4 ps (WC) and +666.8 ps (BC), hold +34.6 ps (WC) and +3.0 ps (BC); clock tree 626.8 to 651.9 ps at WC; 168,676 hold buffers, 167,700 of them from the clock tree step for 155,239 endpoints; 811,871 cells after synthesis, 1,105,339 standard cells placed on a die of 301,358 µm² (49.0 % of the core); the GDS merge stopped when the machine's disk filled, so it was run again alone (the flow's `do-gds-merged`), its merged GDS was copied to `6_final.gds` as the flow does, and the report check was run on its own | `make pnr PNR_DESIGN=full` and `tools/check_pnr.sh` |
 | Shipped build's routed netlist against its RTL, unit by unit, first attempt | proven equal | not proven: 30 of 38 modules proven in 362 s (the store and its 24 banks, one processor, the commit, observable, prior and result DMA units); the top module, three processors, the tables, the sequencer, the ingest and the registers refused (exit status 3) because the routed netlist leaves some unit outputs or inputs undriven | `tools/equiv_units.py`, as `make equiv PNR_DESIGN=full` runs it, on the RTL of that attempt |
 | Shipped build's routed netlist against its RTL, unit by unit, with the soft-readout units | proven equal | not proven: 37 of 38 modules proven in 662 s (the four processors, the store and its 24 banks, and every other unit); the top module refused (exit status 3) because 19 of the 40 bits of the prior unit's input `proc_prior_var_req` read nets that nothing in `cq_top` drives | `make equiv PNR_DESIGN=full` |
-| Routed netlists against their RTL, memory-3 RTL | proven equal | both proven (exit status 0), the reduced build in 53 s and the processor in 31 s | `make pnr` (`make equiv`) |
+| Shipped build's routed netlist against its RTL, unit by unit, memory-3 RTL, second layout | proven equal | proven: 38 of 38 modules, the top module among them, in 725 s of the equivalence checker (12 minutes 37 seconds, 1.6 GB peak). The layout's final report reconnected 105 unit inputs that nothing inside their unit reads and left 24 without a driver, because its netlist step still recorded one driver an input. The same hook, with the record of the current netlist step taken through buffers, was run again alone on the layout's `6_final.odb`, reconnected those 24 and wrote the netlist that was proved. No cell or wire changed | `make equiv PNR_DESIGN=full` with `PNR_NETLIST` set to that netlist |
+| Routed netlists against their RTL, memory-3 RTL, port delays from the clock at a register | proven equal | both proven (exit status 0), the reduced build in 49 s and the processor in 32 s | `make pnr` (`make equiv`) |
 | Synthesized reduced netlist in one top-level test, started from unknown flops, memory-3 RTL | passes, every control output known after reset | `top_reduced_smoke_ports` passed (40 rounds, 42 records and 40 feed-forward transfers matched), and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
 | Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 18 on the ingest alone with its soft path (task `ingest`) | `make formal` |
 | Processor proofs on the reduced build, same tables: reads only of live rounds of one experiment, no read past a pending write, no layer finishing while its check round is held for a fold, writes after their reads, processor 0 reading its own round's bins | proven | 23 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`); 6 assertions bounded at 20 cycles (task `writes`), among them no write-back after a capture and no write into the retired Z bank before its capture | `make formal` |
-| Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,981 of 2,988 coverage points) | `make coverage` |
-| Branch coverage, same files | at least 90 % | 99.3 % (1,515 of 1,525 branches) | `make coverage` |
+| Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,975 of 2,982 coverage points) | `make coverage` |
+| Branch coverage, same files | at least 90 % | 99.3 % (1,509 of 1,519 branches) | `make coverage` |
 | Test plan cover points, the 16 of soft rounds and the 6 of coupling memory 3 included | every one hit | 42 of 42 hit | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` (48 rows: 30 drawn once, M46 to M53 drawn on the soft-readout logic, M54 to M69 drawn on the memory-3 logic and on the lines the round queue's pointer control rewrote, M64 written by hand) | every one killed or proved equivalent, at most two waived | 42 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52 and M53 left the table when their lines went, and replacements were drawn in their place | `make mutants` |
-| CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 66.6 minutes (3,994 s) on a fresh clone with an empty HOME, with the layouts of the reduced build and the processor sharing the machine for its first 25 minutes; `make coverage` took 2,060 s and the three runs of `make test-long` about 7.5 minutes side by side. This is over the 40 minutes that the memory-3 work aimed at | `.ci/run` |
+| Mutants of `dv/mutants/mutants.tsv` (48 rows: 30 drawn once, M46 to M53 drawn on the soft-readout logic, M54 to M68 drawn on the memory-3 logic and on the lines the round queue's pointer control rewrote, M70 drawn when the slot addition of the commit unit moved into the package, M64 written by hand) | every one killed or proved equivalent, at most two waived | 42 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52, M53 and M69 left the table when their lines went, and replacements were drawn in their place. M70 is killed by `top_continuous` through the commit and chain property checkers | `make mutants` |
+| CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 85.5 minutes (5,132 s) on a fresh clone with an empty HOME, with a layout of the shipped build sharing the machine for the whole run (4 of its 8 cores and 12 GB); `make coverage` took 2,681 s, `make mutants` 549 s and `make formal` about 3.5 minutes. The run before, with only the smaller layouts beside it for its first 25 minutes, took 66.6 minutes (coverage 2,060 s). Both are over the 40 minutes that the memory-3 work aimed at | `.ci/run` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
 50 %, arrival jitter around the nominal round period and, in `make test-long`, `awready`,
@@ -240,8 +246,8 @@ Line and branch coverage per unit, from `build/coverage/summary.txt` of `make co
 | `cq_cfg_slot_memory3.sv` | 98.9 % (360 of 364) | 98.4 % (127 of 129) |
 | `cq_cfg_tables.sv` | 100.0 % (258 of 258) | 100.0 % (95 of 95) |
 | `cq_chain_seq.sv` | 100.0 % (137 of 137) | 98.3 % (58 of 59) |
-| `cq_commit.sv` | 100.0 % (167 of 167) | 100.0 % (87 of 87) |
-| `cq_commit_walk.sv` | 100.0 % (105 of 105) | 100.0 % (46 of 46) |
+| `cq_commit.sv` | 100.0 % (163 of 163) | 100.0 % (84 of 84) |
+| `cq_commit_walk.sv` | 100.0 % (101 of 101) | 100.0 % (43 of 43) |
 | `cq_fifo_ctrl.sv` | 100.0 % (17 of 17) | 100.0 % (29 of 29) |
 | `cq_ingest.sv` | 100.0 % (138 of 138) | 98.4 % (61 of 62) |
 | `cq_obs_flips.sv` | 100.0 % (45 of 45) | 100.0 % (14 of 14) |
@@ -257,14 +263,14 @@ Line and branch coverage per unit, from `build/coverage/summary.txt` of `make co
 | `cq_regs.sv` | 99.0 % (189 of 191) | 94.6 % (70 of 74) |
 | `cq_reset_sync.sv` | 100.0 % (5 of 5) | 100.0 % (2 of 2) |
 | `cq_result_dma.sv` | 100.0 % (167 of 167) | 100.0 % (81 of 81) |
-| `cq_seq_phase.sv` | 100.0 % (80 of 80) | 100.0 % (33 of 33) |
+| `cq_seq_phase.sv` | 100.0 % (82 of 82) | 100.0 % (33 of 33) |
 | `cq_store.sv` | 100.0 % (31 of 31) | 100.0 % (9 of 9) |
 | `cq_store_bank.sv` | 100.0 % (36 of 36) | 100.0 % (5 of 5) |
 | `cq_store_scoreboard.sv` | 100.0 % (7 of 7) | 100.0 % (6 of 6) |
 | `cq_store_state.sv` | 100.0 % (43 of 43) | 100.0 % (22 of 22) |
 | `cq_store_syndrome.sv` | 100.0 % (31 of 31) | 100.0 % (21 of 21) |
 | `cq_window_proc.sv` | 98.0 % (50 of 51) | 96.9 % (62 of 64) |
-| **total** | 99.8 % (2,981 of 2,988) | 99.3 % (1,515 of 1,525) |
+| **total** | 99.8 % (2,975 of 2,982) | 99.3 % (1,509 of 1,519) |
 
 ## Known issues
 
@@ -281,33 +287,23 @@ the reason. Other known issues:
   is limited to 11 after normalization, so the variable cannot flip without the memory
   term. The code set has no construction at the largest limits with every column of
   weight 3 or more.
-- The shipped build misses a clean layout (`make pnr PNR_DESIGN=full`). On the RTL with
-  the soft-readout units, every net is routed with no DRC or antenna violation and setup
-  is met at both corners, but hold misses by 4.7 ps at the fast corner (total -34.3 ps).
-  The worst hold path runs from `u_chain_seq` into the syndrome register of `u_store`,
-  whose clock arrives 33 ps after that of the launching register. The clock tree reaches
-  the registers 567 to 675 ps after the clock port at the slow corner, while the port
-  budgets of `syn/cq_top.sdc` take the ports on the clock itself, so input paths need
-  heavy hold padding. The clock tree step inserted 170,108 hold buffers (10 % of the
-  cell area), and the worst setup path still runs from the port `apb_psel` into `u_regs`
-  through 48 hold buffers, with 13.6 ps to spare. A clock tree of strong buffers
-  (`CTS_BUF_LIST` in `syn/config.mk`) was tried against that latency and did not shorten
-  the tree. The first attempt, on the RTL of release 1.0 with the default clock buffers,
-  missed setup by 67.1 ps at the slow corner and hold by 7.6 ps at the fast corner, with
-  44 hold buffers on the same input path. Hold slack at the fast corner is under 10 ps in
-  the layouts of the reduced build and the processor.
-- The routed netlist of the shipped build is not proven equal to its RTL. It is proved unit
-  by unit, and the units must keep their ports through the layout. In the first attempt
-  the router took out the drivers of unit outputs that no other unit reads and buffered
-  nets across unit ports during timing-driven placement, so the written netlist leaves
-  some unit outputs or inputs undriven. The checker refused the top module and seven units
-  and proved the other 30 modules. Both were mended (`tools/README.rst`), and on the RTL
-  with the soft-readout units every module but the top is proven. The top module is
-  refused as on the reduced build. In the synthesized netlist the processors' outputs
-  `proc_store_var_req` drive the prior unit's input `proc_prior_var_req` directly, but in
-  the routed netlist the processors drive other nets, and 19 of the 40 input bits are left
-  on nets that nothing in `cq_top` drives (bit 4 reads `_07828_`, while the first
-  processor drives that bit on `net20874`).
+- Most hold buffers of the layouts sit between registers, not at the ports. The clock
+  uncertainty of 50 ps applies to hold as well as setup, and after placement, with ideal
+  clocks, 4,586 register endpoints of the reduced build miss hold at the fast corner with it
+  and none with 10 ps. The second layout of the shipped build on the memory-3 RTL
+  (`make pnr PNR_DESIGN=full`) meets every check of the layout with 168,676 hold buffers,
+  but with 3.0 ps of hold slack at the fast corner, and the reduced build and the processor
+  keep under 10 ps there too. In the first attempt, with the ports on a virtual clock, the
+  worst hold path between registers ran from `u_chain_seq` into the syndrome register of
+  `u_store` and missed by 6.4 ps at the fast corner, as on the soft-readout RTL (4.7 ps).
+- The shipped build's routed netlist is proven unit by unit, and its top module only with the
+  hook that puts unit inputs that nothing inside their unit reads back on their drivers'
+  nets before the netlist is written (`tools/README.rst`). The router leaves such inputs on
+  nets without a driver when it buffers the net or takes out a synthesis buffer, and it
+  names none of them, so the proof depends on the hook's own record. On the second layout
+  the hook's record of that run missed 24 inputs, and the proved netlist was written by the
+  same hook run again alone with the current record. A layout of the shipped build made in
+  one run with the current hooks has not been proved.
 - The equivalence proof of the reduced build runs with the checker's control rule off,
   because the reset synchronizer's register finds no partner in the reference, so glitches
   on the clock and the clears are left to timing (`tools/README.rst`). The gate-level test
@@ -366,13 +362,6 @@ the reason. Other known issues:
 - The mutant runner recognizes a started test by the first line of its baseline log. A
   simulator warning that names a file path on that line makes every mutant of that test
   read as not run, as a testbench declaration order once did.
-- Coupling memory 3: `top_m3_reduced_clear_sweep` fails and is listed in
-  `dv/known_issues.list`. On the reduced build, a soft clear written 33 cycles after a shift
-  meets a burst whose address rises in the cycle after the CTRL write, where
-  `doc/interface.rst` (Reset and soft clear) allows no new burst address from that cycle on.
-  The burst completes as an issued one and no record is lost or changed. Either the result
-  DMA must see the clear one cycle earlier or the interface must allow that cycle. The
-  shipped-build sweeps do not meet it.
 - Coupling memory 3: the memory-3 terms of the slot-time bound (barrier wait, fold hold and
   capture hold) are argued upper bounds, not proven, and are conservative: the largest
   memory-3 code is bounded at 309 cycles and measures 306. The bound equals
@@ -380,13 +369,31 @@ the reason. Other known issues:
   at or above the measured slot time on every memory-3 table run. The tables of
   `cq_slot_tables.py` depend on `PROC_DRAIN_LIMIT` and the commit walk's latency, and must be
   written again when either changes.
+- Coupling memory 3: the argument that the kept FRESH mask outlives both captures of the
+  retired round (Microarchitecture, Message and posterior store) assumes a valid newest
+  descriptor, whose syndrome copy or Z capture holds the next shift. With an aborted or empty
+  round at position 11 nothing holds that shift, and only the length of the empty slot keeps
+  the captures first. The shortest such slot seen was 34 cycles, and the latest late capture
+  came 13 cycles after its shift.
 - Coupling memory 3: the reference model has no timing, so a capture that misses a late
   write-back shows only where that write-back changes a sign; the commit and boundary
   checkers assert the capture rule in every test. On the reduced build both kinds of table
   capture after all phase B drains, so the proofs do not tell the two capture rules apart,
   and the shipped rules are checked in simulation only. Mutant M64 (no hold of the retired Z
-  bank) is caught by the checkers only, because no test makes the new round's first Z write
-  land before the Z capture.
+  bank) is caught by the checkers only, and no stimulus can make it change an output. Only
+  processor 0 reads the new round's Z bank, in phase B, which starts after every phase B
+  drain of the slot before. Its first read therefore comes at least three cycles after the
+  Z capture, and the hold never refuses a read. The hold of the retired X bank is not
+  covered by a mutant row since M45 left the table. On a copy without it, three memory-3
+  tests changed no output: reads of the new round's X bank were accepted up to 3 cycles
+  before the X capture, and their first write-back landed 4 cycles after it on the reduced
+  build (11 on the shipped build), so the margin that the hold protects is thin.
+- Coupling memory 3: the commit checker's `a_capture_after_writers` takes its processors
+  from the same package constant as the sequencer (`CAPTURE_PROC_FIRST`), so it cannot
+  fail on a wrong constant. The sequencer checker now derives them from the window shape,
+  and the chain property checker and `a_capture_drained` catch such a copy.
+- Coupling memory 3: `random_m3_07` measures exactly its bound of 312 cycles when
+  backlogged (`top_m3_review_slot_random_07`), so the bound has no margin on that table.
 - Coupling memory 3: the memory-3 accuracy ratio (1.164 at p = 0.005) meets 1.25 within
   sampling noise, and the circuit-level fault model is simplified (one fault point a round,
   no hook or ancilla faults, independent sides, one probability for every class). The table
@@ -395,13 +402,9 @@ the reason. Other known issues:
 - Coupling memory 3: a table swap now also waits until every started phase has drained, so
   that a change of the capture rule never meets a phase in flight. A memory-2 swap can take
   effect a few cycles later than in release 1.0. No slot time or decoded bit changes.
-- Coupling memory 3: the shipped build's whole layout (`make pnr PNR_DESIGN=full`) was not
-  run on the memory-3 RTL. Its figures above are those of the soft-readout RTL, and its port
-  constraints still sit on the ideal clock, so its layout needs heavy hold padding. The
-  reduced build and the processor were laid out and proven equal on the memory-3 RTL, with
-  hold slack at the fast corner of 8.1 and 7.5 ps. The synthesis summary asked for the soft
-  prior tables in every design since soft readout, which stopped the processor's layout at
-  synthesis; it now asks for them only in the whole block.
+- Coupling memory 3: the synthesis summary asked for the soft prior tables in every design
+  since soft readout, which stopped the processor's layout at synthesis. It now asks for them
+  only in the whole block.
 - The ingest keeps a copy of the round queue's read pointer for the bin array
   (`round_queue_read_copy_q`), which the ingest checker asserts equal to the pointer. The
   copy keeps the register file macros' address pins off the head select into the
