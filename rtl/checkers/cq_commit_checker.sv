@@ -345,25 +345,42 @@ module cq_commit_checker
       seq_proc_start |-> (seq_proc_phase == (start_count_q[0] ? PHASE_B : PHASE_A)))
   else $error("commit: phase starts do not alternate from phase A");
 
+  // Derive the writers of the oldest position from the window shape, not from the package's
+  // capture constants, so that a wrong constant fails here
+  localparam int unsigned FIRST_WRITER_MEM3 = (WINDOW - 1 - COUPLING) / SPAN;
+  localparam int unsigned FIRST_WRITER_MEM2 = (WINDOW - 1 - COUPLING_MEM2) / SPAN;
+  localparam logic [NUM_PROC-1:0] WRITERS_MEM3 = '1 << FIRST_WRITER_MEM3;
+  localparam logic [NUM_PROC-1:0] WRITERS_MEM2 = '1 << FIRST_WRITER_MEM2;
+  localparam logic [NUM_PROC-1:0] OLDEST_WRITER = 1 << (NUM_PROC - 1);
+
   // Every processor that writes a side of the oldest position has drained its phase first
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_capture_side
     logic capture;
     int unsigned index;
+    logic [NUM_PROC-1:0] writers;
     logic both_after_b;
     int unsigned last_need;
     int unsigned other_need;
+    logic writers_drained;
 
     assign capture = (side == SIDE_Z) ? capture_z : capture_x;
     assign index = (side == SIDE_Z) ? z_capture_index : x_capture_index;
-    assign both_after_b = cfg_memory3 || !MEM2_Z_AFTER_A;
+    assign writers = cfg_memory3 ? WRITERS_MEM3 : WRITERS_MEM2;
+    assign both_after_b = (writers != OLDEST_WRITER);
     assign last_need = ((side == SIDE_Z) && !both_after_b) ? 2 * index + 1 : 2 * index + 2;
-    assign other_need = both_after_b ? 2 * index + 2 : 0;
+    assign other_need = 2 * index + 2;
+
+    always_comb begin
+      writers_drained = (drained_count_q[NUM_PROC-1] >= last_need);
+      for (int proc = 0; proc < NUM_PROC - 1; proc++) begin
+        if (writers[proc]) begin
+          writers_drained &= (drained_count_q[proc] >= other_need);
+        end
+      end
+    end
 
     a_capture_after_writers :
-    assert property (@(posedge clk) disable iff (!checking)
-        capture |->
-        (drained_count_q[NUM_PROC-1] >= last_need) &&
-        (drained_count_q[CAPTURE_PROC_FIRST] >= other_need))
+    assert property (@(posedge clk) disable iff (!checking) capture |-> writers_drained)
     else $error("commit: side %0d captured before every processor that writes it drained", side);
   end
 
