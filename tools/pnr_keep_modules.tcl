@@ -1,5 +1,8 @@
 # Kept units for the router
 
+# Load the driver search shared with the final report step
+source [file join [file dirname [info script]] pnr_net_driver.tcl]
+
 # Keep the ports of the kept units through every step. The setting is stored in the design,
 # so it is made once, before the netlist is first written to the database.
 set_opt_config -keep_module_ports 1
@@ -99,44 +102,29 @@ proc port_is_read {moditerm} {
 proc net_sources {net} {
   set sources {}
   while {$net ne "NULL" && [llength $sources] < 24} {
-    set next "NULL"
-    set found 0
-    foreach iterm [$net getITerms] {
-      if {[$iterm isOutputSignal]} {
-        set inst [$iterm getInst]
-        lappend sources cell [$inst getName] [[$iterm getMTerm] getName]
-        set found 1
-        if {[regexp {^(BUF|HB)} [[$inst getMaster] getName]]} {
-          foreach input [$inst getITerms] {
-            if {[$input isInputSignal]} {
-              set next [$input getModNet]
-            }
-          }
+    set driver [net_driver $net]
+    if {$driver eq {}} {
+      break
+    }
+    lassign $driver kind pin
+    if {$kind eq "unit"} {
+      return [concat $sources [list unit [[$pin getParent] getHierarchicalName] [$pin getName]]]
+    }
+    if {$kind eq "port"} {
+      return [concat $sources [list port [$pin getName] {}]]
+    }
+
+    # Record the cell, and step back through a buffer to its input net
+    set inst [$pin getInst]
+    lappend sources cell [$inst getName] [[$pin getMTerm] getName]
+    set net "NULL"
+    if {[regexp {^(BUF|HB)} [[$inst getMaster] getName]]} {
+      foreach input [$inst getITerms] {
+        if {[$input isInputSignal]} {
+          set net [$input getModNet]
         }
-        break
       }
     }
-    if {$found} {
-      set net $next
-      continue
-    }
-    foreach moditerm [$net getModITerms] {
-      if {[[$moditerm getChildModBTerm] getIoType] eq "OUTPUT"} {
-        return [concat $sources \
-          [list unit [[$moditerm getParent] getHierarchicalName] [$moditerm getName]]]
-      }
-    }
-    foreach modbterm [$net getModBTerms] {
-      if {[$modbterm getIoType] eq "INPUT"} {
-        return [concat $sources [list port [$modbterm getName] {}]]
-      }
-    }
-    foreach bterm [$net getBTerms] {
-      if {[$bterm getIoType] eq "INPUT"} {
-        return [concat $sources [list port [$bterm getName] {}]]
-      }
-    }
-    break
   }
   return $sources
 }

@@ -1,29 +1,7 @@
 # Unread unit inputs before the final netlist
 
-# Find the driver of a module net
-proc net_driver {net} {
-  foreach iterm [$net getITerms] {
-    if {[$iterm isOutputSignal]} {
-      return $iterm
-    }
-  }
-  foreach moditerm [$net getModITerms] {
-    if {[[$moditerm getChildModBTerm] getIoType] eq "OUTPUT"} {
-      return $moditerm
-    }
-  }
-  foreach modbterm [$net getModBTerms] {
-    if {[$modbterm getIoType] eq "INPUT"} {
-      return $modbterm
-    }
-  }
-  foreach bterm [$net getBTerms] {
-    if {[$bterm getIoType] eq "INPUT"} {
-      return $bterm
-    }
-  }
-  return {}
-}
+# Load the driver search shared with the netlist step
+source [file join [file dirname [info script]] pnr_net_driver.tcl]
 
 # Read the record of the netlist step
 set block [ord::get_db_block]
