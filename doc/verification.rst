@@ -398,6 +398,17 @@ of the cycles.
      - soft clears 0 to 24 cycles after the frame unit takes a commit, while the window
        flushes
      - the rounds committed counter against the results that the frame unit took
+   * - ``top_review_clear_offered``, ``top_reduced_review_clear_offered``,
+       ``top_m3_review_clear_offered``
+     - with ``ff_ready`` held low, an experiment of three rounds followed by experiments
+       whose first round is short, so that the first abort marker is offered by the commit
+       unit while the frame unit forms the final round's flips. A first pass measures how
+       long the marker waits, then the ``CTRL.soft_clear`` write is made 0 to 8 cycles into
+       that wait, once per offset, on ``largest``, ``reduced`` and ``largest_m3``
+     - the clear starts while the marker is still offered, the frame unit takes no result
+       during the clear and none is offered after the flush, the presented transfer kept, a
+       beat and a counter read in the first cycle after the clear, the rounds committed and
+       experiments aborted counters without the withdrawn marker, bit-exact next experiment
    * - ``top_ring_soak``
      - 400 rounds with input errors, 1.5 % failing answers cleared by software at random,
        soft clears with the window full, new rings of 4 to 128 records, host speeds from

@@ -90,7 +90,7 @@ class cq_tests;
         memory3 = new(env);
         memory3.run_case();
       end
-      "review_clear_early", "review_slot_bound", "review_no_h0_row": begin
+      "review_clear_early", "review_slot_bound", "review_no_h0_row", "review_clear_offered": begin
         cq_review_tests review;
         review = new(env);
         review.run_case();

@@ -32,6 +32,7 @@ class cq_review_tests extends cq_mem3_tests;
       "review_clear_early": early_clear_sweep();
       "review_slot_bound": slot_against_bound(code(cfg.code_file == "" ? LargestMemory3 : cfg.code_file));
       "review_no_h0_row": slot_against_bound(no_h0_table());
+      "review_clear_offered": offered_clear_sweep();
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
   endtask
@@ -198,4 +199,205 @@ class cq_review_tests extends cq_mem3_tests;
     end
     return table_image;
   endfunction
+
+  // Commit results offered and not yet taken, on a clock of this watcher's own
+  longint offer_clock = 0;
+  longint offer_start = -1;
+  int unsigned offer_run = 0;
+  int unsigned offer_last_length = 0;
+  int unsigned offer_longest = 0;
+  int unsigned offers = 0;
+  longint offer_clear_rise = -1;
+  longint offer_flush = -1;
+  int unsigned offer_at_rise = 0;
+  int unsigned taken_in_clear = 0;
+  int unsigned offered_after_flush = 0;
+
+  task watch_offer();
+    bit active_q = 0;
+    bit flushed = 0;
+    forever begin
+      bit offered;
+      bit active;
+      @(posedge env.probe.clk);
+      offer_clock++;
+      if (env.probe.rst_n !== 1'b1) begin
+        offer_run = 0;
+        active_q = 0;
+        flushed = 0;
+        continue;
+      end
+      offered = env.probe.commit_valid === 1'b1 && env.probe.commit_ready !== 1'b1;
+      active = env.probe.clear_active === 1'b1;
+
+      // Follow the offer and the clear
+      if (offered) begin
+        if (offer_run == 0) begin
+          offer_start = offer_clock;
+          offers++;
+        end
+        offer_run++;
+        if (offer_run > offer_longest) offer_longest = offer_run;
+      end else begin
+        if (offer_run != 0) offer_last_length = offer_run;
+        offer_run = 0;
+      end
+      if (active && !active_q) begin
+        offer_clear_rise = offer_clock;
+        offer_at_rise = offer_run;
+      end
+      if (env.probe.clear_flush === 1'b1) offer_flush = offer_clock;
+
+      // Check that the frame unit takes nothing in a clear and the flush withdraws the offer
+      if (active && env.probe.commit_valid === 1'b1 && env.probe.commit_ready === 1'b1) taken_in_clear++;
+      if (active && flushed && env.probe.commit_valid !== 1'b0) offered_after_flush++;
+      flushed = active && (flushed || env.probe.clear_flush === 1'b1);
+      active_q = active;
+    end
+  endtask
+
+  // Hold the port, then queue a short experiment and experiments that abort on a short first
+  // round. The port alone never leaves a result offered, because the output credits stop the
+  // chain first. The first marker retires right behind the final round and waits while the frame
+  // unit forms that round's flips, and the later markers keep the other processors idle.
+  task queue_offer_pattern(int unsigned leading, int unsigned markers);
+    env.ff.hold = 1;
+    gen.asap = 1;
+    gen.experiment_rounds(leading);
+    repeat (markers) void'(gen.malformed_first(ROUND_SHORT));
+    gen.asap = 0;
+    $display("[tb] %0d: feed-forward port held, %0d rounds and %0d short first rounds queued", env.cycle, leading,
+             markers);
+    env.send_and_wait();
+  endtask
+
+  // Soft clears written 0 to 8 cycles into a commit result offered and not taken, each after a
+  // pass without a clear that measures the offer
+  task offered_clear_sweep();
+    int unsigned first = 0;
+    int unsigned last = 8;
+    int unsigned leading = 3;
+    int unsigned markers = WINDOW + 2;
+    int unsigned offer_length;
+    void'($value$plusargs("offer_first=%d", first));
+    void'($value$plusargs("offer_last=%d", last));
+    void'($value$plusargs("offer_rounds=%d", leading));
+    void'($value$plusargs("offer_markers=%d", markers));
+    cfg.ring_checks = 1;
+    cfg.defaults(LargestCode, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    if (markers < WINDOW) begin
+      env.fail($sformatf("%0d markers never take the first one to position %0d", markers, WINDOW - 1));
+    end
+    fork
+      watch_offer();
+    join_none
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+
+    // Measure the offer once without a clear
+    queue_offer_pattern(leading, markers);
+    wait_offered(0);
+    $display("[tb] %0d: %s of exp %0d offered and not taken", env.cycle,
+             env.probe.commit_data.abort_marker ? "marker" : "round", env.probe.commit_data.experiment);
+    while (offer_run != 0) @(negedge env.probe.clk);
+    offer_length = offer_last_length;
+    $display("[tb] %0d: the frame unit took it after %0d cycles", env.cycle, offer_length);
+    env.ff.hold = 0;
+    env.drain();
+
+    for (int unsigned offset = first; offset <= last; offset++) begin
+      cq_commit_t offered;
+      longint written;
+      int unsigned taken_before;
+      int unsigned withdrawn_before;
+
+      // Write the clear a set number of cycles into the offer
+      queue_offer_pattern(leading, markers);
+      env.host_enabled = 0;
+      while (env.apb.locked) @(posedge env.probe.clk);
+      wait_offered(offset);
+      offered = env.probe.commit_data;
+      written = offer_clock - offer_start;
+      taken_before = taken_in_clear;
+      withdrawn_before = offered_after_flush;
+      offer_clear_rise = -1;
+      env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable}, 0, 1);
+      if (env.clear_requested) @(env.clear_done);
+
+      // Check that the clear met the offer and withdrew it
+      $display("[tb] %0d: %s of exp %0d offered, clear written at +%0d, active at +%0d, flushed at +%0d of %0d, %s",
+               env.cycle, offered.abort_marker ? "marker" : "round", offered.experiment, written,
+               offer_clear_rise - offer_start, offer_flush - offer_start, offer_length,
+               offer_at_rise != 0 ? "still offered" : "already taken");
+      if (offer_clear_rise < 0 || offer_at_rise == 0) begin
+        env.fail($sformatf("the clear written at +%0d did not meet the offered result", written));
+      end
+      if (taken_in_clear != taken_before) env.fail("the frame unit took a commit result during the clear");
+      if (offered_after_flush != withdrawn_before) env.fail("a commit result was still offered after the flush");
+
+      // Release the port and start again in the first cycle after the clear
+      env.ff.hold = 0;
+      offer_next_experiment();
+    end
+
+    $display("[tb] %0d: %0d clears, longest offer %0d cycles over %0d offers", env.cycle, last - first + 1,
+             offer_longest, offers);
+    env.host_enabled = 1;
+    gen.experiment_rounds(10);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+  endtask
+
+  // Wait until a result has been offered and not taken for one cycle more than given
+  task wait_offered(int unsigned cycles);
+    longint start = env.cycle;
+    while (offer_run <= cycles) begin
+      @(negedge env.probe.clk);
+      if (env.cycle - start > longint'(4 * WINDOW * FLUSH_INTERVAL)) begin
+        env.fail($sformatf("no commit result stayed offered for %0d cycles, longest %0d, %0d shifts so far",
+                           cycles + 1, offer_longest, shifts_seen));
+        env.report_outstanding();
+        env.finish();
+      end
+    end
+  endtask
+
+  // Beat and counter read in the first cycle after the clear, then a whole experiment. A result
+  // is counted when the frame unit takes it, so the marker that the clear withdrew is not.
+  task offer_next_experiment();
+    cq_round first;
+    bit [31:0] value;
+    bit error;
+    gen.experiment_rounds(8);
+    first = gen.out.pop_front();
+    fork
+      env.axis.send_now(first);
+      begin
+        @(posedge env.probe.clk);
+        if (env.axis_vif.tready !== 1'b1) env.fail("s_axis_tready is low in the first cycle after the clear");
+      end
+      begin
+        env.apb.access(0, 16'(REG_COUNTER_BASE + 12), 0, value, error, 1);
+        if (error || value != env.model.experiments_aborted) begin
+          env.fail($sformatf("experiments aborted counter %0d after the clear, the frame unit took %0d markers",
+                             value, env.model.experiments_aborted));
+        end
+      end
+    join
+    env.read(16'(REG_COUNTER_BASE + 4), value);
+    if (value != env.model.rounds_committed) begin
+      env.fail($sformatf("rounds committed counter %0d after the clear, the frame unit took %0d", value,
+                         env.model.rounds_committed));
+    end
+    env.host_enabled = 1;
+    env.read(REG_STATUS, value);
+    if (value[2]) env.fail("STATUS.clear busy is still set after the clear");
+    stream_rounds();
+    env.drain();
+  endtask
 endclass
