@@ -369,9 +369,11 @@ Memory.
        ``top_m3_row_h3_flush`` and ``top_m3_swaps_soft`` differ from the model, and every
        test named here fails through the chain property checker's ``a_capture_drained`` and
        the sequencer checker's ``a_drain_z_point``. The commit checker's
-       ``a_capture_after_writers`` takes the package's capture constant and does not fail on
-       that copy. The chain proof's ``a_capture_drained`` and the processor proof's
-       ``a_write_after_capture`` (no write-back into a slot after its capture)
+       ``a_capture_after_writers`` takes the processors that write the oldest position from
+       the window shape, not from that constant, and fails on that copy in
+       ``top_m3_row_h3``, ``top_m3_backlog`` and ``top_m3_reduced_backlog``. On the reduced
+       build the chain proof's ``a_capture_drained`` and the processor proof's
+       ``a_write_after_capture`` (no write-back into a slot after its capture) hold
    * - Memory C2
      - The fold-pending flags were set at the shift and cleared by the walk. At the nominal
        round rate the walk ends long before the shift, so the flags never cleared, processor
@@ -478,8 +480,11 @@ Later.
      - The design is unchanged, because the store refuses only the variable reads of a held
        bank and the capture takes only the retired round's posterior signs. The checker no
        longer seals a bank at a capture that follows the shift once the new round has read
-       that bank since the shift. A late write-back of the retired round still fails the
-       store checker and ``a_write_isolated``.
+       that bank since the shift. A late posterior write-back of the retired round still
+       fails ``a_capture_complete``, ``a_write_isolated`` and the store checker, and a late
+       channel write fails ``a_write_isolated``. A late check-row write-back that lands
+       between such a capture and the new round's next read of the bank is caught only by
+       the store checker's ``a_cmsg_newest``.
      - ``top_m3_review_no_h0_row`` and ``top_m3_reduced_review_no_h0_row`` with the
        checkers on. The mended assertion still fires on real late write-backs: in
        ``top_m3_backlog`` on a copy of the RTL whose Z capture does not wait for its drain

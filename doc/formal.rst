@@ -643,7 +643,8 @@ that leaves its slot before one of its captures keeps that bank owed until the c
      - No posterior, channel or check-message write lands in a bank from its capture until
        the next read of that bank, which only the round that claims the slot may make. This
        covers the time in which the other side of the slot's retired round is still
-       uncaptured.
+       uncaptured. A capture that comes after the shift, once the new round has read the
+       bank, does not seal it, because the new round's own write-back may follow.
    * - ``a_z_bank_held``
      - While the round that left a slot still owes its Z capture, the slot's Z bank takes no
        write whose read came after the shift that refilled the slot.
