@@ -784,6 +784,10 @@ Where requests meet
        issued
    * - soft clear while a feed-forward transfer is presented and not taken
      - the transfer stays presented until taken, and the clear does not wait for it
+   * - soft clear while a committed round or abort marker waits for the frame unit, which
+       is still forming the flips of the round before
+     - the waiting result is emptied with the commit unit. It forms no feed-forward transfer
+       or record, and the rounds committed and experiments aborted counters do not count it
    * - soft clear in the same CTRL write as a change of ``enable``
      - both take effect, and the clear runs whether or not the chain is enabled
    * - soft clear while the first round of an experiment waits at the head for a pending swap

@@ -20,6 +20,13 @@ compares every feed-forward transfer, commit result and record bit for bit with 
 model's queues, and checks the residual invariant and that every accepted round commits
 once, in order. A cycle watchdog fails a test that stops making progress.
 
+The acceptance limit (480 cycles from the first beat) and the latency limit (12 x 480 + 320
+cycles from the last beat) of use case 1 are checked only where rounds arrive at the
+nominal rate. A test that queues a backlog (``+asap``), toggles ``CTRL.enable`` or holds the
+feed-forward port in long bursts turns both checks off and prints the figures only, because
+a queued round waits for every round ahead of it. ``top_m3_backlog``, for example, prints
+latencies above 8,000 cycles.
+
 Soft rounds
 ~~~~~~~~~~~
 
@@ -1231,7 +1238,7 @@ logic. M66 survived ``top_continuous``, whose round queue never fills, and then
      - commit, H3 target of the hold
      - ``top_continuous``
      - killed
-     - commit checker, ``a_fold_hold_live``
+     - chain property checker, ``a_fold_hold_live``
    * - M56
      - commit, residual
      - ``top_continuous``
@@ -1276,7 +1283,7 @@ logic. M66 survived ``top_continuous``, whose round queue never fills, and then
      - commit, retired Z bank hold
      - ``top_m3_backlog``
      - killed
-     - commit checker, ``a_retired_blocked``
+     - commit and chain property checkers (``a_retired_blocked`` of the latter)
    * - M65
      - queue pointer control, pop
      - ``top_continuous``
