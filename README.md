@@ -140,7 +140,9 @@ configuration and constraints. That run keeps the units of `PNR_UNITS_full` in t
 apart in synthesis and layout, so that its routed netlist can be proved unit by unit. On four
 cores and the memory-3 RTL, with other jobs keeping the machine's load near 20,
 `make pnr PNR_DESIGN=full` took 70 to 92 minutes up to its report check with a peak of
-13.0 GB of memory, and needs about 16 GB free (`tools/README.rst`). `make pnr` runs outside CI.
+13.0 GB of memory, and needs about 16 GB free (`tools/README.rst`). The default `make pnr`,
+with both proofs and the gate-level test, took 11 minutes 12 seconds with `BUILD_JOBS=2`
+under a load of up to 21, and no step took more than 1.6 GB. `make pnr` runs outside CI.
 
 All output goes to `build/`. Tests run in parallel, each in its own folder under
 `build/test/`, and the run ends with a line such as `test: 12 passed, 0 failed`.
@@ -189,7 +191,7 @@ named, by the make target in the last column. Targets are those of the requireme
 | Soft rounds, fixed-point against floating-point failure rate, 2,000 experiments of 16 soft rounds at p = 0.008, where the floating-point soft model fails 3.35 % | at most 1.25 | 1.224 (4.10 % against 3.35 %); met by a small margin, the two 95 % intervals overlap widely | `make accuracy` |
 | Soft rounds against hard rounds, fixed point, the same 2,000 experiments decoded both ways at p = 0.003, the rate of use case 3 | soft lower | 0.70 % soft against 3.60 % hard | `make accuracy` |
 | Same, memory term off (`largest_nomem`) | at most 1.25 | 1.43 (missed, listed as a known issue) | `python3 dv/scripts/cq_accuracy.py --code dv/tests/cases/largest_nomem.json` |
-| Memory-3 codes (`largest_m3` at the largest limits with nonzero H2 and H3, `row_h3`, `h3_meas`, 20 random codes, `reduced_m3`): hard and soft rounds mixed, back to back, aborts, swaps with memory-2 tables, a reset or the soft clear's `CTRL` write at every cycle 0 to 60 after a late-captured shift (the write also 61 to 100 on the shipped build), where the clear starts 4 cycles after its write, and clears that start at +0 to +5 and before the shift | bit-exact with the reference model | every output matched in the 62 memory-3 tests of `dv/tests.list` | `make test` (`top_m3_*`) |
+| Memory-3 codes (`largest_m3` at the largest limits with nonzero H2 and H3, `row_h3`, `h3_meas`, 20 random codes, `reduced_m3`): hard and soft rounds mixed, back to back, aborts, swaps with memory-2 tables, a reset or the soft clear's `CTRL` write at every cycle 0 to 60 after a late-captured shift (the write also 61 to 100 on the shipped build), where the clear starts 4 cycles after its write, clears that start at +0 to +5 and before the shift, and clears while the commit unit offers an abort marker that is not taken | bit-exact with the reference model | every output matched in the 63 `top_m3_*` tests of `dv/tests.list` | `make test` (`top_m3_*`) |
 | Memory-3 stimulus files against the NumPy model's expected files (hard, soft mixed, all-zero, soft rounds on H3-only measurement blocks) | bit-exact | every commit matched | `make test` (`top_m3_stim_largest`) and `model_selftest` |
 | Processor slot time, largest memory-3 code (`largest_m3`) | at most 320 cycles | 306 cycles worst; the table check bounds it at 309 | `make test-long` (`top_m3_continuous_long`) |
 | Processor slot time, 20 random memory-3 codes at the largest limits, half with shuffled rows, rounds at the nominal rate only | at most 320 cycles | 303 to 308 cycles in reference order and 306 to 312 with shuffled rows; bounds 308 to 318 | `make test` (`top_m3_random_01` to `top_m3_random_20`) |
@@ -205,8 +207,8 @@ named, by the make target in the last column. Targets are those of the requireme
 | Cell area | reported | 118,422.2 µm² (807,279 cells in the layout estimate, 174,850 of them registers) | `make synth` |
 | Macro area | reported | 906.5 µm², the 11 `fakeregfile_32x46` register files of the bin queue; every other array is flops | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps with 50 ps uncertainty | no negative slack | +66.5 ps, worst at the found-layer register of processor 1's walk; the synthesis estimate of the layout meets the clock with 19 ps to spare. The register-file macro has a typical-corner Liberty only, so its paths are timed at typical | `make synth` |
-| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL, port delays from the clock at a register: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | 0 of 77,422 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +426.8 ps (WC) and +682.2 ps (BC), hold +33.0 ps (WC) and +7.3 ps (BC); clock tree 229.5 to 235.4 ps at WC; 14,111 hold buffers, of which the clock tree step inserted 12,977 for 10,966 endpoints and stopped at its buffer limit (15,355 with the ports on the clock pin); 58,909 cells after synthesis, 78,997 standard cells placed on 23,462 µm² | `make pnr` |
-| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), memory-3 RTL, same checks | every net routed, no DRC violation, no negative slack | 0 of 47,353 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +307.3 ps (WC) and +875.1 ps (BC), hold +35.5 ps (WC) and +8.6 ps (BC); clock tree 181.6 to 183.7 ps at WC; 4,564 hold buffers (8,006 with the ports on the clock pin); 35,186 cells after synthesis, 45,975 standard cells placed on 12,100 µm² | `make pnr` |
+| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL with the commit unit's slot arithmetic in `cq_pkg`, port delays from the clock at a register: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | met, every figure unchanged from the run before the move: 0 of 77,422 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +426.8 ps (WC) and +682.2 ps (BC), hold +33.0 ps (WC) and +7.3 ps (BC); clock tree 229.5 to 235.4 ps at WC; 14,111 hold buffers, of which the clock tree step inserted 12,977 for 10,966 endpoints and stopped at its buffer limit (15,355 in an earlier run with the port delays on the clock pin); 58,909 cells after synthesis, 78,997 standard cells placed on 23,462 µm² | `make pnr` |
+| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), same RTL and checks | every net routed, no DRC violation, no negative slack | met, every figure unchanged from the run before the move: 0 of 47,353 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +307.3 ps (WC) and +875.1 ps (BC), hold +35.5 ps (WC) and +8.6 ps (BC); clock tree 181.6 to 183.7 ps at WC; 4,564 hold buffers (8,006 in an earlier run with the port delays on the clock pin); 35,186 cells after synthesis, 45,975 standard cells placed on 12,100 µm² | `make pnr` |
 | Shipped build layout (`cq_top` of `rtl/cq_rtl.f` with the units of `PNR_UNITS_full` kept), RTL of release 1.0, same checks | every net routed, no DRC violation, no negative slack | missed: 0 of 1,038,702 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup -67.1 ps (WC, total -1,154.8 ps) and +687.6 ps (BC), hold +16.4 ps (WC) and -7.6 ps (BC, total -535.4 ps); 772,344 cells after synthesis, 1,057,174 standard cells placed on a die of 532.5 µm by 532.5 µm (48.1 % of the core), first attempt | `make pnr PNR_DESIGN=full` |
 | Shipped build layout with the soft-readout units and the bin queue macros, clock tree of strong buffers | as above | missed on hold: 0 of 1,053,460 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +13.6 ps (WC) and +519.2 ps (BC), hold +58.3 ps (WC) and -4.7 ps (BC, total -34.3 ps); 771,303 cells after synthesis with 11 `fakeregfile_32x46` macros, 1,073,300 standard cells placed on a die of 289,521 µm² (49.0 % of the core); 45 min 41 s in all and 12.5 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
 | Shipped build layout, memory-3 RTL, port delays on a virtual clock whose latency followed the clock tree, default clock buffers, first attempt | as above | missed on hold: 0 of 1,108,662 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +7.5 ps (WC) and +231.9 ps (BC), hold -54.7 ps (WC) and -218.8 ps (BC, total -410.8 ps); clock tree 662.7 to 690.0 ps at WC; 179,865 hold buffers; 811,364 cells after synthesis, 1,129,663 standard cells placed on a die of 301,191 µm²; 92 minutes and 12.9 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
@@ -214,15 +216,15 @@ named, by the make target in the last column. Targets are those of the requireme
 | Shipped build's routed netlist against its RTL, unit by unit, first attempt | proven equal | not proven: 30 of 38 modules proven in 362 s (the store and its 24 banks, one processor, the commit, observable, prior and result DMA units); the top module, three processors, the tables, the sequencer, the ingest and the registers refused (exit status 3) because the routed netlist leaves some unit outputs or inputs undriven | `tools/equiv_units.py`, as `make equiv PNR_DESIGN=full` runs it, on the RTL of that attempt |
 | Shipped build's routed netlist against its RTL, unit by unit, with the soft-readout units | proven equal | not proven: 37 of 38 modules proven in 662 s (the four processors, the store and its 24 banks, and every other unit); the top module refused (exit status 3) because 19 of the 40 bits of the prior unit's input `proc_prior_var_req` read nets that nothing in `cq_top` drives | `make equiv PNR_DESIGN=full` |
 | Shipped build's routed netlist against its RTL, unit by unit, memory-3 RTL, second layout | proven equal | proven: 38 of 38 modules, the top module among them, in 725 s of the equivalence checker (12 minutes 37 seconds, 1.6 GB peak). The layout's final report reconnected 105 unit inputs that nothing inside their unit reads and left 24 without a driver, because its netlist step still recorded one driver an input. The same hook, with the record of the current netlist step taken through buffers, was run again alone on the layout's `6_final.odb`, reconnected those 24 and wrote the netlist that was proved. No cell or wire changed | `make equiv PNR_DESIGN=full` with `PNR_NETLIST` set to that netlist |
-| Routed netlists against their RTL, memory-3 RTL, port delays from the clock at a register | proven equal | both proven (exit status 0), the reduced build in 49 s and the processor in 32 s | `make pnr` (`make equiv`) |
-| Synthesized reduced netlist in one top-level test, started from unknown flops, memory-3 RTL | passes, every control output known after reset | `top_reduced_smoke_ports` passed (40 rounds, 42 records and 40 feed-forward transfers matched), and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
+| Routed netlists of the two layouts above against their RTL | proven equal | both proven (exit status 0), the reduced build in 63 s with the control rule off and the processor in 36 s | `make pnr` (`make equiv`) |
+| Synthesized netlist of the reduced build layout above in one top-level test, started from unknown flops | passes, every control output known after reset | passed, unchanged: `top_reduced_smoke_ports` ran 40 rounds with 42 records and 40 feed-forward transfers matched, and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
 | Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 18 on the ingest alone with its soft path (task `ingest`) | `make formal` |
-| Processor proofs on the reduced build, same tables: reads only of live rounds of one experiment, no read past a pending write, no layer finishing while its check round is held for a fold, writes after their reads, processor 0 reading its own round's bins | proven | 23 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`); 6 assertions bounded at 20 cycles (task `writes`), among them no write-back after a capture and no write into the retired Z bank before its capture | `make formal` |
+| Processor proofs on the reduced build, same tables: reads only of live rounds of one experiment, no read past a pending write, no layer finishing while its check round is held for a fold, writes after their reads, processor 0 reading its own round's bins | proven | 21 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`, which both hold `a_soft_bins_own` and `h_bins_formed`), and 4 more bounded at 20 cycles (task `writes`, which also holds those two), among them no write-back after a capture and no write into the retired Z bank before its capture | `make formal` |
 | Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,975 of 2,982 coverage points) | `make coverage` |
 | Branch coverage, same files | at least 90 % | 99.3 % (1,509 of 1,519 branches) | `make coverage` |
 | Test plan cover points, the 16 of soft rounds and the 6 of coupling memory 3 included | every one hit | 42 of 42 hit | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` (48 rows: 30 drawn once, M46 to M53 drawn on the soft-readout logic, M54 to M68 drawn on the memory-3 logic and on the lines the round queue's pointer control rewrote, M70 drawn when the slot addition of the commit unit moved into the package, M64 written by hand) | every one killed or proved equivalent, at most two waived | 42 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52, M53 and M69 left the table when their lines went, and replacements were drawn in their place. M70 is killed by `top_continuous` through the commit and chain property checkers | `make mutants` |
-| CI run (`.ci/run`, 8 cores) | well inside 120 minutes | 85.5 minutes (5,132 s) on a fresh clone with an empty HOME, with a layout of the shipped build sharing the machine for the whole run (4 of its 8 cores and 12 GB); `make coverage` took 2,681 s, `make mutants` 549 s and `make formal` about 3.5 minutes. The run before, with only the smaller layouts beside it for its first 25 minutes, took 66.6 minutes (coverage 2,060 s). Both are over the 40 minutes that the memory-3 work aimed at | `.ci/run` |
+| Mutants of `dv/mutants/mutants.tsv` (49 rows, 24 of them in control logic: 27 in M01 to M44 from the first draw of 30 and its replacements, 5 in M46 to M51 drawn on the soft-readout logic, 15 in M54 to M69 drawn on the memory-3 logic and on the lines the round queue's pointer control rewrote, M64 written by hand, and M70 drawn while M69 was out of the table) | every one killed or proved equivalent, at most two waived | 43 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52 and M53 left the table when their lines went, and replacements were drawn in their place. M69 followed its line into `cq_pkg.sv` and is killed by `top_continuous` through the commit, chain property and boundary property checkers, in a run of that row alone on the RTL with the slot arithmetic in the package. M70 is killed by `top_continuous` through the commit and chain property checkers | `make mutants`, and `make mutants-ci MUTANT_UNITS=M69` for M69 |
+| CI run (`.ci/run`, 8 cores) | about half an hour | missed: 85.5 minutes (5,132 s) on a fresh clone with an empty HOME, with a layout of the shipped build sharing the machine for the whole run (4 of its 8 cores and 12 GB); `make coverage` took 2,681 s, `make mutants` 549 s and `make formal` about 3.5 minutes. The run before, with only the smaller layouts beside it for its first 25 minutes, took 66.6 minutes (coverage 2,060 s) | `.ci/run` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
 50 %, arrival jitter around the nominal round period and, in `make test-long`, `awready`,
