@@ -75,13 +75,14 @@ A counterexample is left in the task's ``engine_0`` folder.
      - 65 s
    * - ``scoreboard``
      - ``a_row_isolated``, ``a_finish_not_held``, ``a_read_not_pending``,
-       ``a_pending_agrees``, ``a_write_after_read`` and the invariants ``w_*``
+       ``a_pending_agrees``, ``a_write_after_read``, the invariants ``w_*``, and
+       ``a_soft_bins_own`` with ``h_bins_formed`` once more
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
      - 275 s
    * - ``writes``
      - ``a_write_isolated``, ``a_row_write_isolated``, ``a_write_after_capture``,
-       ``a_z_bank_held``
+       ``a_z_bank_held``, and ``a_soft_bins_own`` with ``h_bins_formed`` once more
      - abc bmc3
      - bounded, 20 cycles from reset
      - 100 s

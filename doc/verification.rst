@@ -1218,7 +1218,9 @@ already in the table sits on a line that coupling memory 3 changed, so only the 
 When the round queue's pointer control moved into ``cq_fifo_ctrl.sv``, the lines of M08,
 M09, M48, M52 and M53 went, and M65 to M69 were drawn in their place, again half in control
 logic. M66 survived ``top_continuous``, whose round queue never fills, and then
-``top_backlog`` as well.
+``top_backlog`` as well. M69's line later moved with the slot arithmetic of the commit unit
+and its walk into ``cq_pkg.sv``, and its row follows the line there. M70 was drawn while
+M69 was out of the table and stays.
 
 .. list-table::
    :header-rows: 1
@@ -1305,10 +1307,15 @@ logic. M66 survived ``top_continuous``, whose round queue never fills, and then
      - killed
      -
    * - M69
-     - commit walk, fold target slot
+     - package, window slot arithmetic of the commit unit and its walk
      - ``top_continuous``
      - killed
      -
+   * - M70
+     - commit, newest round's fold targets
+     - ``top_continuous``
+     - killed
+     - commit and chain property checkers
 
 M61 drives the soft prior word of the processors other than processor 0, which only a FRESH
 read of a soft measurement block uses, and only processor 0 makes such reads. Those
