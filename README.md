@@ -337,8 +337,14 @@ the reason. Other known issues:
   invariant, the bursts that stop short of a round's end or the tail in every cycle, and
   tests that need a shift count, the end of a soft clear or an error response refuse to run
   in it (`doc/verification.rst`).
-- The soft clear is tested with the commit unit offering an untaken result only on the
-  reduced build's proofs, not in a shipped-build test.
+- The soft clear meets a commit result that the frame unit has not taken only where that
+  result is an abort marker retired right behind a final round, which waits 40 cycles on the
+  shipped build and 16 on the reduced build while the frame unit forms the round's flips
+  (`top_review_clear_offered`, `top_m3_review_clear_offered`,
+  `top_reduced_review_clear_offered`, clears starting 4 to 12 cycles into that wait). No test
+  leaves a round's result untaken, and none of these clears has a burst still owing beats or
+  answers. A held feed-forward port alone never leaves a result waiting, because the output
+  credits stop the chain first.
 - Mutants M26 and M27 (store padding entries past the window) are waived with their
   reasons in `dv/mutants/mutants.tsv`, so no further waiver is left. `dv/coverage/notes.rst`
   lists the code that no test reaches and the stimulus that would reach it.
@@ -390,10 +396,19 @@ the reason. Other known issues:
   tests changed no output: reads of the new round's X bank were accepted up to 3 cycles
   before the X capture, and their first write-back landed 4 cycles after it on the reduced
   build (11 on the shipped build), so the margin that the hold protects is thin.
-- Coupling memory 3: the commit checker's `a_capture_after_writers` takes its processors
-  from the same package constant as the sequencer (`CAPTURE_PROC_FIRST`), so it cannot
-  fail on a wrong constant. The sequencer checker now derives them from the window shape,
-  and the chain property checker and `a_capture_drained` catch such a copy.
+- Coupling memory 3: the commit checker and the sequencer checker each derive the
+  processors whose drains a capture waits for from the window shape (`WINDOW`, `COUPLING`
+  and `SPAN`), independent of the sequencer's `CAPTURE_PROC_FIRST`, and each holds its own
+  copy of that formula. On a copy with the constant set to `NUM_PROC - 1`,
+  `a_capture_after_writers` fails `top_m3_row_h3`, `top_m3_backlog` and
+  `top_m3_reduced_backlog`.
+- The issue barrier at the oldest position (`issued` waits until every layer opened on the
+  check round at position 11 has written its row, Microarchitecture, Hazards) is caught by
+  one test only. On a copy of `cq_window_proc.sv` without the barrier's term, the eight
+  other tests run on it passed (`top_m3_backlog`, `top_m3_reduced_backlog`,
+  `top_m3_review_no_h0_row`, `top_m3_row_h3`, `top_continuous`, `top_shared_columns`,
+  `top_backlog` and `top_reduced_continuous`), and only `top_m3_reduced_review_no_h0_row`
+  failed, through `a_row_write_isolated`. No mutant row sits on that line.
 - Coupling memory 3: `random_m3_07` measures exactly its bound of 312 cycles when
   backlogged (`top_m3_review_slot_random_07`), so the bound has no margin on that table.
 - Coupling memory 3: the memory-3 accuracy ratio (1.164 at p = 0.005) meets 1.25 within
