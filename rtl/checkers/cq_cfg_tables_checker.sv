@@ -29,6 +29,10 @@ module cq_cfg_tables_checker
   cq_soft_table_t soft_written;
   logic active_has_h3;
   logic shadow_has_h3;
+  logic unused_wdata;
+
+  // A soft prior entry takes only the low bits of the write data
+  assign unused_wdata = ^table_wdata_q[APB_DATA_W-1:PRIOR_W];
 
   assign swap_taken = seq_cfg_swap && cfg_seq_swap_pending;
   assign soft_write = table_write_q &&

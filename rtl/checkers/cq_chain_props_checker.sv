@@ -174,7 +174,7 @@ module cq_chain_props_checker
   assign unused_fields = ^{ingest_seq_head.events, commit_obs_data.faults,
                            commit_obs_data.residual, commit_obs_data.cause,
                            commit_obs_data.first_round, record_push_data.body, ff_payload.frame,
-                           ff_payload.flips, commit_store_fold};
+                           ff_payload.flips, commit_store_fold, seq_proc_ctrl.phase};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -46,7 +46,7 @@ module cq_ingest_checker
 
   // The frame count stops one past the soft round's length, so a dropped tail is never a round
   localparam int unsigned COUNT_MAX = BEATS_PER_SOFT_ROUND + 1;
-  localparam int unsigned COUNT_W = $clog2(COUNT_MAX + 1);
+  localparam int unsigned FRAME_W = $clog2(COUNT_MAX + 1);
   localparam int unsigned ADDR_W = $clog2(ROUND_FIFO_DEPTH);
 
   // Note a flush until its clear ends. The flag is still set in the first cycle after the
@@ -65,21 +65,21 @@ module cq_ingest_checker
   assign queue_empty = (round_fifo_free == LEVEL_W'(ROUND_FIFO_DEPTH)) && (stage_count_q == '0);
 
   // Frame the decoded beats by tlast alone
-  logic [COUNT_W-1:0] frame_count_q;
+  logic [FRAME_W-1:0] frame_count_q;
   logic frame_soft_q;
   logic frame_soft;
-  logic [COUNT_W-1:0] frame_length;
-  logic [COUNT_W-1:0] frame_next;
+  logic [FRAME_W-1:0] frame_length;
+  logic [FRAME_W-1:0] frame_next;
   logic expect_short;
   logic expect_long;
   logic expect_end;
-  logic [COUNT_W-1:0] held_length;
+  logic [FRAME_W-1:0] held_length;
 
   assign frame_soft = (frame_count_q == '0) ? beat_data_q[18] : frame_soft_q;
-  assign frame_length = frame_soft ? COUNT_W'(BEATS_PER_SOFT_ROUND) : COUNT_W'(BEATS_PER_ROUND);
-  assign held_length = frame_soft_q ? COUNT_W'(BEATS_PER_SOFT_ROUND) : COUNT_W'(BEATS_PER_ROUND);
-  assign frame_next = (frame_count_q == COUNT_W'(COUNT_MAX)) ? frame_count_q :
-      frame_count_q + COUNT_W'(1);
+  assign frame_length = frame_soft ? FRAME_W'(BEATS_PER_SOFT_ROUND) : FRAME_W'(BEATS_PER_ROUND);
+  assign held_length = frame_soft_q ? FRAME_W'(BEATS_PER_SOFT_ROUND) : FRAME_W'(BEATS_PER_ROUND);
+  assign frame_next = (frame_count_q == FRAME_W'(COUNT_MAX)) ? frame_count_q :
+      frame_count_q + FRAME_W'(1);
   assign expect_short = beat_accept && beat_last_q && (frame_next < frame_length);
   assign expect_long = beat_accept && !beat_last_q && (frame_next == frame_length);
   assign expect_end = beat_accept && (frame_next == frame_length || expect_short);
@@ -107,7 +107,7 @@ module cq_ingest_checker
     frame_bins = frame_bins_q;
     for (int side = 0; side < NUM_SIDES; side++) begin
       for (int var_index = 0; var_index < MEAS_VARS; var_index++) begin
-        if (beat_accept && (frame_count_q == COUNT_W'(BEATS_PER_ROUND +
+        if (beat_accept && (frame_count_q == FRAME_W'(BEATS_PER_ROUND +
             (side * SOFT_SIDE_BITS + var_index * SOFT_NIBBLE_W) / AXIS_W))) begin
           frame_bins[side][var_index] =
               beat_data_q[(side*SOFT_SIDE_BITS+var_index*SOFT_NIBBLE_W)%AXIS_W+:SOFT_BIN_W];
@@ -191,11 +191,11 @@ module cq_ingest_checker
       assert_bins_held : assert ((bin_beat_load == '0) || !staged_soft);
       assert_frame_agrees :
       assert (skip_to_last_q ?
-              (frame_count_q >= held_length) && (frame_count_q <= COUNT_W'(COUNT_MAX)) &&
+              (frame_count_q >= held_length) && (frame_count_q <= FRAME_W'(COUNT_MAX)) &&
 (round_soft_q == frame_soft_q) &&
 (beat_index_q == '0) && !last_index_q :
-              (frame_count_q == COUNT_W'(beat_index_q)) && (frame_count_q < held_length) &&
-              (last_index_q == (frame_count_q + COUNT_W'(1) == held_length)) &&
+              (frame_count_q == FRAME_W'(beat_index_q)) && (frame_count_q < held_length) &&
+              (last_index_q == (frame_count_q + FRAME_W'(1) == held_length)) &&
               ((frame_count_q == '0) || (round_soft_q == frame_soft_q)));
       assert_read_copy_agrees : assert (round_queue_read_copy == round_queue_read_addr);
       assert_queue_agrees : assert (queue_level_q == round_fifo_level);
@@ -288,11 +288,11 @@ module cq_ingest_checker
 
   assert_frame_agrees :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skip_to_last_q ? (frame_count_q >= held_length) && (frame_count_q <= COUNT_W'(COUNT_MAX)) &&
+      skip_to_last_q ? (frame_count_q >= held_length) && (frame_count_q <= FRAME_W'(COUNT_MAX)) &&
 (round_soft_q == frame_soft_q) &&
 (beat_index_q == '0) && !last_index_q :
-      (frame_count_q == COUNT_W'(beat_index_q)) && (frame_count_q < held_length) &&
-      (last_index_q == (frame_count_q + COUNT_W'(1) == held_length)) &&
+      (frame_count_q == FRAME_W'(beat_index_q)) && (frame_count_q < held_length) &&
+      (last_index_q == (frame_count_q + FRAME_W'(1) == held_length)) &&
       ((frame_count_q == '0) || (round_soft_q == frame_soft_q)))
   else $error("beat framing differs from the tlast framing");
 

@@ -289,7 +289,10 @@ module cq_result_dma_checker
       seq_dma_clear.active |-> !dma_obs_record_ready)
   else $error("record taken during a soft clear");
 
+  // Fields that no check reads
   logic unused_ports;
-  assign unused_ports = ^{obs_dma_record_valid};
+  assign unused_ports = ^{obs_dma_record_valid, regs_dma_ring.base, regs_dma_ring.head,
+                          regs_dma_ring.error_clear, dma_regs_status.tail,
+                          dma_regs_status.response_error, read_beat_q[READ_W-BUFFER_SLOT_W-1:0]};
 
 endmodule
