@@ -93,6 +93,15 @@ a phase barrier (coupling k in row 0 and k + 3 or k - 3 in the last row) to
 the end of row 0, so that the first layer of a phase reads them last. The
 write-back order is the processors' own.
 
+With --no-h0-row the script writes only largest_m3_no_h0 and reduced_m3_no_h0
+(.json and .apb), two memory-3 tables whose X row 0 has no H0 entry. In
+largest_m3_no_h0 every coupling of X row 0 of largest_m3 is raised by 2, so
+its measurement entries sit in H2 and H3. In reduced_m3_no_h0, X row 0 of
+reduced_m3 keeps only its two data entries, in H1 and H3. Raising that row by
+2 instead gives a backlog in which processor 0 never reads the new round's X
+check row before the retired round's late X capture. Neither change touches
+the static code, so the observables stay as they are.
+
 With --random-memory3 the script writes random_m3_01 to random_m3_20 (.apb
 only) from seeds 301 to 320, drawn like the random codes with couplings 0 to
 3 for A and B and two couplings per row for the measurement entries. A draw
@@ -115,8 +124,8 @@ the project.
     slot_refused   slot_accepted with entries 2 and 8 of row 0 exchanged,
                    which puts the bound at 321 cycles
 
-Usage: cq_codes.py [--output DIR] [--reduced | --random | --meas-shift | --memory3 | --random-memory3
-                    | --worst | --slot-accepted | --slot-refused]
+Usage: cq_codes.py [--output DIR] [--reduced | --random | --meas-shift | --memory3 | --no-h0-row
+                    | --random-memory3 | --worst | --slot-accepted | --slot-refused]
 """
 
 import argparse
@@ -693,6 +702,37 @@ def memory3_codes(output):
     print("all memory-3 codes pass")
 
 
+NO_H0_LIFT = 2
+
+
+def lift_couplings(entries, by):
+    return [(coupling + by, block, shift) for coupling, block, shift in entries]
+
+
+def check_no_h0_row(code):
+    """Stop unless X row 0 has entries and none of them in H0."""
+    couplings = [entry[0] for entry in code["rows_x"][0]]
+    if not couplings or min(couplings) == 0:
+        sys.exit("{}: X row 0 has couplings {}".format(code["name"], couplings))
+
+
+def no_h0_codes(output):
+    """Build, check and write largest_m3_no_h0 and reduced_m3_no_h0."""
+    command = "python3 dv/scripts/cq_codes.py --no-h0-row"
+    block_rows, rows_x, rows_z = circuit_rows()
+    rows_x[0] = lift_couplings(rows_x[0], NO_H0_LIFT)
+    code = build_rows("largest_m3_no_h0", block_rows, reference_order(rows_x), rows_z, STRENGTH_ON,
+                      "largest_m3 with X row 0 moved {} couplings later, no H0 entry in X row 0".format(NO_H0_LIFT))
+    check_largest(code)
+    check_memory3(code)
+    check_no_h0_row(code)
+    code["generated_by"] = "dv/scripts/cq_codes.py --no-h0-row, do not edit"
+    write_files(code, output, command)
+    reduced = write_reduced(output, memory3=True, no_h0=True)
+    check_no_h0_row(reduced)
+    print("both tables without H0 in X row 0 pass")
+
+
 RANDOM_M3_SEEDS = range(301, 321)
 
 
@@ -990,9 +1030,10 @@ REDUCED_MEAS_BLOCKS = 1
 REDUCED_LAYER_MAX = 4
 REDUCED_SIDE_CIRC_MAX = 8
 REDUCED_NUM_OBS = 4
+REDUCED_NO_H0_ROW = [(1, 0, 0), (3, 0, 2)]
 
 
-def reduced_code(memory3=False):
+def reduced_code(memory3=False, no_h0=False):
     """Code of the reduced build, with p = 1 + y^2 over circulants of 4.
 
     H_X = diag(p, p) and H_Z = [[p, y p], [y p, p]], so every product of an X
@@ -1003,7 +1044,8 @@ def reduced_code(memory3=False):
 
     With memory3 set, the last entry of X row 1 and of Z row 0 moves from H2 to
     H3 (code reduced_m3), which leaves the static code as it is and keeps H2
-    on side Z.
+    on side Z. With no_h0 also set, X row 0 becomes REDUCED_NO_H0_ROW (code
+    reduced_m3_no_h0).
     """
     rows_x = [
         [(0, 0, 0), (0, 2, 0), (1, 0, 2), (1, 2, 0)],
@@ -1018,6 +1060,13 @@ def reduced_code(memory3=False):
         name = "reduced_m3"
         rows_x[1][3] = (3, 1, 2)
         rows_z[0][3] = (3, 1, 3)
+    option = "memory3" if memory3 else "reduced"
+    title = "reduced build, two block rows, circulants of 4{}".format(", H3 on both sides" if memory3 else "")
+    if memory3 and no_h0:
+        name = "reduced_m3_no_h0"
+        option = "no-h0-row"
+        rows_x[0] = list(REDUCED_NO_H0_ROW)
+        title += ", X row 0 of data entries in H1 and H3 only"
     circ = REDUCED_CIRC
     data_blocks = REDUCED_DATA_BLOCKS
     print("code {}: {} block rows, {} data and {} measurement column blocks, circulants of {}".format(
@@ -1064,8 +1113,8 @@ def reduced_code(memory3=False):
     prior = common.quantized_prior(DESIGN_RATE)
     return {
         "name": name,
-        "generated_by": "dv/scripts/cq_codes.py --{}, do not edit".format("memory3" if memory3 else "reduced"),
-        "title": "reduced build, two block rows, circulants of 4{}".format(", H3 on both sides" if memory3 else ""),
+        "generated_by": "dv/scripts/cq_codes.py --{}, do not edit".format(option),
+        "title": title,
         "error_rate": DESIGN_RATE,
         "prior_scale": common.PRIOR_SCALE,
         "block_rows": REDUCED_BLOCK_ROWS,
@@ -1085,9 +1134,9 @@ def reduced_code(memory3=False):
     }
 
 
-def write_reduced(output, memory3=False):
+def write_reduced(output, memory3=False, no_h0=False):
     """Write the .json and .apb of a reduced-build code, which load only the rows and words of that build."""
-    code = reduced_code(memory3)
+    code = reduced_code(memory3, no_h0)
     writes = []
     for address, data, group in register_writes(code):
         word = (address - REG_CIRC_BASE) // 4
@@ -1117,6 +1166,7 @@ def write_reduced(output, memory3=False):
                 previous_group = group
             handle.write("{:04X} {:08X}\n".format(address, data))
     print("  wrote {} and {}".format(json_path, apb_path))
+    return code
 
 
 def main():
@@ -1133,6 +1183,7 @@ def main():
     parser.add_argument("--review-shared", action="store_true", help="write the design review's shared-row table")
     parser.add_argument("--memory3", action="store_true", help="write the memory-3 reference codes")
     parser.add_argument("--random-memory3", action="store_true", help="write the random memory-3 codes")
+    parser.add_argument("--no-h0-row", action="store_true", help="write the memory-3 tables without H0 in X row 0")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
@@ -1153,6 +1204,9 @@ def main():
         return
     if args.random_memory3:
         random_m3_codes(output)
+        return
+    if args.no_h0_row:
+        no_h0_codes(output)
         return
     for name, (option, _, _) in SLOT_TABLES.items():
         if getattr(args, option.replace("-", "_")):
