@@ -56,6 +56,7 @@ class cq_axi_memory;
   bit discarded_last[$];
   int unsigned late_group_bursts = 0;
   int unsigned clear_edge_bursts = 0;
+  int unsigned clear_edge_bursts_expected = 0;
   bit abandon_allowed = 0;
   int unsigned abandoned_records = 0;
   time last_cross_time = 0;
@@ -93,6 +94,22 @@ class cq_axi_memory;
     this.vif = vif;
     this.env = env;
     tail_history.push_back(0);
+    void'($value$plusargs("expect_clear_edge_bursts=%d", clear_edge_bursts_expected));
+  endfunction
+
+  function bit one_cycle_after(time moment);
+    return period != 0 && $time - moment == period;
+  endfunction
+
+  // Fail a test that was set to meet bursts issued in the cycle after a soft clear write
+  function void check_clear_edge_bursts();
+    if (clear_edge_bursts < clear_edge_bursts_expected) begin
+      env.fail($sformatf("%0d bursts issued in the cycle after a soft clear write, expected at least %0d",
+                         clear_edge_bursts, clear_edge_bursts_expected));
+    end else if (clear_edge_bursts_expected != 0) begin
+      $display("[tb] %0d bursts issued in the cycle after a soft clear write, at least %0d expected",
+               clear_edge_bursts, clear_edge_bursts_expected);
+    end
   endfunction
 
   function longint ring_records();
@@ -253,7 +270,7 @@ class cq_axi_memory;
 
     // Issue rules; a burst issued in the cycle after a failing answer joins the failed group
     // and takes records that the error discarded
-    if (dma_error && period != 0 && $time - last_error_time == period) begin
+    if (dma_error && one_cycle_after(last_error_time)) begin
       late = 1;
       burst.stale = 1;
       stale_left++;
@@ -272,7 +289,7 @@ class cq_axi_memory;
 
     // A burst decided in the cycle of the CTRL write that starts a soft clear raises its address
     // in the next cycle, and it completes like any issued burst with the records it took
-    if (env.clear_running() && period != 0 && $time - env.clear_request_time == period) begin
+    if (env.clear_running() && one_cycle_after(env.clear_request_time)) begin
       clear_edge_bursts++;
       $display("[tb] %0d: burst %0d issued in the cycle after the soft clear write completes as issued", env.cycle,
                burst.number);

@@ -853,6 +853,11 @@ class cq_env;
     write(REG_CTRL, {30'd0, fault_bit, enable_bit});
   endtask
 
+  // Start a soft clear, keeping the enable and fault record bits
+  task request_clear(bit at_once = 0);
+    write(REG_CTRL, {28'd0, 1'b1, 1'b0, fault_records, enable}, 0, at_once);
+  endtask
+
   // Keep the model from letting queued rounds in, for a round that the block holds at the head
   // for a reason the model does not follow (backpressure or a running slot). The model sees
   // the hold as CTRL.enable cleared, so the release must come before the next CTRL write.
@@ -1117,6 +1122,7 @@ class cq_env;
 
   // The exit status follows the verdict in every simulator
   function void finish();
+    axi.check_clear_edge_bursts();
     if (errors == 0 && mismatches == 0) begin
       $display("TEST PASSED");
       $finish;
