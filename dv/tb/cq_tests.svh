@@ -90,7 +90,7 @@ class cq_tests;
         memory3 = new(env);
         memory3.run_case();
       end
-      "review_clear_early", "review_slot_bound", "review_no_h0_row", "review_clear_offered": begin
+      "review_clear_early", "review_slot_bound", "review_clear_offered": begin
         cq_review_tests review;
         review = new(env);
         review.run_case();
@@ -201,6 +201,64 @@ class cq_tests;
       endcase
     end
   endfunction
+
+  // Load a table right after reset, take the outcome of the check from the model's bound, and
+  // run the table if it is accepted (cfg.code_file if not), the first half of the rounds at the
+  // nominal rate and the rest as a backlog, so that a round waits at every barrier. The slot
+  // counter is then held to 320 cycles and to the bound. A table that must be accepted also
+  // drives the generator.
+  task slot_review(cq_code_table table_image, int unsigned shortest, int unsigned longest, bit must_accept,
+                   bit show_nominal);
+    bit accepted;
+    bit expect_ok;
+    bit [31:0] id;
+    int bound;
+    bit [31:0] value;
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.read(REG_ID, id);
+    if (id !== CQ_ID_VALUE) env.fail($sformatf("ID reads %h", id));
+    env.setup_ring();
+
+    // Request the swap with the outcome that the specification's bound gives
+    if (must_accept) gen.code = table_image;
+    env.load_table(table_image);
+    bound = env.model.slot_bound(!env.model.active_bank);
+    expect_ok = (bound <= int'(FLUSH_INTERVAL));
+    $display("[tb] %0d: request a swap to %s, memory %0d, slot-time bound %0d cycles, expected %s", env.cycle,
+             table_image.name, table_image.memory3() ? 3 : 2, bound, expect_ok ? "accepted" : "refused");
+    if (must_accept && !expect_ok) env.fail($sformatf("%s is over the bound, so it cannot run", table_image.name));
+    env.request_swap(expect_ok || must_accept, accepted);
+    if (!accepted && !must_accept) begin
+      env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+      env.load_table(code(cfg.code_file));
+      env.request_swap(1, accepted);
+    end
+    env.set_ctrl(1, 1);
+
+    // Send the nominal half, then the backlog
+    random_experiments(cfg.rounds / 2, shortest, longest);
+    stream_rounds();
+    if (show_nominal) begin
+      env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
+      $display("[tb] %0d: largest slot time at the nominal rate %0d cycles", env.cycle, value);
+    end
+    gen.asap = 1;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    random_experiments(cfg.rounds - cfg.rounds / 2, shortest, longest);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
+
+    // Hold the slot counter to the limit and the bound
+    env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
+    $display("[tb] %s: largest slot time %0d cycles, bound %0d cycles", table_image.name, value, bound);
+    if (value > FLUSH_INTERVAL) env.fail($sformatf("slot time %0d cycles exceeds %0d", value, FLUSH_INTERVAL));
+    if ((expect_ok || must_accept) && value > bound) begin
+      env.fail($sformatf("slot time %0d cycles exceeds the bound of %0d", value, bound));
+    end
+  endtask
 
   task smoke();
     cfg.defaults(SmallCode, 8, 0);

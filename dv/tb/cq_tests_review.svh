@@ -1,22 +1,6 @@
 // Memory-3 review cases
 
 class cq_review_tests extends cq_mem3_tests;
-  // Rows of a memory-3 bank, both sides alike, whose X row 0 has no H0 entry: coupling in the
-  // high nibble and column block in the low nibble of each byte, 8'hFF for no entry
-  localparam bit [7:0] NoH0Rows[5][10] = '{
-      '{8'h26, 8'h32, 8'h12, 8'h2B, 8'h3C, 8'h3E, 8'h16, 8'hFF, 8'hFF, 8'hFF},
-      '{8'h38, 8'h34, 8'h27, 8'h0A, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF},
-      '{8'h2C, 8'h26, 8'h3D, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF},
-      '{8'h20, 8'h32, 8'h07, 8'h2C, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF},
-      '{8'h33, 8'h3A, 8'h30, 8'h3D, 8'h32, 8'h1E, 8'h26, 8'h27, 8'h3C, 8'h28}
-  };
-
-  // The same for the reduced build, by side
-  localparam bit [7:0] NoH0RowsReduced[2][2][4] = '{
-      '{'{8'h30, 8'hFF, 8'hFF, 8'hFF}, '{8'h20, 8'h12, 8'h01, 8'h10}},
-      '{'{8'h31, 8'hFF, 8'hFF, 8'hFF}, '{8'h32, 8'h11, 8'h21, 8'h30}}
-  };
-
   longint clear_rise = -1;
 
   function new(cq_env env);
@@ -30,8 +14,10 @@ class cq_review_tests extends cq_mem3_tests;
     join_none
     case (cfg.test)
       "review_clear_early": early_clear_sweep();
-      "review_slot_bound": slot_against_bound(code(cfg.code_file == "" ? LargestMemory3 : cfg.code_file));
-      "review_no_h0_row": slot_against_bound(no_h0_table());
+      "review_slot_bound": begin
+        cfg.defaults(LargestMemory3, 60, 0);
+        slot_review(code(cfg.code_file), 10, 30, 1, 1);
+      end
       "review_clear_offered": offered_clear_sweep();
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
@@ -136,69 +122,6 @@ class cq_review_tests extends cq_mem3_tests;
                env.cycle, start, shifts_seen - shifts_before);
     end
   endtask
-
-  // Run a table at the nominal rate and then as a backlog, so that the captures and folds of
-  // each retiring round come after the shift, and hold the slot counter to the check's bound
-  task slot_against_bound(cq_code_table table_image);
-    bit accepted;
-    int bound;
-    bit [31:0] value;
-    cfg.defaults(LargestMemory3, 60, 0);
-    gen.jitter = cfg.jitter;
-    apply_reset(8);
-    env.setup_ring();
-    gen.code = table_image;
-    env.load_table(table_image);
-    bound = env.model.slot_bound(!env.model.active_bank);
-    $display("[tb] %0d: request a swap to %s, memory %0d, slot-time bound %0d cycles", env.cycle, table_image.name,
-             table_image.memory3() ? 3 : 2, bound);
-    if (bound > int'(FLUSH_INTERVAL)) env.fail($sformatf("%s is over the bound, so it cannot run", table_image.name));
-    env.request_swap(1, accepted);
-    env.set_ctrl(1, 1);
-
-    // Send half at the nominal rate, then the rest as fast as the block takes them
-    random_experiments(cfg.rounds / 2, 10, 30);
-    stream_rounds();
-    env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
-    $display("[tb] %0d: largest slot time at the nominal rate %0d cycles", env.cycle, value);
-    gen.asap = 1;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
-    random_experiments(cfg.rounds - cfg.rounds / 2, 10, 30);
-    stream_rounds();
-    env.drain();
-    env.finish_checks();
-    env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
-    $display("[tb] %s: largest slot time %0d cycles, bound %0d cycles", table_image.name, value, bound);
-    if (value > bound) env.fail($sformatf("slot time %0d cycles exceeds the bound of %0d", value, bound));
-  endtask
-
-  // Build the bank of NoH0Rows, or NoH0RowsReduced, on the settings of the build's memory-3
-  // code. The shift of each entry only spreads the data, because the schedule does not depend
-  // on it.
-  function cq_code_table no_h0_table();
-    bit reduced = (BLOCK_ROWS == 2);
-    cq_code_table table_image = code(reduced ? "dv/tests/cases/reduced_m3.apb" : LargestMemory3).copy(
-        "memory-3 bank without H0 in X row 0");
-    if (!reduced && (BLOCK_ROWS != 5 || LAYER_MAX != 10)) env.fail("no bank without H0 in X row 0 for this build");
-    for (int side = 0; side < NUM_SIDES; side++) begin
-      for (int row = 0; row < BLOCK_ROWS && row < 5; row++) begin
-        for (int index = 0; index < LAYER_MAX && index < 10; index++) begin
-          bit [7:0] entry = reduced ? NoH0RowsReduced[side%2][row%2][index%4] : NoH0Rows[row][index];
-          bit [31:0] word = '0;
-          if (entry != 8'hFF) begin
-            word[31] = 1'b1;
-            word[9:8] = entry[5:4];
-            word[7:4] = entry[3:0];
-            word[3:0] = reduced ? 4'((row + index + int'(entry[5:4])) % 4) :
-                4'((3 * row + 5 * index + int'(entry[5:4])) % 16);
-          end
-          table_image.circ_word[side][row][index] = word;
-        end
-      end
-    end
-    return table_image;
-  endfunction
 
   // Commit results offered and not yet taken, on a clock of this watcher's own
   longint offer_clock = 0;

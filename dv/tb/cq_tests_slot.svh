@@ -24,8 +24,8 @@ class cq_slot_tests extends cq_tests;
       "slot_refused": slot_refusal(RefusedTable, RefusedBound);
       "slot_m3_refused": slot_refusal(Memory3RefusedTable, Memory3RefusedBound);
       "slot_accepted": slot_accepted();
-      "slot_review_layers": slot_review(ReviewLayersTable);
-      "slot_review_shared": slot_review(ReviewSharedTable);
+      "slot_review_layers": review_table(ReviewLayersTable);
+      "slot_review_shared": review_table(ReviewSharedTable);
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
   endtask
@@ -60,56 +60,12 @@ class cq_slot_tests extends cq_tests;
     end
   endtask
 
-  // Load a table of the design review right after reset, take the outcome of the check from the
-  // model's bound, and run the table if it is accepted (the largest code if not) with the slot
-  // counter held to the bound and to 320 cycles
-  task slot_review(string path);
+  // Run a table of the design review, falling back to the largest code if it is refused
+  task review_table(string path);
     cq_code_table table_image;
-    bit accepted;
-    bit expect_ok;
-    bit [31:0] id;
-    int bound;
-    bit [31:0] value;
     cfg.defaults(LargestCode, 40, 0);
-    gen.jitter = cfg.jitter;
-    apply_reset(8);
-    env.read(REG_ID, id);
-    if (id !== CQ_ID_VALUE) env.fail($sformatf("ID reads %h", id));
-    env.setup_ring();
-
-    // Request the swap with the outcome that the specification's bound gives
     table_image = code(path);
-    env.load_table(table_image);
-    bound = env.model.slot_bound(!env.model.active_bank);
-    expect_ok = (bound <= int'(FLUSH_INTERVAL));
-    $display("[tb] %0d: request a swap to %s, slot-time bound %0d cycles, expected %s", env.cycle,
-             path, bound, expect_ok ? "accepted" : "refused");
-    env.request_swap(expect_ok, accepted);
-    if (!accepted) begin
-      env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
-      env.load_table(code(cfg.code_file));
-      env.request_swap(1, accepted);
-    end
-    env.set_ctrl(1, 1);
-
-    // Nominal rate, then a backlog so that a round waits at every barrier
-    random_experiments(cfg.rounds / 2, 6, 12);
-    stream_rounds();
-    gen.asap = 1;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
-    random_experiments(cfg.rounds - cfg.rounds / 2, 6, 12);
-    stream_rounds();
-    env.drain();
-    env.finish_checks();
-    env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
-    $display("[tb] %s: largest slot time %0d cycles", path, value);
-    if (value > FLUSH_INTERVAL) begin
-      env.fail($sformatf("slot time %0d cycles exceeds %0d", value, FLUSH_INTERVAL));
-    end
-    if (expect_ok && (value > bound)) begin
-      env.fail($sformatf("slot time %0d cycles exceeds the bound of %0d", value, bound));
-    end
+    slot_review(table_image, 6, 12, 0, 0);
   endtask
 
   // Run the largest code, load a table over the bound, and check that the swap is refused and the
