@@ -14,6 +14,10 @@ class cq_mem3_tests extends cq_soft_tests;
   longint drain_ticks[$];
   longint fold_ticks[$];
 
+  // First cycle of the latest soft clear on the same count
+  longint clear_rise = -1;
+  bit clear_active_q = 0;
+
   // Capture and walk end after the target shift, from the pass without a cut
   longint capture_offset = -1;
   longint walk_end = -1;
@@ -40,7 +44,12 @@ class cq_mem3_tests extends cq_soft_tests;
     forever begin
       @(posedge env.probe.clk);
       tick++;
-      if (env.probe.rst_n !== 1'b1) continue;
+      if (env.probe.rst_n !== 1'b1) begin
+        clear_active_q = 0;
+        continue;
+      end
+      if (env.probe.clear_active === 1'b1 && !clear_active_q) clear_rise = tick;
+      clear_active_q = env.probe.clear_active === 1'b1;
       if (env.probe.shift_valid === 1'b1) begin
         shifts_seen++;
         shift_ticks.push_back(tick);
@@ -290,13 +299,15 @@ class cq_mem3_tests extends cq_soft_tests;
     env.send_and_wait();
   endtask
 
-  // Measure the captures and the walk after the target shift once, without a cut
-  task reference_pass(int unsigned fill, int unsigned target);
+  // Measure the slot before the target shift, and the captures and the walk after it, once
+  // without a cut
+  task reference_pass(int unsigned fill, int unsigned target, output longint lead);
     longint base;
     longint shift_tick;
     longint next_shift;
     fill_window(fill, base);
     wait_shift(base + target, shift_tick);
+    lead = shift_tick - shift_ticks[base+target-2];
     wait_shift(base + target + 1, next_shift);
     capture_offset = -1;
     walk_end = -1;
@@ -308,8 +319,8 @@ class cq_mem3_tests extends cq_soft_tests;
     foreach (fold_ticks[i]) begin
       if (fold_ticks[i] > shift_tick && fold_ticks[i] < next_shift) walk_end = fold_ticks[i] - shift_tick;
     end
-    $display("[tb] %0d: shift %0d of the experiment at tick %0d, next at +%0d, drain pulses at +%0d, last fold at +%0d",
-             env.cycle, target, shift_tick, next_shift - shift_tick, capture_offset, walk_end);
+    $display("[tb] %0d: shift %0d of the experiment at tick %0d, %0d cycles after shift %0d, next at +%0d, drain pulses at +%0d, last fold at +%0d",
+             env.cycle, target, shift_tick, lead, target - 1, next_shift - shift_tick, capture_offset, walk_end);
     if (capture_offset < 0) env.fail("no drain pulse between the shift and the next, so no capture comes late");
     if (walk_end < 0) env.fail("no fold between the shift and the next");
     void'(gen.next(0, 1));
@@ -327,24 +338,15 @@ class cq_mem3_tests extends cq_soft_tests;
     int unsigned fill = 14;
     int unsigned target = WINDOW + 1;
     int unsigned cuts = 0;
+    longint lead;
     void'($value$plusargs("sweep_first=%d", first));
     void'($value$plusargs("sweep_last=%d", last));
     void'($value$plusargs("sweep_step=%d", step));
     void'($value$plusargs("fill=%d", fill));
     void'($value$plusargs("sweep_shift=%d", target));
-    cfg.ring_checks = 1;
-    cfg.defaults(LargestMemory3, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
-    table_image = code(cfg.code_file);
-    if (!table_image.memory3()) env.fail($sformatf("%s has no H3 entry", cfg.code_file));
-    if (fill <= target) env.fail($sformatf("a fill of %0d rounds never reaches shift %0d", fill, target));
-    apply_reset(8);
-    env.bring_up(table_image, 1);
+    sweep_setup(fill, target, table_image);
 
-    reference_pass(fill, target);
+    reference_pass(fill, target, lead);
     if (walk_end >= 0 && longint'(last) < walk_end + 2) last = walk_end + 2;
     $display("[tb] %0d: %s from %0d to %0d cycles after shift %0d, in steps of %0d", env.cycle,
              with_reset ? "rst_n" : "soft clear", first, last, target, step);
@@ -353,10 +355,7 @@ class cq_mem3_tests extends cq_soft_tests;
       longint base;
       longint shift_tick;
       fill_window(fill, base);
-
-      // Keep the register port free, so that the cut lands in its cycle
-      env.host_enabled = 0;
-      while (env.apb.locked) @(posedge env.probe.clk);
+      free_register_port();
       wait_shift(base + target, shift_tick);
       if (tick - shift_tick > longint'(offset)) begin
         env.fail($sformatf("shift %0d came %0d cycles before the sweep could place a cut %0d cycles after it", target,
@@ -368,7 +367,45 @@ class cq_mem3_tests extends cq_soft_tests;
       cuts++;
     end
 
-    $display("[tb] %0d: sweep done, %0d cuts, clean experiments follow", env.cycle, cuts);
+    finish_sweep($sformatf("sweep done, %0d cuts, clean experiments follow", cuts));
+  endtask
+
+  // Settings of the sweeps, which check the ring and do not hold arrivals to their limits
+  function void sweep_config(string default_code);
+    cfg.ring_checks = 1;
+    cfg.defaults(default_code, 0, 20);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+  endfunction
+
+  // Bring up a memory-3 table for a sweep around one shift of a long experiment
+  task sweep_setup(int unsigned fill, int unsigned target, output cq_code_table table_image);
+    sweep_config(LargestMemory3);
+    table_image = code(cfg.code_file);
+    if (!table_image.memory3()) env.fail($sformatf("%s has no H3 entry", cfg.code_file));
+    if (fill <= target) env.fail($sformatf("a fill of %0d rounds never reaches shift %0d", fill, target));
+    apply_reset(8);
+    env.bring_up(table_image, 1);
+  endtask
+
+  // Keep the host off the register port, so that a write starts in the cycle it is driven
+  task free_register_port();
+    env.host_enabled = 0;
+    while (env.apb.locked) @(posedge env.probe.clk);
+  endtask
+
+  // Wait for the clear, then check the counter and start again in the first cycle after it
+  task settle_after_clear();
+    if (env.clear_requested) @(env.clear_done);
+    check_commit_counter();
+    next_experiment();
+  endtask
+
+  // Give the host the port back and end on clean experiments
+  task finish_sweep(string summary);
+    $display("[tb] %0d: %s", env.cycle, summary);
     env.host_enabled = 1;
     gen.experiment_rounds(10);
     stream_rounds();
@@ -385,13 +422,11 @@ class cq_mem3_tests extends cq_soft_tests;
 
   task clear_at(int unsigned offset, longint shift_tick);
     longint written;
-    env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable}, 0, 1);
+    env.request_clear(1);
     written = tick - shift_tick;
     $display("[tb] %0d: soft clear started %0d cycles after the shift and written at +%0d, %s", env.cycle, offset,
              written, cut_point(offset));
-    if (env.clear_requested) @(env.clear_done);
-    check_commit_counter();
-    next_experiment();
+    settle_after_clear();
   endtask
 
   task reset_at(int unsigned offset, cq_code_table table_image);

@@ -1,8 +1,6 @@
 // Memory-3 review cases
 
 class cq_review_tests extends cq_mem3_tests;
-  longint clear_rise = -1;
-
   function new(cq_env env);
     super.new(env);
   endfunction
@@ -10,7 +8,6 @@ class cq_review_tests extends cq_mem3_tests;
   task run_case();
     fork
       watch_commit_timing();
-      watch_clear();
     join_none
     case (cfg.test)
       "review_clear_early": early_clear_sweep();
@@ -23,19 +20,6 @@ class cq_review_tests extends cq_mem3_tests;
     endcase
   endtask
 
-  // Stamp the first cycle of each soft clear on the shift clock
-  task watch_clear();
-    bit active;
-    bit active_q = 0;
-    forever begin
-      @(posedge env.probe.clk);
-      active = (env.probe.rst_n === 1'b1) && (env.probe.clear_active === 1'b1);
-      @(negedge env.probe.clk);
-      if (active && !active_q) clear_rise = tick;
-      active_q = active;
-    end
-  endtask
-
   // Start soft clears in the cycles around a shift whose retiring round is captured late. A
   // register write takes effect four cycles after it is driven, so each cut is planned from the
   // shift before the target, with that slot's length taken from a pass without a cut.
@@ -46,63 +30,34 @@ class cq_review_tests extends cq_mem3_tests;
     int unsigned fill = 14;
     int unsigned target = WINDOW + 1;
     int unsigned cuts = 0;
-    longint base;
     longint lead;
-    longint shift_tick;
     void'($value$plusargs("early_first=%d", first));
     void'($value$plusargs("early_last=%d", last));
     void'($value$plusargs("fill=%d", fill));
     void'($value$plusargs("sweep_shift=%d", target));
-    cfg.ring_checks = 1;
-    cfg.defaults(LargestMemory3, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
-    table_image = code(cfg.code_file);
-    if (!table_image.memory3()) env.fail($sformatf("%s has no H3 entry", cfg.code_file));
-    apply_reset(8);
-    env.bring_up(table_image, 1);
-
-    // Measure the slot before the target shift once, without a cut
-    fill_window(fill, base);
-    wait_shift(base + target, shift_tick);
-    lead = shift_tick - shift_ticks[base+target-2];
-    $display("[tb] %0d: shift %0d of the experiment comes %0d cycles after shift %0d", env.cycle, target, lead,
-             target - 1);
-    void'(gen.next(0, 1));
-    stream_rounds();
-    env.drain();
+    sweep_setup(fill, target, table_image);
+    reference_pass(fill, target, lead);
 
     for (int start = first; start <= last; start++) begin
+      longint base;
       longint previous_tick;
       longint planned;
       longint shifts_before;
       fill_window(fill, base);
-
-      // Keep the register port free, so that the write starts in the planned cycle
-      env.host_enabled = 0;
-      while (env.apb.locked) @(posedge env.probe.clk);
+      free_register_port();
       wait_shift(base + target - 1, previous_tick);
       planned = previous_tick + lead + start;
       if (tick > planned) env.fail($sformatf("shift %0d came too late to plan a cut at %0d", target - 1, start));
       while (tick < planned) @(negedge env.probe.clk);
       shifts_before = shifts_seen;
       clear_rise = -1;
-      env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable}, 0, 1);
+      env.request_clear(1);
       report_cut(start, base + target, shifts_before);
-      if (env.clear_requested) @(env.clear_done);
-      check_commit_counter();
-      next_experiment();
+      settle_after_clear();
       cuts++;
     end
 
-    $display("[tb] %0d: sweep done, %0d cuts, clean experiments follow", env.cycle, cuts);
-    env.host_enabled = 1;
-    gen.experiment_rounds(10);
-    stream_rounds();
-    env.drain();
-    env.finish_checks();
+    finish_sweep($sformatf("sweep done, %0d cuts, clean experiments follow", cuts));
   endtask
 
   // Report where the clear began against the target shift
@@ -112,7 +67,7 @@ class cq_review_tests extends cq_mem3_tests;
         env.fail("the soft clear write did not start a clear");
         return;
       end
-      @(posedge env.probe.clk);
+      @(negedge env.probe.clk);
     end
     if (shifts_seen >= target_count) begin
       $display("[tb] %0d: write driven %0d cycles from the planned shift, clear active from %0d cycles after it",
@@ -206,12 +161,7 @@ class cq_review_tests extends cq_mem3_tests;
     void'($value$plusargs("offer_last=%d", last));
     void'($value$plusargs("offer_rounds=%d", leading));
     void'($value$plusargs("offer_markers=%d", markers));
-    cfg.ring_checks = 1;
-    cfg.defaults(LargestCode, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
+    sweep_config(LargestCode);
     if (markers < WINDOW) begin
       env.fail($sformatf("%0d markers never take the first one to position %0d", markers, WINDOW - 1));
     end
@@ -240,15 +190,14 @@ class cq_review_tests extends cq_mem3_tests;
 
       // Write the clear a set number of cycles into the offer
       queue_offer_pattern(leading, markers);
-      env.host_enabled = 0;
-      while (env.apb.locked) @(posedge env.probe.clk);
+      free_register_port();
       wait_offered(offset);
       offered = env.probe.commit_data;
       written = offer_clock - offer_start;
       taken_before = taken_in_clear;
       withdrawn_before = offered_after_flush;
       offer_clear_rise = -1;
-      env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable}, 0, 1);
+      env.request_clear(1);
       if (env.clear_requested) @(env.clear_done);
 
       // Check that the clear met the offer and withdrew it
@@ -267,13 +216,8 @@ class cq_review_tests extends cq_mem3_tests;
       offer_next_experiment();
     end
 
-    $display("[tb] %0d: %0d clears, longest offer %0d cycles over %0d offers", env.cycle, last - first + 1,
-             offer_longest, offers);
-    env.host_enabled = 1;
-    gen.experiment_rounds(10);
-    stream_rounds();
-    env.drain();
-    env.finish_checks();
+    finish_sweep($sformatf("%0d clears, longest offer %0d cycles over %0d offers", last - first + 1, offer_longest,
+                           offers));
   endtask
 
   // Wait until a result has been offered and not taken for one cycle more than given
