@@ -17,6 +17,9 @@ MACRO_LIST := dv/models/macros.f
 LINT_LISTS_shipped := -F $(RTL_LIST) -F $(MACRO_LIST)
 LINT_LISTS_reduced := -F $(RTL_REDUCED_LIST)
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+# The bound checkers get a second lint run per build, because the signals they read would hide
+# unused signals of the RTL, and their waivers must not apply to the RTL alone
+CHECKER_WAIVERS := rtl/lint/verilator_checkers.vlt
 SLANG_OPTIONS := rtl/lint/slang.f
 VERIBLE_RULES := rtl/lint/verible.rules
 TB_WAIVERS := dv/tb/cq_tb.vlt
@@ -91,7 +94,7 @@ endef
 all: lint test elab
 
 help:
-	@echo "make lint          Verilator and slang on the shipped and reduced builds"
+	@echo "make lint          Verilator and slang on both builds, alone and with the checkers"
 	@echo "make test          every test of dv/tests.list in the simulator (TESTS=a,b for a subset)"
 	@echo "make elab          synthesis lint of the shipped and reduced builds"
 	@echo "make sim-verilator TEST=name   one test under Verilator"
@@ -133,10 +136,15 @@ lint-slang: $(BUILDS:%=lint-slang-%)
 $(BUILDS:%=lint-verilator-%): lint-verilator-%: check-lists
 	$(call step,lint verilator $*,$(BUILD)/lint/$*/verilator.log,\
 	  verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(LINT_LISTS_$*))
+	$(call step,lint verilator $* with checkers,$(BUILD)/lint/$*/verilator_checkers.log,\
+	  verilator --lint-only -Wall --top-module $(TOP) $(VERILATOR_WAIVERS) $(CHECKER_WAIVERS) \
+	    $(LINT_LISTS_$*) -F $(CHECKER_LIST))
 
 $(BUILDS:%=lint-slang-%): lint-slang-%: check-lists
 	$(call step,lint slang $*,$(BUILD)/lint/$*/slang.log,\
 	  slang --top $(TOP) -F $(SLANG_OPTIONS) $(LINT_LISTS_$*))
+	$(call step,lint slang $* with checkers,$(BUILD)/lint/$*/slang_checkers.log,\
+	  slang --top $(TOP) -F $(SLANG_OPTIONS) $(LINT_LISTS_$*) -F $(CHECKER_LIST))
 
 lint-verible:
 	$(call step,lint verible,$(BUILD)/lint/verible.log,\
