@@ -466,10 +466,11 @@ Later.
        burst from registered state, as its timing needs.
      - ``top_m3_reduced_clear_sweep``, ``top_m3_reduced_clear_sweep_b`` (two such bursts,
        one with another burst in flight) and ``top_m3_clear_sweep_c`` (the shipped build,
-       where a cut 65 cycles after the shift meets such a burst). The host memory accepts
-       an address only in the cycle after the write and reads the burst's records back
+       where a cut 65 cycles after the shift meets such a burst), each of which fails when
+       it meets fewer such bursts than it does now. The host memory accepts an address only
+       in the cycle after the write and reads the burst's records back
    * - Later L2
-     - On a legal memory-3 bank whose X row 0 has no H0 entry, run as a backlog
+     - On a memory-3 bank whose X row 0 has no H0 entry, run as a backlog
        (``top_m3_review_no_h0_row``), the boundary checker's ``a_write_after_capture``
        fired although every commit matched the model. Processor 0 reads the new round's X
        check row of the refilled slot 8 to 12 cycles after the shift, the retired round's X
@@ -486,7 +487,11 @@ Later.
        between such a capture and the new round's next read of the bank is caught only by
        the store checker's ``a_cmsg_newest``.
      - ``top_m3_review_no_h0_row`` and ``top_m3_reduced_review_no_h0_row`` with the
-       checkers on. The mended assertion still fires on real late write-backs: in
+       checkers on, on the generated codes ``largest_m3_no_h0`` and ``reduced_m3_no_h0``,
+       which meet the case twice and once. The bank of the finding was written by hand and
+       was not a CSS code. On the reduced build it met the case 22 times, but no legal code
+       tried there met it more than once. The mended assertion still fires on real late
+       write-backs: in
        ``top_m3_backlog`` on a copy of the RTL whose Z capture does not wait for its drain
        pulse, and in ``top_m3_row_h3``, ``top_m3_row_h3_flush`` and ``top_m3_swaps_soft`` on
        the copy of Memory C1 that captures after processor 3's drain alone

@@ -654,12 +654,12 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
        with the next experiment queued at once so that its first round waits at the head while
        the old one flushes, every third as a backlog, and with half of the rounds soft. STATUS
        bits 5 and 6 are read while each swap is pending and after it, with
-       ``cfg_core_active.memory3``, and once more after a refused memory-3 table
+       ``cfg_core_active.memory3``, and once more after a refused memory-3 table. After an
+       even number of swaps the test swaps to the memory-2 table once more, so that STATUS
+       bit 6 is clear before the refused memory-3 table whatever the count
      - C1
    * - ``top_m3_review_swaps_odd``
-     - as ``top_m3_swaps`` with five swaps, so that the refused memory-3 table meets a
-       memory-2 shadow bank and a flag that it set wrongly would show. With an even count the
-       shadow flag is already set and the check cannot fail
+     - as ``top_m3_swaps`` with five swaps, ending on the memory-3 bank
      - none
    * - ``top_m3_clear_sweep_a``, ``top_m3_clear_sweep_b``, ``top_m3_clear_sweep_c``,
        ``top_m3_reset_sweep_a``, ``top_m3_reset_sweep_b``, ``top_m3_reduced_clear_sweep``,
@@ -668,7 +668,10 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
        after a shift whose retiring round is captured late (the write also 61 to 100 on the
        shipped build), each followed by a beat and an APB access in the first cycle after it
        (below). The clear starts 4 cycles after its write, so the clear sweeps cut from +4
-       on. The reduced build cuts after the 10th shift, and after the 11th with another seed
+       on. The reduced build cuts after the 10th shift, and after the 11th with another seed.
+       ``top_m3_reduced_clear_sweep``, ``top_m3_reduced_clear_sweep_b`` and
+       ``top_m3_clear_sweep_c`` fail unless at least 1, 2 and 1 bursts rise in the cycle after
+       the clear write (``+expect_clear_edge_bursts``)
      - C6
    * - ``top_m3_review_clear_early``, ``top_m3_reduced_review_clear_early``
      - the ``CTRL.soft_clear`` write made from 6 cycles before to 1 cycle after such a
@@ -689,9 +692,11 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
        the table check's bound
      - C3
    * - ``top_m3_review_no_h0_row``, ``top_m3_reduced_review_no_h0_row``
-     - the test above on a legal memory-3 bank whose X row 0 has no H0 entry (40 rounds on
-       the shipped build). In the backlog processor 0 reads the new round's X check row
-       before the retired round's late X capture and writes it back after it
+     - the test above on ``largest_m3_no_h0`` and ``reduced_m3_no_h0``
+       (``cq_codes.py --no-h0-row``), memory-3 codes whose X row 0 has no H0 entry (40 rounds
+       on the shipped build). In the backlog processor 0 reads the new round's X check row
+       before the retired round's late X capture and writes it back after it, twice in the
+       shipped build's run and once in the reduced build's
      - Later L2
    * - ``top_m3_reduced_backlog``, ``top_m3_reduced_backlog_ports``,
        ``top_m3_reduced_continuous``

@@ -111,7 +111,7 @@ make lint test elab coverage formal mutants test-long
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped and reduced builds, and Verible on `rtl/` |
+| `make lint` | Verilator `-Wall` and slang on the shipped and reduced builds, first on the RTL alone and then with the bound checkers of `rtl/cq_checkers.f`, and Verible on `rtl/` |
 | `make test` | every test of `dv/tests.list` in the simulator, with assertions on |
 | `make test TESTS=a,b` | the named tests only |
 | `make elab` | the synthesis lint of the shipped and reduced builds, which refuses latches, combinational loops and undriven or multiply driven nets |
@@ -153,7 +153,7 @@ testbench list), its top module, seed and plusargs. The RTL file lists are
 rounds and circulants of 4), and `rtl/cq_checkers.f` holds the bound checkers, simulation
 only. `dv/tb/cq_tb.f` is the top-level testbench, and `dv/tb/cq_tb_ports.f` the same
 testbench in its port-level mode, which reads nothing inside the block and so also runs on a
-netlist. Lint waivers are in `rtl/lint/`, each with its reason.
+netlist. Lint waivers are in `rtl/lint/`, each with its reason: `verilator.vlt` for the RTL and `verilator_checkers.vlt` for the run with the checkers, so that a signal that only a checker reads cannot hide an unused RTL signal. The checkers' proof-only branches, compiled with `FORMAL`, are read only by the proofs.
 
 `.ci/run` installs what is missing, sets up Python with galois, NumPy and SciPy
 in `build/venv`, and runs the test command on a fresh clone. Testbench waivers for the
