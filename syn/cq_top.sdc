@@ -18,24 +18,41 @@ set data_inputs [all_inputs -no_clocks]
 
 # The port delays count from the clock at one register of the block, because the neighbours
 # of a placed block launch and capture on the same balanced tree, not at the clock pin. The
-# first register of the reset synchronizer is taken, or the first register of a design
-# without one (a processor alone).
-set reference {}
-foreach pin [all_registers -clock_pins] {
-  if {[string match {u_reset_sync.sync_q?0?*} [get_full_name $pin]]} {
-    set reference $pin
-    break
-  }
-}
-if {[llength $reference] == 0} {
-  set reference [lindex [all_registers -clock_pins] 0]
-}
-
+# first register of the reset synchronizer is taken. A design without one (a processor alone)
+# takes the register whose name sorts first, so that the choice does not follow netlist order.
 # Synthesis times an ideal clock, where the reference changes nothing, and it cannot apply
 # -reference_pin, so it gets the delays on the clock pin.
-set reference_option [list -reference_pin $reference]
-if {[info exists ::env(CQ_PRE_PLACEMENT)] && $::env(CQ_PRE_PLACEMENT)} {
-  set reference_option {}
+set pre_placement [expr {[info exists ::env(CQ_PRE_PLACEMENT)] && $::env(CQ_PRE_PLACEMENT)}]
+set reference_option {}
+if {!$pre_placement} {
+  set reference {}
+  set first {}
+  set first_name {}
+  set synchronizer [expr {[llength [get_nets -quiet rst_n_sync]] > 0}]
+  foreach pin [all_registers -clock_pins] {
+    set name [get_full_name $pin]
+    if {[string match {u_reset_sync.sync_q?0?*} $name]} {
+      set reference $pin
+      break
+    }
+    if {[string match {u_reset_sync.*} $name]} {
+      set synchronizer 1
+    }
+    if {$first_name eq {} || [string compare $name $first_name] < 0} {
+      set first $pin
+      set first_name $name
+    }
+  }
+
+  # Refuse a renamed synchronizer rather than fall back to another register
+  if {[llength $reference] == 0} {
+    if {$synchronizer} {
+      error {the reset synchronizer has no register u_reset_sync.sync_q[0] to count port delays from}
+    }
+    set reference $first
+  }
+  puts "Port delays count from the clock at [get_full_name $reference]"
+  set reference_option [list -reference_pin $reference]
 }
 
 # Input and output delays
@@ -47,7 +64,7 @@ set_output_delay -min $output_delay_min -clock core_clk {*}$reference_option [al
 # Time data pins only before placement, because the reset tree is not buffered
 # until then. Synthesis sets CQ_PRE_PLACEMENT; the layout times reset recovery.
 # A design without the reset synchronizer (a processor alone) has no rst_n_sync.
-if {[info exists ::env(CQ_PRE_PLACEMENT)] && $::env(CQ_PRE_PLACEMENT)} {
+if {$pre_placement} {
   set_false_path -from [get_ports $reset_port]
   set synchronized_reset [get_nets -quiet rst_n_sync]
   if {[llength $synchronized_reset] > 0} {

@@ -10,6 +10,27 @@ foreach corner $::env(CORNERS) {
   puts $signoff [format "hold_slack %s %.2f" $corner [worst_slack -min -corner $corner]]
 }
 
+# Give the routed clock latency range of the rising edge at each corner, which places the
+# port budgets of the constraints against a neighbour's tree
+foreach corner $::env(CORNERS) {
+  set latency_path $::env(REPORTS_DIR)/6_clock_latency_$corner.rpt
+  report_clock_latency -clock core_clk -corner $corner > $latency_path
+  set latency_file [open $latency_path]
+  set lines [split [read $latency_file] "\n"]
+  close $latency_file
+  set latency {}
+  foreach line $lines {
+    if {[regexp {^\s*([0-9.]+)\s+([0-9.]+)\s+latency$} $line -> earliest latest]} {
+      set latency [format "clock_latency %s %.2f %.2f" $corner $earliest $latest]
+      break
+    }
+  }
+  if {$latency eq {}} {
+    error "$latency_path gives no clock latency at corner $corner"
+  }
+  puts $signoff $latency
+}
+
 # Count signal nets with two or more pins and no wire in the routed database
 set signal_nets 0
 set unrouted_nets 0
