@@ -60,6 +60,7 @@ def metric(metrics, key):
 # Read the sign-off report, where every line must parse
 signoff_path = os.path.join(reports, "6_signoff.rpt")
 slack = {}
+latency = {}
 nets = {}
 if os.path.isfile(signoff_path):
     for number, line in enumerate(open(signoff_path), 1):
@@ -67,6 +68,10 @@ if os.path.isfile(signoff_path):
         match = re.fullmatch(r"(setup|hold)_slack (\S+) (-?[0-9]+\.[0-9]+)", text)
         if match:
             slack[(match.group(1), match.group(2))] = float(match.group(3))
+            continue
+        match = re.fullmatch(r"clock_latency (\S+) ([0-9]+\.[0-9]+) ([0-9]+\.[0-9]+)", text)
+        if match:
+            latency[match.group(1)] = (float(match.group(2)), float(match.group(3)))
             continue
         match = re.fullmatch(r"(signal_nets|unrouted_nets|design_is_routed) ([0-9]+)", text)
         if match:
@@ -84,6 +89,14 @@ for corner in ("WC", "BC"):
                   "no negative slack, ps")
         elif os.path.isfile(signoff_path):
             problems.append(f"{signoff_path} gives no {kind} slack at corner {corner}")
+
+# Give the routed clock latency at each corner
+for corner in ("WC", "BC"):
+    if corner in latency:
+        earliest, latest = latency[corner]
+        print(f"pnr: clock latency {corner} = {earliest:.2f} to {latest:.2f} ps (routed, rising edge)")
+    elif os.path.isfile(signoff_path):
+        problems.append(f"{signoff_path} gives no clock latency at corner {corner}")
 
 # Require every net routed
 if os.path.isfile(signoff_path):
