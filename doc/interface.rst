@@ -92,9 +92,11 @@ Every port but ``clk`` is timed against ``core_clk`` (2,083 ps), with its delays
 the arrival of the clock at one register inside the block rather than from the clock pin.
 A placed block has its neighbours' registers on the same balanced tree as its own, so the
 clock edge reaches them at about the time it reaches the block's registers. The constraints
-(``syn/cq_top.sdc``) take the first register of the reset synchronizer
-(``u_reset_sync.sync_q[0]``) as that reference, or the first register of a design without
-one.
+(``syn/cq_top.sdc``) take the first register of the reset synchronizer as that reference,
+which synthesis names ``u_reset_sync.sync_q[0]$_DFF_PN0_`` (pin ``CLK``), and they refuse a
+netlist whose synchronizer has no such register. A window processor laid out alone has no
+synchronizer and takes the register whose name sorts first
+(``drain_count_q[0]$_DFFE_PN0P_``).
 
 .. list-table::
    :header-rows: 1
@@ -110,19 +112,27 @@ one.
      - 625 ps before the clock at the reference register
 
 A clock uncertainty of 50 ps applies to setup and hold on every path, the port paths
-included.
+included. With it, an input may change from 50 ps after the clock reaches the reference
+register and must be stable 625 ps after it. An output keeps its previous value until the
+clock reaches the reference register and is stable 1,408 ps after it. ``apb_pready`` and
+``apb_pslverr`` follow ``apb_psel`` and ``apb_penable`` through logic alone, as APB allows,
+so these paths must fit in the 783 ps between the two budgets. No other output depends on
+an input in the same cycle.
 
 When you place the block in a chip, count the delays of the neighbouring blocks from the
-clock at their own registers in the same way. The budgets above then hold as long as your
-tree reaches those registers within the clock uncertainty of its arrival at the reference
-register. The layouts of ``make pnr`` time each corner with that corner's own arrival at
-the reference register, and the README gives the insertion delay that each layout reached.
-Synthesis times an ideal clock, where the reference changes nothing, so it counts the
-delays from the clock pin.
+clock at their own registers in the same way. The 50 ps uncertainty is the whole allowance
+for jitter and for the skew between the reference register and those registers, so the
+budgets hold while the two together stay within 50 ps. The layouts of ``make pnr`` time each
+corner with that corner's own arrival at the reference register, and they report the routed
+clock latency range at each corner, which the README gives. Synthesis times an ideal clock,
+where the reference changes nothing, so it counts the delays from the clock pin.
 
-Before placement the reset input and the synchronized reset are not timed, because the
-reset tree is only buffered in the layout. The layout times reset recovery against the same
-clock.
+``rst_n`` drives only the two registers of the reset synchronizer, whose reset it asserts
+asynchronously. A release inside the input window of the table reaches ``rst_n_sync`` at the
+second rising edge after it. You can release ``rst_n`` at any other time as well, and the
+block then leaves reset two or three edges later. Before placement the reset input and the
+synchronized reset are not timed, because the reset tree is only buffered in the layout.
+The layout times recovery and removal of the synchronized reset at every register.
 
 Syndrome stream
 ---------------
@@ -697,7 +707,8 @@ valid at once, including an ``awvalid`` or ``ff_valid`` not yet taken and the W 
 to an issued burst, ``rst_n`` must be asserted together with the reset of the AXI4
 interconnect and of the feed-forward consumer, as AXI4 requires of a reset. To empty the
 block in the middle of traffic with the bus running, use the soft clear below. While reset
-is asserted and for two cycles after its release, ``s_axis_tready``, ``ff_valid``,
+is asserted and for two cycles after its release (three when the release falls outside the
+input window of Port timing), ``s_axis_tready``, ``ff_valid``,
 ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low and ``apb_pready`` is low,
 so no port accepts a transfer. Software must not start an APB access before reset is
 released. In the first cycle after the synchronized release every port works. Reset clears
