@@ -141,8 +141,8 @@ apart in synthesis and layout, so that its routed netlist can be proved unit by 
 cores and the memory-3 RTL, with other jobs keeping the machine's load near 20,
 `make pnr PNR_DESIGN=full` took 70 to 92 minutes up to its report check with a peak of
 13.0 GB of memory, and needs about 16 GB free (`tools/README.rst`). The default `make pnr`,
-with both proofs and the gate-level test, took 11 minutes 12 seconds with `BUILD_JOBS=2`
-under a load of up to 21, and no step took more than 1.6 GB. `make pnr` runs outside CI.
+with both proofs and the gate-level test, took 11 to 20 minutes with `BUILD_JOBS=2` under
+loads of 15 to 21, and no step took more than 1.6 GB. `make pnr` runs outside CI.
 
 All output goes to `build/`. Tests run in parallel, each in its own folder under
 `build/test/`, and the run ends with a line such as `test: 12 passed, 0 failed`.
@@ -207,8 +207,8 @@ named, by the make target in the last column. Targets are those of the requireme
 | Cell area | reported | 118,422.2 µm² (807,279 cells in the layout estimate, 174,850 of them registers) | `make synth` |
 | Macro area | reported | 906.5 µm², the 11 `fakeregfile_32x46` register files of the bin queue; every other array is flops | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps with 50 ps uncertainty | no negative slack | +66.5 ps, worst at the found-layer register of processor 1's walk; the synthesis estimate of the layout meets the clock with 19 ps to spare. The register-file macro has a typical-corner Liberty only, so its paths are timed at typical | `make synth` |
-| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL with the commit unit's slot arithmetic in `cq_pkg`, port delays from the clock at a register: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | met, every figure unchanged from the run before the move: 0 of 77,422 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +426.8 ps (WC) and +682.2 ps (BC), hold +33.0 ps (WC) and +7.3 ps (BC); clock tree 229.5 to 235.4 ps at WC; 14,111 hold buffers, of which the clock tree step inserted 12,977 for 10,966 endpoints and stopped at its buffer limit (15,355 in an earlier run with the port delays on the clock pin); 58,909 cells after synthesis, 78,997 standard cells placed on 23,462 µm² | `make pnr` |
-| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), same RTL and checks | every net routed, no DRC violation, no negative slack | met, every figure unchanged from the run before the move: 0 of 47,353 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +307.3 ps (WC) and +875.1 ps (BC), hold +35.5 ps (WC) and +8.6 ps (BC); clock tree 181.6 to 183.7 ps at WC; 4,564 hold buffers (8,006 in an earlier run with the port delays on the clock pin); 35,186 cells after synthesis, 45,975 standard cells placed on 12,100 µm² | `make pnr` |
+| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL as it stands, port delays from the clock at a register: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | met: 0 of 77,422 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +426.8 ps (WC) and +682.2 ps (BC), hold +33.0 ps (WC) and +7.3 ps (BC); routed clock latency 189.2 to 212.9 ps (WC) and 108.9 to 129.5 ps (BC); 14,111 hold buffers, of which the clock tree step inserted 12,977 for 10,966 endpoints and stopped at its buffer limit (15,355 in an earlier run with the port delays on the clock pin); 58,909 cells after synthesis, 78,997 standard cells placed on 23,462 µm² | `make pnr` |
+| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), same RTL and checks | every net routed, no DRC violation, no negative slack | met: 0 of 47,353 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +307.3 ps (WC) and +875.1 ps (BC), hold +35.5 ps (WC) and +8.6 ps (BC); routed clock latency 138.7 to 166.2 ps (WC) and 85.7 to 104.5 ps (BC); 4,564 hold buffers (8,006 in an earlier run with the port delays on the clock pin); 35,186 cells after synthesis, 45,975 standard cells placed on 12,100 µm² | `make pnr` |
 | Shipped build layout (`cq_top` of `rtl/cq_rtl.f` with the units of `PNR_UNITS_full` kept), RTL of release 1.0, same checks | every net routed, no DRC violation, no negative slack | missed: 0 of 1,038,702 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup -67.1 ps (WC, total -1,154.8 ps) and +687.6 ps (BC), hold +16.4 ps (WC) and -7.6 ps (BC, total -535.4 ps); 772,344 cells after synthesis, 1,057,174 standard cells placed on a die of 532.5 µm by 532.5 µm (48.1 % of the core), first attempt | `make pnr PNR_DESIGN=full` |
 | Shipped build layout with the soft-readout units and the bin queue macros, clock tree of strong buffers | as above | missed on hold: 0 of 1,053,460 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +13.6 ps (WC) and +519.2 ps (BC), hold +58.3 ps (WC) and -4.7 ps (BC, total -34.3 ps); 771,303 cells after synthesis with 11 `fakeregfile_32x46` macros, 1,073,300 standard cells placed on a die of 289,521 µm² (49.0 % of the core); 45 min 41 s in all and 12.5 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
 | Shipped build layout, memory-3 RTL, port delays on a virtual clock whose latency followed the clock tree, default clock buffers, first attempt | as above | missed on hold: 0 of 1,108,662 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +7.5 ps (WC) and +231.9 ps (BC), hold -54.7 ps (WC) and -218.8 ps (BC, total -410.8 ps); clock tree 662.7 to 690.0 ps at WC; 179,865 hold buffers; 811,364 cells after synthesis, 1,129,663 standard cells placed on a die of 301,191 µm²; 92 minutes and 12.9 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
@@ -216,7 +216,7 @@ named, by the make target in the last column. Targets are those of the requireme
 | Shipped build's routed netlist against its RTL, unit by unit, first attempt | proven equal | not proven: 30 of 38 modules proven in 362 s (the store and its 24 banks, one processor, the commit, observable, prior and result DMA units); the top module, three processors, the tables, the sequencer, the ingest and the registers refused (exit status 3) because the routed netlist leaves some unit outputs or inputs undriven | `tools/equiv_units.py`, as `make equiv PNR_DESIGN=full` runs it, on the RTL of that attempt |
 | Shipped build's routed netlist against its RTL, unit by unit, with the soft-readout units | proven equal | not proven: 37 of 38 modules proven in 662 s (the four processors, the store and its 24 banks, and every other unit); the top module refused (exit status 3) because 19 of the 40 bits of the prior unit's input `proc_prior_var_req` read nets that nothing in `cq_top` drives | `make equiv PNR_DESIGN=full` |
 | Shipped build's routed netlist against its RTL, unit by unit, memory-3 RTL, second layout | proven equal | proven: 38 of 38 modules, the top module among them, in 725 s of the equivalence checker (12 minutes 37 seconds, 1.6 GB peak). The layout's final report reconnected 105 unit inputs that nothing inside their unit reads and left 24 without a driver, because its netlist step still recorded one driver an input. The same hook, with the record of the current netlist step taken through buffers, was run again alone on the layout's `6_final.odb`, reconnected those 24 and wrote the netlist that was proved. No cell or wire changed | `make equiv PNR_DESIGN=full` with `PNR_NETLIST` set to that netlist |
-| Routed netlists of the two layouts above against their RTL | proven equal | both proven (exit status 0), the reduced build in 63 s with the control rule off and the processor in 36 s | `make pnr` (`make equiv`) |
+| Routed netlists of the two layouts above against their RTL | proven equal | both proven (exit status 0), the reduced build in 63 to 158 s with the control rule off and the processor in 36 to 95 s, in two runs under different loads | `make pnr` (`make equiv`) |
 | Synthesized netlist of the reduced build layout above in one top-level test, started from unknown flops | passes, every control output known after reset | passed, unchanged: `top_reduced_smoke_ports` ran 40 rounds with 42 records and 40 feed-forward transfers matched, and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
 | Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 18 on the ingest alone with its soft path (task `ingest`) | `make formal` |
 | Processor proofs on the reduced build, same tables: reads only of live rounds of one experiment, no read past a pending write, no layer finishing while its check round is held for a fold, writes after their reads, processor 0 reading its own round's bins | proven | 21 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`, which both hold `a_soft_bins_own` and `h_bins_formed`), and 4 more bounded at 20 cycles (task `writes`, which also holds those two), among them no write-back after a capture and no write into the retired Z bank before its capture | `make formal` |
