@@ -298,6 +298,12 @@ the reason. Other known issues:
   keep under 10 ps there too. In the first attempt, with the ports on a virtual clock, the
   worst hold path between registers ran from `u_chain_seq` into the syndrome register of
   `u_store` and missed by 6.4 ps at the fast corner, as on the soft-readout RTL (4.7 ps).
+- The layout check (`make pnr`) does not test that every port keeps both a minimum and a
+  maximum delay. On the reduced build and processor layouts each data input and output was
+  seen to carry one 50 ps and one 625 ps delay from the reference register, read with the
+  static timer on the routed netlists, but a constraint that lost its minimum delay would
+  still pass the check. Some ports have delays but no timed path: in the reduced build 38
+  inputs drive nothing and 46 outputs are constant.
 - The shipped build's routed netlist is proven unit by unit, and its top module only with the
   hook that puts unit inputs that nothing inside their unit reads back on their drivers'
   nets before the netlist is written (`tools/README.rst`). The router leaves such inputs on
