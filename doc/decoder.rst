@@ -544,8 +544,9 @@ positions 0 to 3 (4 x 480 = 1,920 bits).
 Memory-3 reference codes
 ------------------------
 
-You write the memory-3 reference codes with ``python3 dv/scripts/cq_codes.py --memory3``
-and the random ones with ``--random-memory3``. They are two-block codes like the other
+You write the memory-3 reference codes with ``python3 dv/scripts/cq_codes.py --memory3``,
+the random ones with ``--random-memory3`` and the two tables without an H0 entry in X row 0
+with ``--no-h0-row``. They are two-block codes like the other
 reference codes, with ``H_X = [A | B]`` and ``H_Z = [B^T | A^T]``, and the generator stops
 unless galois finds ``H_X H_Z^T = 0`` over GF(2) for the static code, which is the sum of
 the data parts of H0 to H3.
@@ -580,6 +581,12 @@ the data parts of H0 to H3.
      - random codes at the largest limits from seeds 301 to 320, with couplings 0 to 3 for
        A and B, two couplings of each row's own for its measurement entries, and H2 and
        H3 on both sides
+   * - ``largest_m3_no_h0``, ``reduced_m3_no_h0``
+     - ``.json``, ``.apb``
+     - ``largest_m3`` with every coupling of X row 0 raised by 2, so that its measurement
+       entries sit in H2 and H3, and ``reduced_m3`` with X row 0 cut to its two data
+       entries, in H1 and H3. Neither change touches the static code, and X row 0 of both
+       has no H0 entry
 
 The rows are in ascending ``(k, c)`` order, as in the other reference codes, except at the
 phase barriers. The first layer of a phase, in row 0 at check position ``q``, meets the last

@@ -163,7 +163,9 @@ covers it. Test names are those of ``dv/tests.list``.
      - None in the design. The specification states the bus response time that the budget
        needs (:doc:`interface`, Write bursts).
      - ``top_ring_flush_latency`` meets it with the stated bus.
-       ``top_ring_flush_latency_slow_bus`` misses it and is a listed known issue.
+       ``top_ring_flush_latency_slow_bus`` (answers delayed up to 150 cycles) missed it
+       until the commit walk took a block row a cycle, and now meets it, so it is no longer
+       a listed known issue.
    * - T2
      - A soft clear requested in the cycle that a pending swap fires. The banks swap, the
        flush then drops the waiting round, and the swap is lost instead of staying pending.
@@ -255,15 +257,20 @@ covers it. Test names are those of ``dv/tests.list``.
        cycles with the capture interlock held, so one cycle of margin, and no case over 33
        was shown.
      - Medium
-     - None in the design. The processor checker asserts the 33 cycles in every
+     - None in the design. The processor checker asserts the issue limit in every
        reduced-build test, so such a phase would fail its test rather than pass unproven.
+       The limit is ``PROC_ISSUE_LIMIT`` of ``cq_pkg``, which coupling memory 3 raised to
+       39 cycles for the fold hold (:doc:`microarchitecture`, Phase latency).
      - ``top_reduced_backlog`` (rounds back to back with feed-forward backpressure, within
-       33 cycles). The shared-column table of the case is not run on the reduced build.
+       the limit). The shared-column table of the case is not run on the reduced build.
    * - U6
      - The clear bound kept the X drain at 15 cycles when the last write-back grew by one,
        so the shipped total was one cycle short.
      - Low
-     - 513 cycles shipped and 498 to ``issued`` (:doc:`microarchitecture`, Soft clear).
+     - The X drain was recounted, which gave 513 cycles shipped and 498 to ``issued``.
+       The bound was recounted again for the row-a-cycle commit walk, the late captures and
+       the fold wait, and is now 442 cycles shipped (``CLEAR_FLUSH_LIMIT``) with 406 to
+       ``issued`` (``PROC_ISSUE_LIMIT``), as :doc:`microarchitecture` (Soft clear) gives.
      - The chain property checker's clear bound in ``top_ring_clear`` and
        ``top_clear_swap``
    * - U7
@@ -335,6 +342,9 @@ the second reading above.
        (:doc:`decoder`, Storage).
      - The storage table of ``make synth``, which counts the soft prior tables and lists
        the bin queue, the assembly register and the bin buffer apart
+
+Coupling memory 3
+-----------------
 
 Coupling memory 3, the second feature after the release, changed the architecture again,
 and its plan had a review of its own by a reviewer who had no part in it. Its six cases are
@@ -422,7 +432,8 @@ Memory.
      - The slot bound counts the wait with the buffer as built (14 words). The buffers were
        not grown, because the largest memory-3 code is bounded within 320 cycles without it.
      - The slot bound's figures (``top_slot_m3_accepted``, ``top_m3_random_*``) and the
-       storage table of ``make synth`` (128,996 counted bits)
+       storage table of :doc:`decoder` (Storage), 128,996 counted bits, of which the
+       summary of ``make synth`` counts the arrays and soft prior tables (125,504 bits)
    * - Memory C6
      - A soft clear between a shift and its late Z capture left the reused Z bank held and
        the fold flags set, or let a cleared round's capture and walk write after the flush.

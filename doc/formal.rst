@@ -88,7 +88,10 @@ A counterexample is left in the task's ``engine_0`` folder.
      - 100 s
 
 The run times are from one ``make formal`` on the memory-3 RTL with all eight tasks in
-parallel and other jobs sharing the machine, which took about 4.6 minutes. In an earlier run
+parallel and other jobs sharing the machine, which took about 4.6 minutes. The RTL has
+changed since that run (the bin array's read pointer copy, the soft prior path built in
+processor 0 alone, the window slot arithmetic in the package), and the times were not taken
+again. In an earlier run
 under a load average of 12 to 17 on 8 cores the same tasks took up to three times as long,
 and ``scoreboard`` took 376 s, so it is the task closest to its limit. Every chain proof and
 the ``ingest``, ``reads`` and ``scoreboard`` tasks close by k-induction. The ``writes`` task
@@ -485,8 +488,10 @@ and the bins of every entry, that follows the pushes, pops and flushes.
      - A marker at the head is never flagged soft.
    * - ``assert_head_soft_flag``
      - A popped entry carries the soft flag with which the copy saw it pushed.
-   * - ``assert_bins_in_step``, ``assert_queue_agrees``
-     - The bin queue's level and the copy's level equal the round queue's.
+   * - ``assert_queue_agrees``
+     - The copy's level equals the round queue's.
+   * - ``assert_read_copy_agrees``
+     - The bin array's own copy of the read pointer equals the round queue's read address.
    * - ``assert_popped_bins``
      - In the cycle after the pop of a soft round, ``ingest_bin_bins`` holds the bins of
        its bin beat.
@@ -503,8 +508,8 @@ registers by their hierarchical names, and the task proves them.
    * - Invariant
      - Statement
    * - ``i_pointers_agree``
-     - The bin queue and the checker's copy have the round queue's pointers, and the round
-       queue's write pointer is its read pointer plus its level.
+     - The checker's copy has the round queue's pointers, and the round queue's write
+       pointer is its read pointer plus its level.
    * - ``i_room_kept``
      - The round queue has room for the staged entries and two more per registered beat.
    * - ``i_experiment_formed``
@@ -515,12 +520,20 @@ registers by their hierarchical names, and the task proves them.
        register, and the framing is at most one beat into the next round.
    * - ``i_queue_formed``
      - Every live entry of the round queue is hard if it is a marker and has the copy's
-       soft flag, and the bin queue holds the copy's bins for every live soft entry.
+       soft flag, and the bin array holds the copy's bins for every live soft entry.
 
 Three faults were each planted in a copy of the RTL, and the task failed on every one. It
 ended undecided, because the depth 2 base case is shorter than a soft round. A cover run of
 the same model, which is not part of ``make formal``, reached the check of a popped soft
-round's bins in cycle 9 from reset.
+round's bins in cycle 9 from reset. The third fault was planted before the bin array moved
+onto the round queue's pointer control, when the bin queue still had pointers and a level
+of its own, so it has no counterpart in the present RTL and was not planted again.
+
+The ``ingest`` task was run again alone on the RTL with the shared pointer control and the
+bin array's read pointer copy (``sby`` on ``dv/formal/ingest.sby`` with the task
+``ingest``, as ``make formal`` starts it). It proved all 18 of its assertions, 13 of the
+checker and the five invariants, by k-induction in 6 s. The other seven tasks were not run
+again for this page.
 
 .. list-table::
    :header-rows: 1
@@ -532,8 +545,10 @@ round's bins in cycle 9 from reset.
      - ``i_staging_formed``
    * - The first beat's soft flag is ignored, so every round has the hard length
      - ``assert_frame_agrees``
-   * - The bin queue ignores the soft clear's flush
-     - ``assert_bins_in_step``, ``i_pointers_agree``
+   * - The bin queue ignores the soft clear's flush (planted in the RTL before the shared
+       pointer control)
+     - ``assert_bins_in_step``, since removed with the bin queue's own level, and
+       ``i_pointers_agree``
 
 Processor and store proofs
 --------------------------
@@ -775,8 +790,9 @@ all that ends within the time limit:
   follows every write-back of its phase, and that the store refuses a blocked read, are
   asserted by the processor and store checkers in simulation only.
 
-Every property of this section was seen to fail once with a fault planted in a copy of the
-RTL:
+Every property of this section but ``a_z_bank_held`` and ``a_soft_bins_own`` was seen to
+fail once with a fault planted in a copy of the RTL. No planted fault is recorded for those
+two, which were added later:
 
 .. list-table::
    :header-rows: 1
@@ -815,6 +831,9 @@ RTL:
    * - A layer's finish ignores the fold hold
      - ``top_m3_reduced_backlog``
      - ``a_finish_not_held``
+   * - The Z capture does not wait for its drain pulse, memory-3 code
+     - ``top_m3_backlog``
+     - ``a_write_after_capture`` (:doc:`design_review`, Later L2)
 
 What is not proven
 ------------------

@@ -153,7 +153,7 @@ next number, and a round without the first flag is dropped and counted.
    * - Bin queue (``cq_ram_1r1w_reg`` on the round queue's pointers)
      - 16 x 480
      - 7,680
-     - pointers only
+     - read pointer copy only
    * - Staging entries
      - 2 x 200
      - 400
@@ -990,8 +990,9 @@ Twelve more memory-3 tables from a fixed-seed random draw, full and sparse, were
 through the test of ``top_slot_accepted`` with the table as its code. They measured 190 to
 309 cycles against bounds of 224 to 311 cycles, and three of them measured above the figure
 that the memory-2 rules alone give. These tables are not in the test list. The script below
-and the check gave the same bound for each of the 63 tables of ``dv/tests/cases`` that are
-written for the shipped build, in a simulation of ``cq_cfg_slot_check`` alone.
+and the check gave the same bound for each of the 63 tables of ``dv/tests/cases`` that were
+written for the shipped build at the time, in a simulation of ``cq_cfg_slot_check`` alone.
+``largest_m3_no_h0.apb``, added later, was not run through that comparison.
 
 ``dv/scripts/cq_slot_tables.py --bound FILE`` prints the bound of a bank load, and
 ``--write`` writes the two memory-3 tables (``slot_m3_accepted.apb`` and
@@ -1032,7 +1033,7 @@ Chain and termination sequencer
    * - ``dma_seq_busy``
      - Level from the result DMA, high while issued bursts still owe beats or responses
 
-Each position holds occupied, valid, first, final and abort flags with the cause,
+Each position holds occupied, valid, first, final, soft and abort flags with the cause,
 experiment, sequence number and slot (``window_q``). ``cq_seq_phase`` holds the slot stage
 (``stage_q``, A after a shift and B after the phase B start), the current phase, one
 issue-wait bit per processor, one drain-wait bit per processor and phase, and the Z
@@ -1313,8 +1314,11 @@ entries, in four registered stages.
        the round's ``fold_live_k`` is set and the row has an entry of that coupling
        (``fold_live_3`` counts only with a memory-3 bank)
 
-A side's walk ends in the cycle that its last row is in the out stage, and its last folds
-land in the store at the end of that cycle. With the capture of a side in cycle ``t``, its
+Element ``k - 1`` goes to slot ``r + k`` modulo ``WINDOW``, where ``r`` is the slot of the
+walked round, and the commit unit and the walk both take that sum from ``slot_add`` of
+``cq_pkg``. A side's walk ends in the cycle that its
+last row is in the out stage, and its last folds land in the store at the end of that
+cycle. With the capture of a side in cycle ``t``, its
 rows are issued in cycles ``t + 1`` to ``t + BLOCK_ROWS`` and the walk ends in cycle
 ``t + BLOCK_ROWS + 3``. For a memory-3 bank with both drain pulses in cycle ``d``, the Z
 walk ends in cycle ``d + BLOCK_ROWS + 4`` and the X walk in cycle
@@ -1667,9 +1671,13 @@ The round queue is one pointer and level control (``cq_fifo_ctrl``, the control 
 ``cq_fifo`` uses too) with two arrays on its addresses: the entries in ``cq_ram_1r1w`` and
 the bins in ``cq_ram_1r1w_reg``, 16 entries of 480 bits, 7,680 bits in all. Both take every
 push, markers and hard rounds included, so an entry and its bins always share one address.
-The bin array is read at the read pointer in every cycle in which the queue holds an entry,
-so that the pop, which the sequencer decides late in the cycle, drives no RAM pin. The bins
-of a popped entry are therefore on ``ingest_bin_bins`` in the cycle after the pop, which is
+The bin array is read in every cycle in which the queue holds an entry, so that the pop,
+which the sequencer decides late in the cycle, drives no RAM pin. Its read address is a copy
+of the read pointer of its own (``round_queue_read_copy_q``), which steps with every pop and
+returns to 0 only at reset, like the pointer. The macros' address pins load that net
+heavily, and on the pointer itself they slowed the head select into the sequencer. The
+ingest checker asserts that the copy equals the read pointer (``assert_read_copy_agrees``).
+The bins of a popped entry are on ``ingest_bin_bins`` in the cycle after the pop, which is
 the cycle in which the sequencer's shift reaches the store.
 
 The bin array is the RAM wrapper ``cq_ram_1r1w_reg``, which registers its read. The
@@ -1728,8 +1736,10 @@ rotated soft priors are registered only for a marked entry. In r1 a FRESH marked
 takes them as its channel term with ``P - L = 0``, which is what ``P = L = prior`` gives,
 and r2 writes them back as ``L``. A STALE marked block is not refreshed and goes on like a
 CURRENT block, so ``P`` is used as stored and ``L`` is not written. Hard rounds and data
-blocks take the same path as before. Processors 1 to 3 have the input tied to 0, because
-they never read a FRESH block of a soft round.
+blocks take the same path as before. Processors 1 to 3 never read a FRESH block of a soft
+round, so they are built without the soft prior path (``SOFT_PRIORS`` is set from
+``PROC_INDEX`` in processor 0 alone), take the FRESH channel term from the prior only, and
+have the input tied to 0.
 
 ``cq_bin_buffer_checker`` asserts that the soft entries hold distinct slots, that a
 request matches at most one entry, that the entries move one older at a shift and hold
@@ -1922,8 +1932,9 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        Round ends, short and long rounds as an independent count of the beats between
        ``tlast`` and the first beat's soft flag give them, and the framing registers equal to
        that count. Soft flags of entries as their first beats give them, markers hard. The
-       bin queue's level equal to the round queue's, the bins of a popped soft round equal
-       to its bin beats, and no bin beat while a soft round waits in the staging.
+       round queue's level equal to its pushes and pops, the bin array's read pointer copy
+       equal to the read pointer, the bins of a popped soft round equal to its bin beats,
+       and no bin beat while a soft round waits in the staging.
    * - ``cq_regs_checker``
      - ``cq_regs``
      - ``pready`` low in reset, only in an access phase, ``pslverr`` only with ``pready``.
@@ -2014,9 +2025,11 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        During a soft clear no result taken, nothing formed and no record offered, and after
        its flush the unit idle with an empty record queue.
    * - ``cq_fifo_checker``
-     - ``cq_fifo``
-     - No push when full, no pop when empty, the level within the depth and counting every
-       push, and after a clear an empty queue or only the kept head.
+     - ``cq_fifo_ctrl``
+     - Bound to the pointer control of every queue, the round queue included. No push when
+       full, no pop when empty, the level within the depth and counting every push, the
+       free count equal to the depth less the level, and after a clear an empty queue or
+       only the kept head.
    * - ``cq_result_dma_checker``
      - ``cq_result_dma``
      - Ports closed in reset, address and beat held until ready, whole-record bursts inside
