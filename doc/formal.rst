@@ -522,12 +522,14 @@ registers by their hierarchical names, and the task proves them.
      - Every live entry of the round queue is hard if it is a marker and has the copy's
        soft flag, and the bin array holds the copy's bins for every live soft entry.
 
-Three faults were each planted in a copy of the RTL, and the task failed on every one. It
+Four faults were each planted in a copy of the RTL, and the task failed on every one. It
 ended undecided, because the depth 2 base case is shorter than a soft round. A cover run of
 the same model, which is not part of ``make formal``, reached the check of a popped soft
 round's bins in cycle 9 from reset. The third fault was planted before the bin array moved
 onto the round queue's pointer control, when the bin queue still had pointers and a level
-of its own, so it has no counterpart in the present RTL and was not planted again.
+of its own, so it has no counterpart in the present RTL and was not planted again. The
+fourth was planted in the present RTL, and the task ended undecided in 3 s with the
+induction step failing on the two assertions of its row.
 
 The ``ingest`` task was run again alone on the RTL with the shared pointer control and the
 bin array's read pointer copy (``sby`` on ``dv/formal/ingest.sby`` with the task
@@ -549,6 +551,8 @@ again for this page.
        pointer control)
      - ``assert_bins_in_step``, since removed with the bin queue's own level, and
        ``i_pointers_agree``
+   * - The bin array's read pointer copy returns to 0 at a soft clear's flush
+     - ``assert_read_copy_agrees``, ``i_pointers_agree``
 
 Processor and store proofs
 --------------------------
