@@ -297,6 +297,9 @@ class cq_ref_model;
     bit shadow = !active_bank;
     bit table_access = 0;
     int reg_index = -1;
+    int side;
+    int row;
+    int index;
 
     addr[1:0] = 2'b00;
     case (addr)
@@ -354,27 +357,38 @@ class cq_ref_model;
     if (reg_index >= 0) begin
       shadow_reg[shadow][reg_index] = data & shadow_reg_mask(reg_index);
     end else if (addr >= REG_SOFT_BASE) begin
-      int word = (int'(addr) - int'(REG_SOFT_BASE)) >> 2;
-      if (word < SoftWindowWords) begin
-        soft_word[shadow][word/SOFT_BINS][word%SOFT_BINS] = data[PRIOR_W-1:0];
-      end
+      if (soft_entry(addr, side, index)) soft_word[shadow][side][index] = data[PRIOR_W-1:0];
     end else if (addr < REG_OBS_BASE) begin
-      int word = (int'(addr) - int'(REG_CIRC_BASE)) >> 2;
-      int entry = word % CIRC_WINDOW_ENTRIES;
-      int row = (word / CIRC_WINDOW_ENTRIES) % CIRC_WINDOW_ROWS;
-      int side = word / (CIRC_WINDOW_ENTRIES * CIRC_WINDOW_ROWS);
-      if (side < NUM_SIDES && row < BLOCK_ROWS && entry < LAYER_MAX) begin
-        circ_word[shadow][side][row][entry] = data & CircFieldMask;
+      if (circ_entry(addr, side, row, index)) begin
+        circ_word[shadow][side][row][index] = data & CircFieldMask;
       end
     end else begin
-      int word = (int'(addr) - int'(REG_OBS_BASE)) >> 2;
-      int part = word % OBS_WORDS_PER_ROW;
-      int obs = (word / OBS_WORDS_PER_ROW) % ObsWindowRows;
-      int side = word / (OBS_WORDS_PER_ROW * ObsWindowRows);
-      if (side < NUM_SIDES && obs < NUM_OBS && part < ObsWords) begin
-        obs_word[shadow][side][obs][part] = data;
-      end
+      if (obs_entry(addr, side, row, index)) obs_word[shadow][side][row][index] = data;
     end
+  endfunction
+
+  // Locate a word of the circulant, soft prior and observable windows
+  function bit circ_entry(bit [15:0] addr, output int side, output int row, output int entry);
+    int word = (int'(addr) - int'(REG_CIRC_BASE)) >> 2;
+    entry = word % CIRC_WINDOW_ENTRIES;
+    row = (word / CIRC_WINDOW_ENTRIES) % CIRC_WINDOW_ROWS;
+    side = word / (CIRC_WINDOW_ENTRIES * CIRC_WINDOW_ROWS);
+    return side < NUM_SIDES && row < BLOCK_ROWS && entry < LAYER_MAX;
+  endfunction
+
+  function bit soft_entry(bit [15:0] addr, output int side, output int bin);
+    int word = (int'(addr) - int'(REG_SOFT_BASE)) >> 2;
+    side = word / SOFT_BINS;
+    bin = word % SOFT_BINS;
+    return word < SoftWindowWords;
+  endfunction
+
+  function bit obs_entry(bit [15:0] addr, output int side, output int obs, output int part);
+    int word = (int'(addr) - int'(REG_OBS_BASE)) >> 2;
+    part = word % OBS_WORDS_PER_ROW;
+    obs = (word / OBS_WORDS_PER_ROW) % ObsWindowRows;
+    side = word / (OBS_WORDS_PER_ROW * ObsWindowRows);
+    return side < NUM_SIDES && obs < NUM_OBS && part < ObsWords;
   endfunction
 
   function bit [31:0] shadow_reg_mask(int reg_index);
@@ -390,6 +404,9 @@ class cq_ref_model;
   // Expected read data. known says that every bit holds, known_bits which bits hold.
   function bit [31:0] apb_read_expect(bit [15:0] addr, output bit known);
     bit shadow = !active_bank;
+    int side;
+    int row;
+    int index;
     known = 1;
     known_bits = '1;
     addr[1:0] = 2'b00;
@@ -433,32 +450,17 @@ class cq_ref_model;
     end
 
     if (addr >= REG_CIRC_BASE && addr < REG_OBS_BASE) begin
-      int word = (int'(addr) - int'(REG_CIRC_BASE)) >> 2;
-      int entry = word % CIRC_WINDOW_ENTRIES;
-      int row = (word / CIRC_WINDOW_ENTRIES) % CIRC_WINDOW_ROWS;
-      int side = word / (CIRC_WINDOW_ENTRIES * CIRC_WINDOW_ROWS);
-      if (side < NUM_SIDES && row < BLOCK_ROWS && entry < LAYER_MAX) begin
-        return circ_word[shadow][side][row][entry];
-      end
+      if (circ_entry(addr, side, row, index)) return circ_word[shadow][side][row][index];
       return '0;
     end
 
     if (addr >= REG_SOFT_BASE) begin
-      int word = (int'(addr) - int'(REG_SOFT_BASE)) >> 2;
-      if (word < SoftWindowWords) begin
-        return 32'(soft_word[shadow][word/SOFT_BINS][word%SOFT_BINS]);
-      end
+      if (soft_entry(addr, side, index)) return 32'(soft_word[shadow][side][index]);
       return '0;
     end
 
     if (addr >= REG_OBS_BASE) begin
-      int word = (int'(addr) - int'(REG_OBS_BASE)) >> 2;
-      int part = word % OBS_WORDS_PER_ROW;
-      int obs = (word / OBS_WORDS_PER_ROW) % ObsWindowRows;
-      int side = word / (OBS_WORDS_PER_ROW * ObsWindowRows);
-      if (side < NUM_SIDES && obs < NUM_OBS && part < ObsWords) begin
-        return obs_word[shadow][side][obs][part];
-      end
+      if (obs_entry(addr, side, row, index)) return obs_word[shadow][side][row][index];
       return '0;
     end
 
