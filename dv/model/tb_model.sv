@@ -581,12 +581,7 @@ module tb_model;
   function automatic void load_soft_code(int x_bin0 = 2, bit [31:0] x_entry = 32'h8000_00A0);
     int x_table[SOFT_BINS] = '{2, 10, 14, 15, 16, 20, 31, -20};
     x_table[0] = x_bin0;
-    model.apb_write(REG_CODE_DIM, 32'h0001_0101);
-    model.apb_write(REG_PRIOR_CLASS, 32'h0);
-    model.apb_write(REG_PRIOR_X, 32'd20);
-    model.apb_write(REG_PRIOR_Z, 32'd20);
-    model.apb_write(REG_STRENGTH_LO, 32'h4444_4444);
-    model.apb_write(REG_STRENGTH_HI, 32'h4444_4444);
+    load_settings(32'h0001_0101);
     model.apb_write(REG_CIRC_BASE, x_entry);
     model.apb_write(REG_CIRC_BASE + 16'h200, 32'h8000_00A3);
     for (int bin = 0; bin < SOFT_BINS; bin++) begin
@@ -817,14 +812,19 @@ module tb_model;
     expect_equal("soft: invariant failures", model.invariant_failures, 0);
   endtask
 
-  // Load a code of one block row a side into the shadow bank, class prior 20, strength 4
-  function automatic void load_row_code(bit [31:0] dim, bit [31:0] x_words[$], bit [31:0] z_words[$]);
+  // Load the shadow bank's settings with class prior 20 and strength 4
+  function automatic void load_settings(bit [31:0] dim);
     model.apb_write(REG_CODE_DIM, dim);
     model.apb_write(REG_PRIOR_CLASS, 32'h0);
     model.apb_write(REG_PRIOR_X, 32'd20);
     model.apb_write(REG_PRIOR_Z, 32'd20);
     model.apb_write(REG_STRENGTH_LO, 32'h4444_4444);
     model.apb_write(REG_STRENGTH_HI, 32'h4444_4444);
+  endfunction
+
+  // Load a code of one block row a side into the shadow bank
+  function automatic void load_row_code(bit [31:0] dim, bit [31:0] x_words[$], bit [31:0] z_words[$]);
+    load_settings(dim);
     for (int entry = 0; entry < LAYER_MAX; entry++) begin
       model.apb_write(REG_CIRC_BASE + 16'(4 * entry), (entry < x_words.size()) ? x_words[entry] : '0);
       model.apb_write(REG_CIRC_BASE + 16'h200 + 16'(4 * entry),
