@@ -800,6 +800,14 @@ package cq_store_tb_pkg;
       $display("tb_store: cycle %0d: reset released, traffic resumes in the next cycle", now);
     endtask
 
+    // Every agent done with its phase
+    function bit all_issued();
+      foreach (agents[proc]) begin
+        if (!agents[proc].issued()) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
     task wait_cycles_until_drained(int id);
       bit drained;
       do begin
@@ -815,7 +823,6 @@ package cq_store_tb_pkg;
 
     // One phase: every processor issues its reads; the previous phase may still drain
     task run_phase(cq_phase_e phase, bit reset_inside);
-      bit issued;
       longint unsigned reset_cycle;
 
       wait_cycles_until_drained(int'(phase_id) - 1);
@@ -844,17 +851,12 @@ package cq_store_tb_pkg;
           reset_request = 1'b1;
         end
         cycle();
-        issued = 1'b1;
-        for (int proc = 0; proc < NUM_PROC; proc++) begin
-          issued &= agents[proc].issued();
-        end
-      end while (!issued);
+      end while (!all_issued());
     endtask
 
     // Let an odd processor drain into a bank that an even processor reads in the next phase
     task directed_drain_overlap();
       cq_bank_t tag;
-      bit issued;
 
       $display("tb_store: cycle %0d: directed drain overlap on one bank", now);
       tag = '{side: 1'(SIDE_Z), slot: SLOT_W'(newest_slot)};
@@ -883,11 +885,7 @@ package cq_store_tb_pkg;
         agents[reader].slow_tail = 1'b0;
         do begin
           cycle();
-          issued = 1'b1;
-          for (int proc = 0; proc < NUM_PROC; proc++) begin
-            issued &= agents[proc].issued();
-          end
-        end while (!issued);
+        end while (!all_issued());
       end
     endtask
 
