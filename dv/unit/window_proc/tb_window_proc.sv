@@ -694,14 +694,7 @@ module tb_window_proc;
     held_finishes = 0;
     cq_table_gen::coupling_limit = limit;
     for (int r = 0; r < rounds; r++) begin
-      cfg = '0;
-      cq_table_gen::random_settings(cfg, int'($urandom_range(15, 0)));
-      for (int s = 0; s < NUM_SIDES; s++) begin
-        sizes.shuffle();
-        cq_table_gen::fill_side(cfg, s, sizes, 1'($urandom()), COL_BLOCKS);
-      end
-      arrival = int'($urandom_range(100, 12));
-      window  = full_window(arrival);
+      draw_largest_table(sizes, 1'b1, 1'b0);
       load_state(10);
       run_slots(4, 10, $sformatf("random holds, coupling up to %0d, table %0d", limit, r));
     end
@@ -770,18 +763,24 @@ module tb_window_proc;
     check_state("reset in mid-phase, then phases A and B");
   endtask
 
+  // Draw random settings and a largest-size table with the row sizes shuffled on each side, in
+  // table order when sorted is set, or in an order drawn for each side when random_order is set
+  task automatic draw_largest_table(ref int_array_t sizes, input bit random_order, input bit sorted);
+    cfg = '0;
+    cq_table_gen::random_settings(cfg, int'($urandom_range(15, 0)));
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      sizes.shuffle();
+      cq_table_gen::fill_side(cfg, s, sizes, random_order ? 1'($urandom()) : sorted, COL_BLOCKS);
+    end
+    arrival = int'($urandom_range(100, 12));
+    window  = full_window(arrival);
+  endtask
+
   // Case: random tables at the largest size over several slots, with stalls
   task automatic case_random_largest(input int rounds, input bit sorted);
     int sizes[] = largest_sizes();
     for (int r = 0; r < rounds; r++) begin
-      cfg = '0;
-      cq_table_gen::random_settings(cfg, int'($urandom_range(15, 0)));
-      for (int s = 0; s < NUM_SIDES; s++) begin
-        sizes.shuffle();
-        cq_table_gen::fill_side(cfg, s, sizes, sorted, COL_BLOCKS);
-      end
-      arrival = int'($urandom_range(100, 12));
-      window = full_window(arrival);
+      draw_largest_table(sizes, 1'b0, sorted);
       window[$urandom_range(WINDOW-1, 0)].first_round = ($urandom_range(1, 0) == 1);
       load_state(10);
       run_slots(4, 10, $sformatf("random largest %0d", r));
