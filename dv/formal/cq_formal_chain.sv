@@ -301,6 +301,7 @@ module cq_formal_chain
     cq_retire_t descriptor;
     cq_track_pos_t owed;
     emitted = (engine == ENGINE_RELEASE);
+    owed = '0;
     rank = '0;
     queue_agrees = 1'b1;
     for (int i = 0; i < DESC_DEPTH; i++) begin
@@ -522,7 +523,9 @@ module cq_formal_chain
   always_comb begin
     logic [NUM_SIDES-1:0] walking;
     int unsigned age;
+    int step;
     walking = '0;
+    step = 0;
     walk_agrees = 1'b1;
     for (int stage = 0; stage < WALK_STAGES; stage++) begin
       if (stage_valid[stage]) begin
@@ -575,7 +578,6 @@ module cq_formal_chain
           (u_top.u_commit.u_commit_walk.request_q == {1'b0, (age >= 2) && (age <= BLOCK_ROWS)}) &&
           (head_walked_q[SIDE_Z] == (age >= BLOCK_ROWS + 4)) && !head_walked_q[SIDE_X];
       for (int stage = 0; stage < WALK_STAGES; stage++) begin
-        int step;
         step = age - stage;
         walk_agrees &= (stage_valid[stage] == ((step >= 1) && (step <= 2 * BLOCK_ROWS)));
         if ((step >= 1) && (step <= 2 * BLOCK_ROWS)) begin
@@ -631,12 +633,12 @@ module cq_formal_chain
   logic [5:0] owing_terms;
 
   always_comb begin
-    logic stage_b;
+    logic phase_b;
     logic start_pending;
     logic head_owing;
     logic [NUM_SIDES-1:0] newest_captured;
     cq_retire_t newest;
-    stage_b = u_top.u_chain_seq.u_seq_phase.stage_q;
+    phase_b = u_top.u_chain_seq.u_seq_phase.stage_q;
     start_pending = u_top.u_chain_seq.u_seq_phase.phase_proc_start_q;
     newest = desc[2'(u_top.u_commit.tail_q - 1'b1)];
     for (int side = 0; side < NUM_SIDES; side++) begin
@@ -659,14 +661,14 @@ module cq_formal_chain
           (!start_pending ||
            u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q][proc]) &&
           (!u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ||
-           u_top.u_chain_seq.u_seq_phase.drain_wait_q[stage_b][proc]) &&
-          (!u_top.u_chain_seq.u_seq_phase.drain_wait_q[!stage_b][proc] ||
-           u_top.u_chain_seq.u_seq_phase.drain_wait_q[stage_b][proc]) &&
-          (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q == stage_b) &&
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[phase_b][proc]) &&
+          (!u_top.u_chain_seq.u_seq_phase.drain_wait_q[!phase_b][proc] ||
+           u_top.u_chain_seq.u_seq_phase.drain_wait_q[phase_b][proc]) &&
+          (u_top.u_chain_seq.u_seq_phase.phase_proc_phase_q == phase_b) &&
           (u_top.u_chain_props_checker.old_drains_owed_q[proc] ==
-           (stage_b ? 2'd0 : 2'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc])));
+           (phase_b ? 2'd0 : 2'(u_top.u_chain_seq.u_seq_phase.drain_wait_q[1][proc])));
     end
-    if (!stage_b) begin
+    if (!phase_b) begin
       owing_terms[0] &= (u_top.u_chain_props_checker.starts_q + 2'(start_pending) == 2'd1) &&
           (!u_top.u_chain_seq.retire_push_q || start_pending);
     end else if (u_top.u_chain_props_checker.starts_q == '0) begin
@@ -744,6 +746,8 @@ module cq_formal_chain
     cq_track_pos_t owed;
     logic holding;
     logic [2:0] level;
+    queued = '0;
+    owed = '0;
     holding = (u_top.u_obs_frame.state_q != FRAME_IDLE) && (u_top.u_obs_frame.state_q != FRAME_OUT);
     level = u_top.u_obs_frame.u_ff_fifo.u_ctrl.level_q;
     frame_agrees = (level <= 3'(FF_DEPTH));
@@ -783,6 +787,7 @@ module cq_formal_chain
   always_comb begin
     logic [EXPECT_COUNT_W-1:0] oldest;
     cq_track_pos_t owed;
+    owed = '0;
     oldest = ((push_count - ff_count) > (push_count - record_count)) ? ff_count : record_count;
     entries_sane = ((push_count - oldest) <= EXPECT_COUNT_W'(FF_DEPTH + 1)) &&
         ((push_count - commit_count) <= (push_count - oldest)) &&
@@ -842,8 +847,8 @@ module cq_formal_chain
           (int'(u_top.u_chain_props_checker.ff_since_q) <=
            int'(u_top.u_chain_props_checker.results_since_q) +
            int'(u_top.u_chain_props_checker.clear_kept_q)) &&
-          (int'(u_top.u_chain_props_checker.entered_since_q -
-                u_top.u_chain_props_checker.results_since_q) >=
+          (int'(u_top.u_chain_props_checker.entered_since_q) -
+           int'(u_top.u_chain_props_checker.results_since_q) >=
            int'(4'(push_count - commit_count)) + int'(live));
     end
   end

@@ -14,25 +14,21 @@ module cq_formal_ingest
     input logic      seq_ingest_pop
 );
 
-  logic            s_axis_tready;
-  logic            ingest_seq_head_valid;
-  cq_round_entry_t ingest_seq_head;
-  cq_round_bins_t  ingest_bin_bins;
-  cq_event_t       ingest_regs_event;
+  logic ingest_seq_head_valid;
 
   cq_ingest u_ingest (
       .clk                  (clk),
       .rst_n                (rst_n),
       .s_axis_tdata         (s_axis_tdata),
       .s_axis_tvalid        (s_axis_tvalid),
-      .s_axis_tready        (s_axis_tready),
+      .s_axis_tready        (),
       .s_axis_tlast         (s_axis_tlast),
       .seq_ingest_clear     (seq_ingest_clear),
       .ingest_seq_head_valid(ingest_seq_head_valid),
-      .ingest_seq_head      (ingest_seq_head),
+      .ingest_seq_head      (),
       .seq_ingest_pop       (seq_ingest_pop),
-      .ingest_bin_bins      (ingest_bin_bins),
-      .ingest_regs_event    (ingest_regs_event)
+      .ingest_bin_bins      (),
+      .ingest_regs_event    ()
   );
 
   // Reset in the first cycle only

@@ -500,6 +500,8 @@ module cq_formal_proc
       cq_proc_pkg::cq_layer_ready_t finish;
       logic [ACCS-1:0] taken;
       int unsigned count;
+      cq_proc_pkg::cq_layer_ready_t entry;
+      entry = '0;
       launch = u_top.g_proc[proc].u_window_proc.u_read.launch_q;
       finish = u_top.g_proc[proc].u_window_proc.u_read.finish_q;
       count = int'(u_top.g_proc[proc].u_window_proc.u_read.pending_count_q);
@@ -509,7 +511,6 @@ module cq_formal_proc
            1'(int'(u_top.g_proc[proc].u_window_proc.u_read.pending_head_q) + count));
       for (int i = 0; i < cq_proc_pkg::FINISH_DEPTH; i++) begin
         if (i < count) begin
-          cq_proc_pkg::cq_layer_ready_t entry;
           entry = u_top.g_proc[proc].u_window_proc.u_read.pending_q[
               (int'(u_top.g_proc[proc].u_window_proc.u_read.pending_head_q) + i) %
               cq_proc_pkg::FINISH_DEPTH];
@@ -572,6 +573,10 @@ module cq_formal_proc
       logic select;
       logic [COUNT_W-1:0] index;
       logic active;
+      logic in_r1;
+      logic in_r2;
+      in_r1 = 1'b0;
+      in_r2 = 1'b0;
       ready = u_top.g_proc[proc].u_window_proc.u_writeback.ready_q;
       select = u_top.g_proc[proc].u_window_proc.u_writeback.select_q;
       index = u_top.g_proc[proc].u_window_proc.u_writeback.index_q;
@@ -605,8 +610,6 @@ module cq_formal_proc
                               2'(ready[a]) + 2'(inflight_q[proc][a]));
         for (int e = 0; e < EDGES; e++) begin
           if (!edge_free[proc][e] && (edge_acc_q[proc][e] == 1'(a))) begin
-            logic in_r1;
-            logic in_r2;
             in_r1 = u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q &&
                 (u_top.g_proc[proc].u_window_proc.u_read.tag_r1_q.edge_slot == EDGE_ADDR_W'(e));
             in_r2 = u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q &&
@@ -671,6 +674,10 @@ module cq_formal_proc
       logic [LAYER_MAX-1:0] issued;
       logic acc;
       cq_proc_pkg::cq_layer_t layer;
+      logic found;
+      cq_proc_pkg::cq_layer_t queued;
+      found = 1'b0;
+      queued = '0;
       issued = u_top.g_proc[proc].u_window_proc.u_issue.issued_q;
       acc = u_top.g_proc[proc].u_window_proc.u_issue.acc_q;
       layer = u_top.g_proc[proc].u_window_proc.u_walk.walk_issue_layer;
@@ -707,7 +714,6 @@ module cq_formal_proc
             ((layer.live & ~issued) != '0);
         for (int j = 0; j < LAYER_MAX; j++) begin
           if (issued[j]) begin
-            logic found;
             found = 1'b0;
             for (int e = 0; e < EDGES; e++) begin
               found |= !edge_free[proc][e] && (edge_acc_q[proc][e] == acc) &&
@@ -719,7 +725,6 @@ module cq_formal_proc
         end
       end
       for (int q = 0; q < 2; q++) begin
-        cq_proc_pkg::cq_layer_t queued;
         queued = u_top.g_proc[proc].u_window_proc.u_walk.queue_q[q];
         if ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) ||
             ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd1) &&

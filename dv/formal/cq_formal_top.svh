@@ -1,19 +1,11 @@
 // Proof harness block instance
 
-  logic                            s_axis_tready;
-  logic           [APB_DATA_W-1:0] apb_prdata;
-  logic                            apb_pready;
-  logic                            apb_pslverr;
-  logic                            ff_valid;
-  cq_ff_payload_t                  ff_payload;
-  logic                            irq;
-
   cq_top u_top (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
+      .s_axis_tready(),
       .s_axis_tlast (s_axis_tlast),
       .apb_psel     (apb_psel),
       .apb_penable  (apb_penable),
@@ -22,9 +14,9 @@
       .apb_pwdata   (apb_pwdata),
       .apb_pstrb    (apb_pstrb),
       .apb_pprot    (apb_pprot),
-      .apb_prdata   (apb_prdata),
-      .apb_pready   (apb_pready),
-      .apb_pslverr  (apb_pslverr),
+      .apb_prdata   (),
+      .apb_pready   (),
+      .apb_pslverr  (),
       .m_axi_awid   (),
       .m_axi_awaddr (),
       .m_axi_awlen  (),
@@ -43,10 +35,10 @@
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (),
-      .ff_valid     (ff_valid),
+      .ff_valid     (),
       .ff_ready     (ff_ready),
-      .ff_payload   (ff_payload),
-      .irq          (irq)
+      .ff_payload   (),
+      .irq          ()
   );
 
   // Reset in the first cycle only
