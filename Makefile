@@ -21,6 +21,34 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 # unused signals of the RTL, and their waivers must not apply to the RTL alone
 CHECKER_WAIVERS := rtl/lint/verilator_checkers.vlt
 SLANG_OPTIONS := rtl/lint/slang.f
+# The proof harnesses and the checkers' FORMAL branches get lint runs of their own, each with
+# the files, top and defines of its proof's read_slang line in dv/formal/*.sby. The chain tasks
+# differ in their defines, so each has a run, and the processor tasks share one.
+FORMAL_WAIVERS := rtl/lint/verilator_formal.vlt
+FORMAL_LINT_RUNS := safety flush_local flush clear ingest proc
+FORMAL_CHAIN_FILES := -F $(RTL_REDUCED_LIST) rtl/checkers/cq_chain_props_checker.sv \
+	rtl/checkers/cq_binds_props.sv dv/formal/cq_formal_stream.sv dv/formal/cq_formal_chain.sv
+FORMAL_TOP_safety := cq_formal_chain
+FORMAL_FILES_safety := $(FORMAL_CHAIN_FILES)
+FORMAL_TOP_flush_local := cq_formal_chain
+FORMAL_DEFINES_flush_local := -DCQ_FORMAL_FAIR -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED \
+	-DCQ_FORMAL_LOCAL_ONLY
+FORMAL_FILES_flush_local := $(FORMAL_CHAIN_FILES)
+FORMAL_TOP_flush := cq_formal_chain
+FORMAL_DEFINES_flush := -DCQ_FORMAL_FAIR -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED \
+	-DCQ_FORMAL_LOCAL_ASSUMED
+FORMAL_FILES_flush := $(FORMAL_CHAIN_FILES)
+FORMAL_TOP_clear := cq_formal_chain
+FORMAL_DEFINES_clear := -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED -DCQ_FORMAL_CLEAR
+FORMAL_FILES_clear := $(FORMAL_CHAIN_FILES)
+FORMAL_TOP_ingest := cq_formal_ingest
+FORMAL_FILES_ingest := -F $(RTL_REDUCED_LIST) rtl/checkers/cq_ingest_checker.sv \
+	rtl/checkers/cq_regs_checker.sv rtl/checkers/cq_cfg_tables_checker.sv \
+	rtl/checkers/cq_binds_frontend.sv dv/formal/cq_formal_ingest.sv
+FORMAL_TOP_proc := cq_formal_proc
+FORMAL_FILES_proc := -F $(RTL_REDUCED_LIST) rtl/checkers/cq_boundary_props_checker.sv \
+	rtl/checkers/cq_binds_boundary.sv dv/formal/cq_formal_stream.sv dv/formal/cq_formal_proc.sv
+FORMAL_LINT_OPTIONS = -DFORMAL $(FORMAL_DEFINES_$(1)) +incdir+dv/formal $(FORMAL_FILES_$(1))
 VERIBLE_RULES := rtl/lint/verible.rules
 TB_WAIVERS := dv/tb/cq_tb.vlt
 RTL_SOURCES = $(sort $(wildcard rtl/*.sv rtl/checkers/*.sv))
@@ -86,15 +114,18 @@ define step
 	fi
 endef
 
-.PHONY: all help lint lint-verilator lint-slang lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab formal \
+.PHONY: all help lint lint-verilator lint-slang lint-formal lint-verible lint-header test test-long accuracy mutants mutants-ci coverage elab formal \
 	sim-verilator synth pnr equiv gate tool-versions check-lists clean \
-	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) $(PNR_DESIGNS:%=pnr-%) \
+	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(FORMAL_LINT_RUNS:%=lint-formal-%) \
+	$(BUILDS:%=elab-%) $(PNR_DESIGNS:%=pnr-%) \
 	$(PNR_DESIGNS:%=equiv-%)
 
 all: lint test elab
 
 help:
-	@echo "make lint          Verilator and slang on both builds, alone and with the checkers"
+	@echo "make lint          Verilator and slang on both builds, alone and with the checkers,"
+	@echo "                   and on the proof harnesses, and Verible on rtl/"
+	@echo "make lint-formal   Verilator and slang on each proof's harness with FORMAL defined"
 	@echo "make test          every test of dv/tests.list in the simulator (TESTS=a,b for a subset)"
 	@echo "make elab          synthesis lint of the shipped and reduced builds"
 	@echo "make sim-verilator TEST=name   one test under Verilator"
@@ -128,7 +159,7 @@ check-lists:
 	exit $$status
 
 # Lint
-lint: lint-verilator lint-slang lint-verible lint-header
+lint: lint-verilator lint-slang lint-formal lint-verible lint-header
 
 lint-verilator: $(BUILDS:%=lint-verilator-%)
 lint-slang: $(BUILDS:%=lint-slang-%)
@@ -145,6 +176,15 @@ $(BUILDS:%=lint-slang-%): lint-slang-%: check-lists
 	  slang --top $(TOP) -F $(SLANG_OPTIONS) $(LINT_LISTS_$*))
 	$(call step,lint slang $* with checkers,$(BUILD)/lint/$*/slang_checkers.log,\
 	  slang --top $(TOP) -F $(SLANG_OPTIONS) $(LINT_LISTS_$*) -F $(CHECKER_LIST))
+
+lint-formal: $(FORMAL_LINT_RUNS:%=lint-formal-%)
+
+$(FORMAL_LINT_RUNS:%=lint-formal-%): lint-formal-%: check-lists
+	$(call step,lint verilator formal $*,$(BUILD)/lint/formal/$*/verilator.log,\
+	  verilator --lint-only -Wall --top-module $(FORMAL_TOP_$*) $(VERILATOR_WAIVERS) $(CHECKER_WAIVERS) \
+	    $(FORMAL_WAIVERS) $(call FORMAL_LINT_OPTIONS,$*))
+	$(call step,lint slang formal $*,$(BUILD)/lint/formal/$*/slang.log,\
+	  slang --top $(FORMAL_TOP_$*) -F $(SLANG_OPTIONS) $(call FORMAL_LINT_OPTIONS,$*))
 
 lint-verible:
 	$(call step,lint verible,$(BUILD)/lint/verible.log,\
