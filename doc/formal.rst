@@ -88,10 +88,11 @@ A counterexample is left in the task's ``engine_0`` folder.
      - 100 s
 
 The run times are from one ``make formal`` on the memory-3 RTL with all eight tasks in
-parallel and other jobs sharing the machine, which took about 4.6 minutes. The RTL has
-changed since that run (the bin array's read pointer copy, the soft prior path built in
-processor 0 alone, the window slot arithmetic in the package), and the times were not taken
-again. In an earlier run
+parallel and other jobs sharing the machine, which took about 4.6 minutes. On the present
+RTL, after the lint fixes of the harnesses, one ``make formal`` with a layout sharing the
+machine (load average 9 to 15 on 8 cores) took 6.2 minutes and proved every assertion as
+before: ``scoreboard`` took 371 s, ``safety`` 316 s, ``writes`` 241 s, ``reads`` 161 s,
+``flush`` 66 s, ``flush_local`` 40 s, ``clear`` 35 s and ``ingest`` 30 s. In an earlier run
 under a load average of 12 to 17 on 8 cores the same tasks took up to three times as long,
 and ``scoreboard`` took 376 s, so it is the task closest to its limit. Every chain proof and
 the ``ingest``, ``reads`` and ``scoreboard`` tasks close by k-induction. The ``writes`` task
@@ -536,6 +537,12 @@ bin array's read pointer copy (``sby`` on ``dv/formal/ingest.sby`` with the task
 ``ingest``, as ``make formal`` starts it). It proved all 18 of its assertions, 13 of the
 checker and the five invariants, by k-induction in 6 s. The other seven tasks were not run
 again for this page.
+
+The proof form of ``cq_ingest_checker`` holds 13 of its assertions. Its simulation form
+also asserts ``s_axis_tready`` low in reset and in a clear and only with room, the stream
+beat held while not taken, no push into a full round queue, no pop without a head, a stable
+head, no events in a marker and room in the staging. These were not taken into the proof
+form and run in simulation only.
 
 .. list-table::
    :header-rows: 1
