@@ -56,7 +56,7 @@ their RTL. The shipped build is laid out whole with every net routed, no DRC vio
 hold met at both corners, and its routed netlist is proven equal to the RTL unit by unit,
 the top module included. Its measured results and known issues follow the build instructions. The block
 has no known data corruption or hang. Use case 2 is met only with the bus response time that
-`doc/interface.rst` (Write bursts) states, and the accuracy limit of use case 3 is missed with
+the Interface document (Write bursts) states, and the accuracy limit of use case 3 is missed with
 the memory term off.
 
 Soft readout is the first feature added after the release, and coupling memory 3 the second.
@@ -111,7 +111,7 @@ make lint test elab coverage formal mutants test-long
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped and reduced builds, first on the RTL alone and then with the bound checkers of `rtl/cq_checkers.f`, and Verible on `rtl/` |
+| `make lint` | Verilator `-Wall` and slang on the shipped and reduced builds, first on the RTL alone and then with the bound checkers of `rtl/cq_checkers.f`, then on every proof harness with `FORMAL` defined (`make lint-formal`), Verible on `rtl/`, and a C99 syntax check of `sw/cq_regs.h` |
 | `make test` | every test of `dv/tests.list` in the simulator, with assertions on |
 | `make test TESTS=a,b` | the named tests only |
 | `make elab` | the synthesis lint of the shipped and reduced builds, which refuses latches, combinational loops and undriven or multiply driven nets |
@@ -125,7 +125,7 @@ make lint test elab coverage formal mutants test-long
 | `make coverage` | every test of `dv/tests.list` under Verilator with line, branch and cover-point coverage, checked against 90 % of lines and branches and the test plan's cover points, with the figures in `build/coverage/summary.txt` |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutants-ci` | the mutants of the units that have their own testbench (store, window processor and result DMA) |
-| `make formal` | the chain, soft clear, ingest, processor read and scoreboard proofs on the reduced build, with one line per assertion in `build/formal/summary.txt` (see `doc/formal.rst`) |
+| `make formal` | the chain, soft clear, ingest, processor read and scoreboard proofs and the bounded write check on the reduced build, with one line per assertion in `build/formal/summary.txt` (see `doc/formal.rst`) |
 | `make tool-versions` | the versions of the tools in use |
 
 The shipped build is far past 40,000 cells, so `make pnr` lays out the reduced build
@@ -153,7 +153,7 @@ testbench list), its top module, seed and plusargs. The RTL file lists are
 rounds and circulants of 4), and `rtl/cq_checkers.f` holds the bound checkers, simulation
 only. `dv/tb/cq_tb.f` is the top-level testbench, and `dv/tb/cq_tb_ports.f` the same
 testbench in its port-level mode, which reads nothing inside the block and so also runs on a
-netlist. Lint waivers are in `rtl/lint/`, each with its reason: `verilator.vlt` for the RTL and `verilator_checkers.vlt` for the run with the checkers, so that a signal that only a checker reads cannot hide an unused RTL signal. The checkers' proof-only branches, compiled with `FORMAL`, are read only by the proofs.
+netlist. Lint waivers are in `rtl/lint/`, each with its reason: `verilator.vlt` for the RTL, `verilator_checkers.vlt` for the run with the checkers, so that a signal that only a checker reads cannot hide an unused RTL signal, and `verilator_formal.vlt` for the runs on the proof harnesses, which also read the checkers' proof-only branches compiled with `FORMAL`.
 
 `.ci/run` installs what is missing, sets up Python with galois, NumPy and SciPy
 in `build/venv`, and runs the test command on a fresh clone. Testbench waivers for the
@@ -282,7 +282,7 @@ the reason. Other known issues:
 - With write responses slower than about 170 cycles, the end record of a final round with
   idle input misses the 3,840-cycle budget of use case 2. Its burst address is issued about
   3,670 cycles after the final round enters, so the budget leaves the bus about 170 cycles,
-  as `doc/interface.rst` (Write bursts) states. `top_ring_flush_latency_slow_bus`, with
+  as the Interface document (Write bursts) states. `top_ring_flush_latency_slow_bus`, with
   answers delayed up to 150 cycles, now meets it by 4 cycles.
 - With the memory term off, the largest reference code misses the accuracy limit (ratio
   1.43). Its weight-2 columns meet a single check in the final round, and a check message
@@ -316,7 +316,7 @@ the reason. Other known issues:
   because the reset synchronizer's register finds no partner in the reference, so glitches
   on the clock and the clears are left to timing (`tools/README.rst`). The gate-level test
   runs on the synthesized netlist of the reduced build, not on a routed one.
-- The slot-time bound of the table check (`doc/interface.rst`, Slot-time bound) equals the
+- The slot-time bound of the table check (Interface document, Slot-time bound) equals the
   measured slot counter on every table run, but three steps of its derivation are argued,
   not proven: a stall delays later reads by at most its own length, a phase start waits on
   no neighbour's write-back, and slots at experiment boundaries are not bounded apart. A
@@ -324,7 +324,7 @@ the reason. Other known issues:
   random code of `top_random_19` measures 319.
 - The processor proofs check where write-backs land only to 20 cycles, which reaches the
   first round's first write-backs but no reused slot. The capture and fold rules of the
-  boundary checker run in simulation only (`doc/formal.rst`). Removing the hold of the
+  boundary checker run in simulation only (Formal proofs document). Removing the hold of the
   retired X bank until its capture (mutant M45 of release 1.0, whose line coupling memory 3
   rewrote) failed 17 tests of `dv/tests.list` through the commit and boundary checkers, but
   in none of them did an output differ from the model, because the new round's write-back
@@ -342,7 +342,7 @@ the reason. Other known issues:
 - In the port-level mode the testbench does not check the commit results and the residual
   invariant, the bursts that stop short of a round's end or the tail in every cycle, and
   tests that need a shift count, the end of a soft clear or an error response refuse to run
-  in it (`doc/verification.rst`).
+  in it (Verification document).
 - The soft clear meets a commit result that the frame unit has not taken only where that
   result is an abort marker retired right behind a final round, which waits 40 cycles on the
   shipped build and 16 on the reduced build while the frame unit forms the round's flips
