@@ -43,6 +43,18 @@ MAG_MAX = 15
 PRIOR_MAX = 31
 POST_MAX = 63
 
+# Register addresses of the table loads
+REG_CODE_DIM = 0x00C
+REG_NORM = 0x010
+REG_PRIOR_CLASS = 0x014
+REG_PRIOR_X = 0x018
+REG_PRIOR_Z = 0x01C
+REG_STRENGTH_LO = 0x020
+REG_STRENGTH_HI = 0x024
+REG_CIRC_BASE = 0x400
+REG_OBS_BASE = 0x800
+REG_SOFT_BASE = 0xC00
+
 REPO = Path(__file__).resolve().parents[2]
 CASES = REPO / "dv" / "tests" / "cases"
 BUILD = REPO / "build" / "py"

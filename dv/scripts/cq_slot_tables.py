@@ -8,16 +8,10 @@ import re
 import sys
 
 import cq_common as common
+from cq_common import (REG_CIRC_BASE, REG_CODE_DIM, REG_NORM, REG_PRIOR_CLASS, REG_PRIOR_X, REG_PRIOR_Z,
+                       REG_STRENGTH_HI, REG_STRENGTH_LO)
 
 ROOT = common.REPO
-CIRC_BASE = 0x400
-REG_CODE_DIM = 0x00C
-REG_NORM = 0x010
-REG_PRIOR_CLASS = 0x014
-REG_PRIOR_X = 0x018
-REG_PRIOR_Z = 0x01C
-REG_STRENGTH_LO = 0x020
-REG_STRENGTH_HI = 0x024
 
 SPAN = common.SPAN
 NUM_PROC = common.NUM_PROC
@@ -279,9 +273,9 @@ def read_apb(path):
             if not line:
                 continue
             address, data = (int(field, 16) for field in line.split())
-            if not CIRC_BASE <= address < CIRC_BASE + 0x400 or not data >> 31:
+            if not REG_CIRC_BASE <= address < REG_CIRC_BASE + 0x400 or not data >> 31:
                 continue
-            word = (address - CIRC_BASE) >> 2
+            word = (address - REG_CIRC_BASE) >> 2
             side, row = word // 128, (word // 16) % 8
             if row < BLOCK_ROWS:
                 rows[side][row].append(((data >> 8) & 3, (data >> 4) & 0xF))
@@ -377,7 +371,7 @@ def write_apb(name, rows, title, command):
                         coupling, block = rows[row][index]
                         shift = (3 * row + 5 * index + coupling) % common.CIRC
                         data = shift | (block << 4) | (coupling << 8) | (1 << 31)
-                    address = CIRC_BASE + 4 * ((side * 8 + row) * 16 + index)
+                    address = REG_CIRC_BASE + 4 * ((side * 8 + row) * 16 + index)
                     writes.append((address, data, "{} block row {}".format(common.SIDE_NAMES[side], row)))
         previous = None
         for address, data, group in writes:
