@@ -384,7 +384,6 @@ def build_rows(name, block_rows, rows_x, rows_z, strength, title, shuffle=None, 
     print("  circulants per side {}, data and measurement per row X {} Z {}, H2 entries {}{}".format(
         totals, per_row[0], per_row[1], h2_count, ", H3 entries {}".format(h3_count) if h3_count else ""))
 
-    prior = common.quantized_prior(DESIGN_RATE)
     prior_class = [0] * data_blocks + [0] * (common.DATA_BLOCKS - data_blocks) + [1] * common.MEAS_BLOCKS
     pad = np.zeros(DATA_VARS - used_vars, dtype=np.uint8)
     code = {
@@ -396,19 +395,41 @@ def build_rows(name, block_rows, rows_x, rows_z, strength, title, shuffle=None, 
         "block_rows": block_rows,
         "data_blocks": data_blocks,
         "meas_blocks": meas_blocks,
+        **setting_fields(strength, prior_class),
+        "observables": dimension,
+        "circulants_per_side": totals,
+        **row_fields(rows_x, rows_z),
+        **observable_fields(obs_x, obs_z, pad, 40),
+    }
+    return code
+
+
+def setting_fields(strength, prior_class):
+    """Register settings of a code file, with the priors of the design error rate."""
+    prior = common.quantized_prior(DESIGN_RATE)
+    return {
         "norm": NORM,
         "strength": strength,
         "prior_class": prior_class,
         "prior_x": [prior, prior, 0, 0],
         "prior_z": [prior, prior, 0, 0],
-        "observables": dimension,
-        "circulants_per_side": totals,
+    }
+
+
+def row_fields(rows_x, rows_z):
+    return {
         "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
         "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
-        "obs_x": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_x],
-        "obs_z": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_z],
     }
-    return code
+
+
+def observable_fields(obs_x, obs_z, pad, digits):
+    """Observable rows as hexadecimal strings, padded to the data variables of the build."""
+    return {
+        "obs_{}".format(name): [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), digits)
+                                for row in rows]
+        for name, rows in (("x", obs_x), ("z", obs_z))
+    }
 
 
 def signed_field(value, width):
@@ -858,7 +879,6 @@ def mixed_code(name, rng, title):
         name, block_rows, dimension, totals, weights[0], weights[1]))
     print("  galois: H_X H_Z^T = 0 over GF(2)")
 
-    prior = common.quantized_prior(DESIGN_RATE)
     pad = np.zeros(DATA_VARS - data_blocks * CIRC, dtype=np.uint8)
     return {
         "name": name,
@@ -866,16 +886,10 @@ def mixed_code(name, rng, title):
         "block_rows": block_rows,
         "data_blocks": data_blocks,
         "meas_blocks": block_rows,
-        "norm": NORM,
-        "strength": STRENGTH_ON,
-        "prior_class": [0] * common.DATA_BLOCKS + [1] * common.MEAS_BLOCKS,
-        "prior_x": [prior, prior, 0, 0],
-        "prior_z": [prior, prior, 0, 0],
+        **setting_fields(STRENGTH_ON, [0] * common.DATA_BLOCKS + [1] * common.MEAS_BLOCKS),
         "observables": int(dimension),
-        "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
-        "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
-        "obs_x": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_x],
-        "obs_z": [common.to_hex(np.concatenate([np.asarray(row, dtype=np.uint8), pad]), 40) for row in obs_z],
+        **row_fields(rows_x, rows_z),
+        **observable_fields(obs_x, obs_z, pad, 40),
     }
 
 
@@ -967,7 +981,6 @@ def slot_table(name, output):
     # The review tables need not fill both sides
     if not name.startswith("slot_review") and totals != [common.SIDE_CIRC_MAX, common.SIDE_CIRC_MAX]:
         sys.exit("{}: {} circulants a side, not {}".format(name, totals, common.SIDE_CIRC_MAX))
-    prior = common.quantized_prior(DESIGN_RATE)
     code = {
         "name": name,
         "title": "{}, rows of {} and {} entries, not a code".format(
@@ -975,14 +988,9 @@ def slot_table(name, output):
         "block_rows": common.BLOCK_ROWS,
         "data_blocks": data_blocks,
         "meas_blocks": meas_blocks,
-        "norm": NORM,
-        "strength": STRENGTH_ON,
-        "prior_class": [0] * data_blocks + [1] * meas_blocks,
-        "prior_x": [prior, prior, 0, 0],
-        "prior_z": [prior, prior, 0, 0],
+        **setting_fields(STRENGTH_ON, [0] * data_blocks + [1] * meas_blocks),
         "observables": 0,
-        "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
-        "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
+        **row_fields(rows_x, rows_z),
         "obs_x": [],
         "obs_z": [],
     }
@@ -1101,7 +1109,6 @@ def reduced_code(memory3=False, no_h0=False):
     if np.count_nonzero(static_x @ obs_z.T) or np.count_nonzero(static_z @ obs_x.T):
         sys.exit("reduced: a logical operator fails its own checks")
 
-    prior = common.quantized_prior(DESIGN_RATE)
     return {
         "name": name,
         "generated_by": "dv/scripts/cq_codes.py --{}, do not edit".format(option),
@@ -1111,17 +1118,11 @@ def reduced_code(memory3=False, no_h0=False):
         "block_rows": REDUCED_BLOCK_ROWS,
         "data_blocks": data_blocks,
         "meas_blocks": REDUCED_MEAS_BLOCKS,
-        "norm": NORM,
-        "strength": STRENGTH_ON,
-        "prior_class": [0] * data_blocks + [1] * REDUCED_MEAS_BLOCKS,
-        "prior_x": [prior, prior, 0, 0],
-        "prior_z": [prior, prior, 0, 0],
+        **setting_fields(STRENGTH_ON, [0] * data_blocks + [1] * REDUCED_MEAS_BLOCKS),
         "observables": dimension,
         "circulants_per_side": [8, 8],
-        "rows_x": [[list(entry) for entry in entries] for entries in rows_x],
-        "rows_z": [[list(entry) for entry in entries] for entries in rows_z],
-        "obs_x": [common.to_hex(np.asarray(row, dtype=np.uint8), 2) for row in obs_x],
-        "obs_z": [common.to_hex(np.asarray(row, dtype=np.uint8), 2) for row in obs_z],
+        **row_fields(rows_x, rows_z),
+        **observable_fields(obs_x, obs_z, np.zeros(0, dtype=np.uint8), 2),
     }
 
 
