@@ -110,11 +110,8 @@ def run(code, rate, experiments, seed):
     results = {}
     for mode in ("float", "fixed"):
         mode_start = time.time()
-        failed = failure_count(code, mode, drawn, rate)
-        results[mode] = failed
-        low, high = interval(failed.sum(), experiments)
-        print("  {:5s}: {} of {} experiments fail, rate {:.4f} (95% interval {:.4f} to {:.4f}), {:.0f} s".format(
-            mode, int(failed.sum()), experiments, failed.mean(), low, high, time.time() - mode_start))
+        results[mode] = failure_count(code, mode, drawn, rate)
+        report(mode, results[mode], experiments, time.time() - mode_start)
     both = int((results["float"] & results["fixed"]).sum())
     print("  failing in both models: {}".format(both))
     return results["float"].mean(), results["fixed"].mean(), time.time() - started
@@ -202,16 +199,10 @@ def main():
     print("accuracy of code {} at p = {}: {} experiments of {} rounds, seed {}".format(
         code.name, args.rate, args.experiments, ROUNDS, args.seed))
     float_rate, fixed_rate, elapsed = run(code, args.rate, args.experiments, args.seed)
-    ratio = fixed_rate / float_rate if float_rate > 0 else float("inf")
+    ratio = judge("hard", "", args.rate, fixed_rate, float_rate, summary, problems)
     print("float failure rate {:.4f}, fixed-point failure rate {:.4f}, ratio {:.3f} (limit {})".format(
         float_rate, fixed_rate, ratio, RATIO_LIMIT))
     print("run time {:.0f} s".format(elapsed))
-    if not FLOAT_RANGE[0] <= float_rate <= FLOAT_RANGE[1]:
-        problems.append("float failure rate outside {} to {}".format(*FLOAT_RANGE))
-    if ratio > RATIO_LIMIT:
-        problems.append("ratio above {}".format(RATIO_LIMIT))
-    summary.append("hard, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
-        args.rate, fixed_rate, float_rate, ratio, RATIO_LIMIT))
 
     # Compare the soft models at their own rate
     if not args.hard_only:
@@ -219,16 +210,9 @@ def main():
             code.name, args.soft_rate, args.experiments, ROUNDS, args.seed))
         soft = run_soft(code, args.soft_rate, args.experiments, args.seed,
                         [("float soft", "float", True), ("fixed soft", "fixed", True)])
-        float_soft = soft["float soft"].mean()
-        fixed_soft = soft["fixed soft"].mean()
-        soft_ratio = failure_ratio(fixed_soft, float_soft)
         print("  failing in both models: {}".format(int((soft["float soft"] & soft["fixed soft"]).sum())))
-        if not FLOAT_RANGE[0] <= float_soft <= FLOAT_RANGE[1]:
-            problems.append("float soft failure rate outside {} to {}".format(*FLOAT_RANGE))
-        if soft_ratio > RATIO_LIMIT:
-            problems.append("soft ratio above {}".format(RATIO_LIMIT))
-        summary.append("soft, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
-            args.soft_rate, fixed_soft, float_soft, soft_ratio, RATIO_LIMIT))
+        judge("soft", "soft ", args.soft_rate, soft["fixed soft"].mean(), soft["float soft"].mean(),
+              summary, problems)
 
         # Compare soft with hard decoding of the same experiments
         print("soft against hard decoding of code {} at p = {}: {} experiments of {} rounds, seed {}".format(
@@ -254,16 +238,21 @@ def compare_memory3(args, summary, problems):
     print("memory-3 accuracy of code {} at p = {}: {} experiments of {} rounds, seed {}, circuit-level faults".format(
         code.name, args.memory3_rate, args.experiments, ROUNDS, args.seed))
     results = run_memory3(code, args.memory3_rate, args.experiments, args.seed)
-    float_rate = results["float"].mean()
-    fixed_rate = results["fixed"].mean()
-    ratio = failure_ratio(fixed_rate, float_rate)
     print("  failing in both models: {}".format(int((results["float"] & results["fixed"]).sum())))
+    judge("memory 3", "memory-3 ", args.memory3_rate, results["fixed"].mean(), results["float"].mean(),
+          summary, problems)
+
+
+def judge(label, kind, rate, fixed_rate, float_rate, summary, problems):
+    """Hold one fixed-point rate against its float rate and return their ratio."""
+    ratio = failure_ratio(fixed_rate, float_rate)
     if not FLOAT_RANGE[0] <= float_rate <= FLOAT_RANGE[1]:
-        problems.append("float memory-3 failure rate outside {} to {}".format(*FLOAT_RANGE))
+        problems.append("float {}failure rate outside {} to {}".format(kind, *FLOAT_RANGE))
     if ratio > RATIO_LIMIT:
-        problems.append("memory-3 ratio above {}".format(RATIO_LIMIT))
-    summary.append("memory 3, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
-        args.memory3_rate, fixed_rate, float_rate, ratio, RATIO_LIMIT))
+        problems.append("{}ratio above {}".format(kind, RATIO_LIMIT))
+    summary.append("{}, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
+        label, rate, fixed_rate, float_rate, ratio, RATIO_LIMIT))
+    return ratio
 
 
 def finish(summary, problems, started):
