@@ -90,11 +90,15 @@ def detection_events(checks, faults):
 def check_count(faults, mask, rate, rounds, experiments):
     """Stop when the fault count lies outside the binomial spread, and return it with its mean."""
     trials = experiments * NUM_SIDES * (rounds * int(mask[:DATA_VARS].sum()) + (rounds - 1) * int(mask[DATA_VARS:].sum()))
-    count = int(faults.sum())
+    return check_spread(int(faults.sum()), trials, rate), trials * rate
+
+
+def check_spread(count, trials, rate):
+    """Stop when a fault count lies outside the binomial spread of its trials, and return it."""
     low, high = scipy.stats.binom.interval(0.999999, trials, rate)
     if rate > 0 and not low <= count <= high:
         sys.exit("fault count {} outside the binomial interval [{}, {}]".format(count, low, high))
-    return count, trials * rate
+    return count
 
 
 def outcomes(code, faults):
@@ -183,10 +187,7 @@ def sample_circuit(code, rate, rounds, experiments, seed, soft=False, verbose=Tr
 
     # Check the fault count against the binomial spread
     trials = experiments * int(mask.sum())
-    count = int(faults.sum())
-    low, high = scipy.stats.binom.interval(0.999999, trials, rate)
-    if rate > 0 and not low <= count <= high:
-        sys.exit("fault count {} outside the binomial interval [{}, {}]".format(count, low, high))
+    count = check_spread(int(faults.sum()), trials, rate)
     if verbose:
         print("sampled {} circuit-level {}experiments of {} rounds at p = {}: {} faults (expected {:.0f})".format(
             experiments, "soft " if soft else "", rounds, rate, count, trials * rate))
