@@ -84,12 +84,14 @@ module cq_formal_ingest
   assign experiment_formed = (!u_ingest.round_live_q || u_ingest.experiment_open_q) &&
       ((stage_count != 2'd2) || !u_ingest.experiment_open_q);
 
-  // A staged soft round holds the checker's bins and leaves before the next bin beat
+  // A staged marker is hard and carries no events, and a staged soft round holds the checker's
+  // bins and leaves before the next bin beat
   always_comb begin
     staging_formed = (stage_count <= 2'd2);
     for (int slot = 0; slot < 2; slot++) begin
       if (2'(slot) < stage_count) begin
-        if (stage_entry[slot].abort_marker && stage_entry[slot].soft_round) begin
+        if (stage_entry[slot].abort_marker &&
+            (stage_entry[slot].soft_round || (stage_entry[slot].events != '0))) begin
           staging_formed = 1'b0;
         end
         if (stage_entry[slot].soft_round &&
@@ -101,7 +103,8 @@ module cq_formal_ingest
     end
   end
 
-  // Every live entry of the round queue is a hard marker or matches the checker's copy
+  // Every live marker of the round queue is hard and carries no events, and every live entry
+  // has the soft flag and bins of the checker's copy
   always_comb begin
     for (int slot = 0; slot < ROUND_FIFO_DEPTH; slot++) begin
       queue_entry[slot] = cq_round_entry_t'(u_ingest.u_round_ram.mem_q[slot]);
@@ -113,7 +116,8 @@ module cq_formal_ingest
     for (int slot = 0; slot < ROUND_FIFO_DEPTH; slot++) begin
       if (ADDR_W'(ADDR_W'(slot) - read_ptr) < ADDR_W'(level) ||
           (level == LEVEL_W'(ROUND_FIFO_DEPTH))) begin
-        if (queue_entry[slot].abort_marker && queue_entry[slot].soft_round) begin
+        if (queue_entry[slot].abort_marker &&
+            (queue_entry[slot].soft_round || (queue_entry[slot].events != '0))) begin
           queue_formed = 1'b0;
         end
         if (queue_entry[slot].soft_round != u_ingest.u_ingest_checker.queue_soft_q[slot]) begin

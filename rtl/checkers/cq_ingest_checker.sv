@@ -172,9 +172,28 @@ module cq_ingest_checker
       ((stage_count_q == 2'd2) && stage_entry_q[1].soft_round);
 
 `ifdef FORMAL
+  // Note the head offered and not taken for the head rule
+  logic head_held_q;
+  cq_round_entry_t head_q;
+
+  always_ff @(posedge clk) begin
+    head_held_q <= rst_n && ingest_seq_head_valid && !seq_ingest_pop;
+    head_q <= ingest_seq_head;
+  end
+
   // The proofs take each property as an immediate assertion
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      assert_tready_low_in_clear : assert (!clear_active || !s_axis_tready);
+      assert_tready_needs_room :
+      assert (!s_axis_tready || (round_fifo_level <= LEVEL_W'(ROUND_FIFO_DEPTH - 2)));
+      assert_push_not_full : assert (!round_fifo_push || !round_fifo_full);
+      assert_head_stable :
+      assert (!head_held_q || !ingest_seq_head_valid || (ingest_seq_head == head_q));
+      assert_marker_without_events :
+      assert (!ingest_seq_head_valid || !ingest_seq_head.abort_marker ||
+              (ingest_seq_head.events == '0));
+      assert_stage_room : assert (({1'b0, stage_kept} + {1'b0, stage_produced}) <= 3'd2);
       assert_clear_holds_queue :
       assert (!clear_active || (!round_fifo_push && !ingest_seq_head_valid));
       assert_clear_empties : assert (!flushed_q || queue_empty);

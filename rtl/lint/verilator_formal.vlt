@@ -18,16 +18,11 @@ lint_off -rule SYNCASYNCNET -file "*dv/formal/cq_formal_ingest.sv" -match "*'rst
 // The ingest proof elaborates the ingest alone, so the table package is read but not used
 lint_off -rule UNUSEDPARAM -file "*/cq_cfg_slot_pkg.sv" -match "*'STALL_W'*"
 
-// The proof form of the ingest checker leaves out the stream slave, FIFO full, staging room
-// and marker event assertions, which run in simulation only, and reads none of their ports
+// The proof form of the ingest checker leaves out the rule that the stream master holds its
+// beat, which the proof does not assume, so it reads none of the master's ports
 lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'s_axis_tdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'s_axis_tvalid'*"
-lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'s_axis_tready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'s_axis_tlast'*"
-lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'round_fifo_full'*"
-lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'stage_kept'*"
-lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'stage_produced'*"
-lint_off -rule UNUSEDSIGNAL -file "*/cq_ingest_checker.sv" -match "*'ingest_seq_head'*"
 
 // a_soft_read_layer runs in simulation only, so the proof form of the boundary checker does
 // not read its term
