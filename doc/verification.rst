@@ -416,6 +416,23 @@ of the cycles.
        during the clear and none is offered after the flush, the presented transfer kept, a
        beat and a counter read in the first cycle after the clear, the rounds committed and
        experiments aborted counters without the withdrawn marker, bit-exact next experiment
+   * - ``top_review_clear_owed``, ``top_reduced_review_clear_owed``,
+       ``top_m3_review_clear_owed``
+     - the pattern of ``top_review_clear_offered`` with the ``CTRL.soft_clear`` write made 4
+       cycles into the wait, six times, while the host memory holds the W beats, the write
+       answers or both of the bursts in flight from the start of each pass. The holds stay
+       150 cycles after the write and are then released, on ``largest``, ``reduced`` and
+       ``largest_m3``
+     - the clear starts while the marker is still offered and meets at least one burst that
+       owes what the bus holds, ``STATUS.clear busy`` still set when the holds are released,
+       no answer owed when the clear ends, then the checks of ``top_review_clear_offered``
+       and the burst rules of the host memory throughout
+   * - ``top_review_oldest_markers``
+     - the pattern of ``top_m3_review_oldest_markers`` (Coupling memory 3 below) on the
+       memory-2 table ``random_14`` at 300 events per thousand, whose last live X layer of a
+       final round at position 11 has one entry behind a layer of three, as in
+       ``random_m3_20``
+     - bit-exact outputs with every checker on, no slot of the pattern ended by a flush shift
    * - ``top_ring_soak``
      - 400 rounds with input errors, 1.5 % failing answers cleared by software at random,
        soft clears with the window full, new rings of 4 to 128 records, host speeds from
@@ -704,6 +721,25 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
        half the time, in the checker mode and in the port-level mode, and 300 rounds with
        errors and 30 % soft rounds
      - C4
+   * - ``top_m3_review_oldest_markers``, ``top_m3_reduced_review_oldest_markers``
+     - 24 experiments of one to three rounds queued as a backlog, each followed by one short
+       first round fewer than the window has positions (11, or 3 in the reduced build). The
+       abort markers empty every younger position when a final round reaches the oldest one,
+       so processor 3 (1 in the reduced build) alone sets the end of that slot, and the next
+       first round enters at that shift into the final round's slot. ``random_m3_20`` and
+       ``reduced_m3`` at 300 events per thousand. The last live X layer of a final round at
+       position 11 of ``random_m3_20`` has one entry behind a layer of three, so the
+       write-back of the layer before delays its message row. The test fails when a flush
+       shift ends a slot of the pattern
+     - U4
+   * - ``top_m3_review_oldest_flush``, ``top_m3_review_oldest_flush_largest``
+     - an experiment of three rounds with idle input, then the first round of the next one
+       sent 0 to 48 cycles, in steps of 3, into the flush slot in which the final round sits
+       at position 11, on ``random_m3_20`` at 300 events per thousand and on ``largest_m3``.
+       The round waits at the head and enters when the processors' barrier allows the shift,
+       49 to 56 cycles after the slot's shift. The test fails when a flush shift ends that
+       slot
+     - U4
 
 The sweeps queue 14 rounds of one experiment behind an empty window, so that every shift
 follows its phase barrier and the captures of the retiring round come after the shift. A
