@@ -1357,6 +1357,14 @@ M69 was out of the table and stays.
      - ``top_continuous``
      - killed
      - commit and chain property checkers
+   * - M71
+     - processor, issue barrier at the oldest position, written by hand
+     - ``top_m3_reduced_review_oldest_markers``
+     - killed
+     - boundary property checker, ``a_row_write_isolated``. The shipped tests
+       ``top_m3_review_oldest_markers``, ``top_review_oldest_markers`` and
+       ``top_m3_review_oldest_flush`` also fail on it, with commits, feed-forward transfers
+       and records that differ from the model
 
 M61 drives the soft prior word of the processors other than processor 0, which only a FRESH
 read of a soft measurement block uses, and only processor 0 makes such reads. Those
