@@ -157,7 +157,7 @@ release 1.0. When you call the model from a testbench, you pass the bin beats to
 ``push_beat()`` like the other beats, and nothing else changes.
 
 The model keeps the bins of a round for its whole life in the window rather than in a bin
-buffer of three positions, so it does not check that the hardware still holds them at the
+buffer of four positions, so it does not check that the hardware still holds them at the
 FRESH read. That check is the assertion on the bin buffer. A soft prior of -32 (``0x20``) is
 used as written, as a class prior is. :doc:`decoder` gives -31 to 31 as the range of a prior
 and does not say what a table value of -32 does. The directed soft checks of
@@ -317,12 +317,18 @@ of the cycles.
        table found that the table check accepts, at the nominal rate and then with a backlog
      - bit-exact outputs, and the largest slot time at most the table's slot-time bound
        (320 cycles)
+   * - ``top_slot_m3_accepted``
+     - as ``top_slot_accepted`` on the memory-3 table ``slot_m3_accepted.apb``
+     - bit-exact outputs, and the largest slot time at most 320 cycles
    * - ``top_slot_refused``, ``top_slot_worst``
      - a swap request, between experiments on the largest code, to the table of
        ``--slot-refused`` (bound 321 cycles) or ``--worst`` (bound 336 cycles)
      - the swap refused with ``ERR_STATUS.table refused``, neither ``STATUS.swap pending``
        nor ``STATUS.table check busy`` set after the outcome, the model refusing as well, and
        bit-exact outputs of the later experiments on the active table
+   * - ``top_slot_m3_refused``
+     - a swap request to the memory-3 table ``slot_m3_refused.apb`` (bound 321 cycles)
+     - the swap refused as for ``top_slot_refused``
    * - ``top_slot_review_layers``, ``top_slot_review_shared``
      - the two tables of the design review (``--review-layers``: coupling 0 only, a layer of
        one entry two after a layer of three; ``--review-shared``: consecutive rows that share
@@ -355,6 +361,11 @@ of the cycles.
    * - ``top_backlog``
      - rounds sent as fast as they are accepted, feed-forward held half the time
      - bit-exact outputs with a round waiting at every barrier
+   * - ``top_queue_full``
+     - 300 rounds sent as fast as they are accepted with ``CTRL.enable`` toggled, 30 % input
+       errors and 30 % soft rounds with a drawn soft prior table, so the round queue fills,
+       aborts included
+     - bit-exact outputs, abort transfers and records against the model
    * - ``top_continuous_errors``, ``top_ff_bursts``
      - random input errors, long feed-forward holds
      - bit-exact outputs, abort handling under load
@@ -583,7 +594,8 @@ Coupling memory 3
 The memory-3 tests run the same testbench on the memory-3 reference codes of
 ``dv/scripts/cq_codes.py``: ``largest_m3`` at the largest limits with H2 and H3, ``row_h3``
 with data rows of one H0 and seven H3 entries, ``h3_meas`` with measurement entries in H3
-only, ``reduced_m3`` for the reduced build, and ``random_m3_01`` to ``random_m3_20``. The
+only, ``reduced_m3`` for the reduced build, ``random_m3_01`` to ``random_m3_20``, and
+``largest_m3_no_h0`` and ``reduced_m3_no_h0`` (``--no-h0-row``). The
 scoreboard checks the residual invariant through H1 to H3, with the committed faults of the
 three rounds before each round of the same experiment. Every test compares each commit,
 transfer and record with the model bit for bit, with every checker bound. The last column
@@ -612,6 +624,9 @@ names the finding of :doc:`design_review` (Coupling memory 3) that a test covers
      - 150 rounds queued as fast as they are accepted, feed-forward held half the time, so a
        round waits at every barrier and the captures follow the shift
      - C2, C5
+   * - ``top_m3_backlog_stall``
+     - as ``top_m3_backlog`` with the feed-forward port held 9 cycles in 10
+     - C2
    * - ``top_m3_short``
      - experiments of one, two, three and four rounds at the nominal rate, after idle gaps,
        arriving in flush slots 1 to 4 of the experiment before, and as a backlog, half of them
@@ -1235,7 +1250,9 @@ to them. M46 to M53 are drawn with ``--since`` from the lines of the soft-readou
 and M56 to M63 from the lines of the coupling memory 3 logic, once per unit (commit unit,
 sequencer, store and processor), half of each set in control logic. M64 is written by hand.
 It removes the hold of the retired Z bank of a memory-3 bank until its Z capture, as M45 did
-for the X bank. Coupling memory 3 rewrote the lines of M05 and M45, so both left the table
+for the X bank. M71 is written by hand too. It removes the issue barrier's wait for the
+message rows of the check round at position 11 (Microarchitecture, Hazards), which no draw
+took and which no output of the older tests showed. Coupling memory 3 rewrote the lines of M05 and M45, so both left the table
 and M54 and M55 were drawn in the commit unit in their place. The rows are deliberate
 test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in CI, and
 ``make mutants-ci`` runs only the rows of the units that have their own testbench. Its
@@ -1257,8 +1274,9 @@ repeats on every run.
 The rows added for coupling memory 3 were run on the committed memory-3 RTL. No row
 already in the table sits on a line that coupling memory 3 changed, so only the new rows ran.
 When the round queue's pointer control moved into ``cq_fifo_ctrl.sv``, the lines of M08,
-M09, M48, M52 and M53 went, and M65 to M69 were drawn in their place, again half in control
-logic. M66 survived ``top_continuous``, whose round queue never fills, and then
+M09 and M48 went, and when the registered-read wrapper's flop branch was built from
+``cq_ram_1r1w.sv``, the lines of M52 and M53 went. M65 to M69 were drawn in their place, again
+half in control logic. M66 survived ``top_continuous``, whose round queue never fills, and then
 ``top_backlog`` as well. M69's line later moved with the slot arithmetic of the commit unit
 and its walk into ``cq_pkg.sv``, and its row follows the line there. M70 was drawn while
 M69 was out of the table and stays.
@@ -1310,8 +1328,8 @@ M69 was out of the table and stays.
    * - M61
      - processor, soft prior of processors 1 to 3
      - ``window_proc``
-     - survived
-     - none
+     - survived, proved equivalent
+     - ``dv/mutants/M61.eqy``
    * - M62
      - processor, finish launch
      - ``window_proc``
@@ -1335,8 +1353,8 @@ M69 was out of the table and stays.
    * - M66
      - queue pointer control, free count
      - ``top_backlog``
-     - survived
-     - none
+     - killed
+     - see below
    * - M67
      - ingest, detection events
      - ``top_errors``
@@ -1412,7 +1430,9 @@ simulation, so what they leave out is listed there.
 The memory-3 tests see the late captures through the decoded results and the checkers only.
 The model runs the sequential schedule and has no capture timing, so a capture that missed a
 write-back shows only where that write-back changes a sign. The sweeps cut one shift of each
-pass, on the shipped build with ``largest_m3`` only, and the reduced build has no sweep. The
+pass, on ``largest_m3`` and, in the reduced build, on ``reduced_m3``
+(``top_m3_reduced_clear_sweep``, ``top_m3_reduced_clear_sweep_b``,
+``top_m3_reduced_reset_sweep``). The
 cover point of a held layer watches the check-row reads of a layer on a marked check round,
 not the finish itself, which no net of ``cq_top`` shows. ``top_m3_h3_meas`` draws uniform
 bins, because the readout draw places a measurement error through H0, which that code does
