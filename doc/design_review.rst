@@ -249,8 +249,11 @@ covers it. Test names are those of ``dv/tests.list``.
      - Medium
      - Wording. The hardware waits for the message write, and the Pipeline text now says
        so.
-     - ``top_back_to_back``, ``top_flush_stop`` and the processor checker. No test aims a
-       shift at the cycle after such a write.
+     - ``top_back_to_back``, ``top_flush_stop`` and the processor checker.
+       ``top_m3_review_oldest_markers``, ``top_review_oldest_markers``,
+       ``top_m3_review_oldest_flush``, ``top_m3_review_oldest_flush_largest`` and
+       ``top_m3_reduced_review_oldest_markers`` end slots on this barrier with a final round
+       alone at position 11, and each fails on mutant M71, which removes the wait.
    * - U5
      - The reduced build's proofs assume ``issued`` within 33 cycles of a start, while the
        derived table allows 85. A cycle model of the documented rules gives at most 32
