@@ -243,7 +243,7 @@ foreach line [split $text "\n"] {
   if {[string trim $line] eq {}} {
     continue
   }
-  if {[regexp {There are ([0-9]+) (input|output) ports? missing} $line -> count kind]} {
+  if {[regexp {There (?:are|is) ([0-9]+) (input|output) ports? missing} $line -> count kind]} {
     puts $report "port_setup_count $kind $count"
   } elseif {$kind ne {} && [regexp {^\s+(\S+)$} $line -> name]} {
     puts $report "port_setup_missing $kind $name"
@@ -595,7 +595,7 @@ if os.path.isfile(port_report) and port_ended:
             port_failure(f"{kind}s that check_setup finds missing a delay", name)
 
 for reason in sorted(failures):
-    problems.append(f"{len(failures[reason])} {reason}: {port_names(failures[reason])}")
+    problems.append(f"{reason} = {len(failures[reason])}: {port_names(failures[reason])}")
 
 # Require no router DRC violation
 route = load_json(os.path.join(logs, "5_2_route.json"))
