@@ -849,13 +849,23 @@ class cq_env;
     apb.read(addr, data);
   endtask
 
-  task set_ctrl(bit enable_bit, bit fault_bit);
-    write(REG_CTRL, {30'd0, fault_bit, enable_bit});
+  // Form a CTRL word from its fields
+  static function bit [31:0] ctrl_word(bit enable_bit, bit fault_bit, bit swap_bit = 0, bit clear_bit = 0);
+    return {28'd0, clear_bit, swap_bit, fault_bit, enable_bit};
+  endfunction
+
+  task set_ctrl(bit enable_bit, bit fault_bit, bit at_once = 0);
+    write(REG_CTRL, ctrl_word(enable_bit, fault_bit), 0, at_once);
   endtask
 
   // Start a soft clear, keeping the enable and fault record bits
   task request_clear(bit at_once = 0);
-    write(REG_CTRL, {28'd0, 1'b1, 1'b0, fault_records, enable}, 0, at_once);
+    write(REG_CTRL, ctrl_word(enable, fault_records, 0, 1), 0, at_once);
+  endtask
+
+  // Write a swap request, keeping the enable and fault record bits
+  task write_swap_request();
+    write(REG_CTRL, ctrl_word(enable, fault_records, 1));
   endtask
 
   // Keep the model from letting queued rounds in, for a round that the block holds at the head
@@ -948,7 +958,7 @@ class cq_env;
     int unsigned polls = 0;
     wait_swap_applied();
     while (cycle < last_swap_applied + longint'(ROUND_FIFO_DEPTH * FLUSH_INTERVAL + 200)) @(posedge probe.clk);
-    write(REG_CTRL, {28'd0, 1'b0, 1'b1, fault_records, enable});
+    write_swap_request();
     accepted = 0;
     forever begin
       read(REG_STATUS, status);

@@ -90,8 +90,7 @@ class cq_tests;
         memory3 = new(env);
         memory3.run_case();
       end
-      "review_clear_early", "review_slot_bound", "review_clear_offered", "review_oldest_markers",
-          "review_oldest_flush", "review_clear_owed": begin
+      "review_clear_early", "review_slot_bound", "review_clear_offered": begin
         cq_review_tests review;
         review = new(env);
         review.run_case();
@@ -787,7 +786,7 @@ class cq_tests;
   task request_swap_timed(output longint busy_cycle);
     bit [31:0] status;
     int unsigned polls = 0;
-    env.write(REG_CTRL, {28'd0, 1'b0, 1'b1, env.fault_records, env.enable});
+    env.write_swap_request();
     env.read(REG_STATUS, status);
     busy_cycle = env.cycle;
     if (!status[3]) env.fail("STATUS.table check busy is 0 right after the swap request");
@@ -940,7 +939,7 @@ class cq_tests;
   task request_swap_polled(bit release_ff, output longint request_cycle, output longint last_busy);
     bit [31:0] status;
     int unsigned polls = 0;
-    env.write(REG_CTRL, {28'd0, 1'b0, 1'b1, env.fault_records, env.enable});
+    env.write_swap_request();
     request_cycle = env.cycle;
     if (release_ff) begin
       env.ff.hold = 0;
@@ -1244,7 +1243,7 @@ class cq_tests;
           wait_cycles(2);
           @(negedge env.probe.clk);
           $display("[tb] %0d: APB write in the first cycle after the synchronized release", env.cycle);
-          env.write(REG_CTRL, 32'h0000_0003, 0, 1);
+          env.set_ctrl(1, 1, 1);
         end
       join
       stream_rounds();

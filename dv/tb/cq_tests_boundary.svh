@@ -257,7 +257,7 @@ class cq_boundary_tests extends cq_tests;
     env.host_enabled = 0;
     while (env.apb.locked) @(posedge env.probe.clk);
     @(negedge env.probe.clk);
-    env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable}, 0, 1);
+    env.request_clear(1);
     pulse = tick + 1;
     if (env.clear_requested) @(env.clear_done);
     env.host_enabled = 1;

@@ -444,7 +444,7 @@ class cq_mem3_tests extends cq_soft_tests;
       begin
         wait_cycles(2);
         @(negedge env.probe.clk);
-        env.write(REG_CTRL, 32'h0000_0003, 0, 1);
+        env.set_ctrl(1, 1, 1);
       end
     join
     stream_rounds();

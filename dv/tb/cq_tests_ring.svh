@@ -534,12 +534,12 @@ class cq_ring_tests extends cq_tests;
     env.host_enabled = 0;
     while (env.apb.locked) @(posedge env.probe.clk);
     start = env.cycle;
-    env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable});
+    env.request_clear();
     env.read(REG_STATUS, status);
     if (!status[2] && env.clear_requested) env.fail("STATUS.clear busy is 0 while the clear runs");
 
     // A second request during the clear is ignored
-    if (env.clear_requested) env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable});
+    if (env.clear_requested) env.request_clear();
     fork
       begin
         wait_cycles(60000);
@@ -613,7 +613,7 @@ class cq_ring_tests extends cq_tests;
       env.host_enabled = 0;
       while (env.apb.locked) @(posedge env.probe.clk);
       if (n == 3) begin
-        env.write(REG_CTRL, {28'd0, 1'b1, 1'b0, env.fault_records, env.enable});
+        env.request_clear();
         wait_cycles($urandom_range(200, 20));
         if (!env.clear_requested) env.fail("the soft clear ended with W beats held");
       end

@@ -344,7 +344,7 @@ class cq_soft_tests extends cq_ring_tests;
           wait_cycles(2);
           @(negedge env.probe.clk);
           $display("[tb] %0d: APB write in the first cycle after the synchronized release", env.cycle);
-          env.write(REG_CTRL, 32'h0000_0003, 0, 1);
+          env.set_ctrl(1, 1, 1);
         end
       join
       stream_rounds();
