@@ -106,6 +106,20 @@ class cq_axis_driver;
     direct = 0;
   endtask
 
+  // Present the first beats of a round and stop, leaving the rest of it unsent
+  task send_beats(cq_round r, int unsigned beats);
+    for (int i = 0; i < beats; i++) begin
+      @(negedge vif.clk);
+      vif.tvalid = 1;
+      vif.tdata = r.beats[i];
+      vif.tlast = r.lasts[i];
+      do @(posedge vif.clk); while (vif.tready !== 1'b1);
+      env.on_beat(r, i, r.beats[i], r.lasts[i]);
+    end
+    @(negedge vif.clk);
+    idle();
+  endtask
+
   task wait_done();
     while (pending.size() != 0 || busy || direct) @(negedge vif.clk);
   endtask

@@ -151,6 +151,29 @@ class cq_tests;
     $display("[tb] %0d: reset released", env.cycle);
   endtask
 
+  // Reset and bring the block up on the test's code, with the test's defaults
+  task start_on_code(string default_code, int unsigned rounds = 0, int unsigned stall = 20);
+    cfg.defaults(default_code, rounds, stall);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = cfg.jitter;
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
+  endtask
+
+  // Send the first beat and write CTRL in the first cycle after the synchronized release
+  task access_after_release();
+    cq_round first = gen.out.pop_front();
+    fork
+      env.axis.send_now(first);
+      begin
+        wait_cycles(2);
+        @(negedge env.probe.clk);
+        $display("[tb] %0d: APB write in the first cycle after the synchronized release", env.cycle);
+        env.set_ctrl(1, 1, 1);
+      end
+    join
+  endtask
+
   task wait_cycles(int unsigned cycles);
     repeat (cycles) @(posedge env.probe.clk);
   endtask
@@ -164,6 +187,26 @@ class cq_tests;
       cfg.stim_file = "";
     end
     env.send_and_wait();
+  endtask
+
+  // Send half of the rounds at the nominal rate and the rest as a backlog, so that a round waits
+  // at every barrier, then drain. The backlog queues at the input, so its acceptance and latency
+  // are not checked.
+  task nominal_then_backlog(int unsigned shortest, int unsigned longest, bit show_nominal = 0);
+    bit [31:0] value;
+    random_experiments(cfg.rounds / 2, shortest, longest);
+    stream_rounds();
+    if (show_nominal) begin
+      env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
+      $display("[tb] %0d: largest slot time at the nominal rate %0d cycles", env.cycle, value);
+    end
+    gen.asap = 1;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    random_experiments(cfg.rounds - cfg.rounds / 2, shortest, longest);
+    stream_rounds();
+    env.drain();
+    env.finish_checks();
   endtask
 
   cq_experiment_shape shape = new();
@@ -236,20 +279,7 @@ class cq_tests;
     end
     env.set_ctrl(1, 1);
 
-    // Send the nominal half, then the backlog
-    random_experiments(cfg.rounds / 2, shortest, longest);
-    stream_rounds();
-    if (show_nominal) begin
-      env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
-      $display("[tb] %0d: largest slot time at the nominal rate %0d cycles", env.cycle, value);
-    end
-    gen.asap = 1;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
-    random_experiments(cfg.rounds - cfg.rounds / 2, shortest, longest);
-    stream_rounds();
-    env.drain();
-    env.finish_checks();
+    nominal_then_backlog(shortest, longest, show_nominal);
 
     // Hold the slot counter to the limit and the bound
     env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
@@ -393,11 +423,7 @@ class cq_tests;
   endtask
 
   task first_round();
-    cfg.defaults(LargestCode, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    start_on_code(LargestCode);
 
     // Single and double rounds back to back
     $display("[tb] %0d: experiments of one and two rounds at the nominal rate", env.cycle);
@@ -443,24 +469,11 @@ class cq_tests;
     // The processors pick their own order, so the slot budget holds for this table too
     env.enforce_latency = 0;
 
-    // Nominal rate first, then a backlog so that rounds wait at every barrier
-    random_experiments(cfg.rounds / 2, 10, 30);
-    stream_rounds();
-    gen.asap = 1;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
-    random_experiments(cfg.rounds - cfg.rounds / 2, 10, 30);
-    stream_rounds();
-    env.drain();
-    env.finish_checks();
+    nominal_then_backlog(10, 30);
   endtask
 
   task back_to_back();
-    cfg.defaults(LargestCode, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    start_on_code(LargestCode);
 
     // Back to back at the nominal rate
     $display("[tb] %0d: back-to-back experiments at the nominal rate", env.cycle);
@@ -506,11 +519,7 @@ class cq_tests;
   endtask
 
   task errors();
-    cfg.defaults(LargestCode, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    start_on_code(LargestCode);
     env.write(REG_IRQ_ENABLE, 32'h1);
 
     $display("[tb] %0d: sequence gap in mid-experiment", env.cycle);
@@ -858,19 +867,7 @@ class cq_tests;
     cq_round head;
     bit accepted;
     longint busy_cycle;
-    cfg.defaults(LargestCode, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    table_a = code(cfg.code_file);
-    table_b = table_a.copy({table_a.name, " with shifts moved by 5"});
-    table_b.offset_shifts(5);
-
-    // Rounds held at the head wait longer than the latency limit allows
-    env.enforce_latency = 0;
-    apply_reset(8);
-    env.bring_up(table_a, 1);
-    gen.experiment_rounds(6);
-    stream_rounds();
+    start_swap_at_head(table_a, table_b);
 
     // Request the swap while the chain holds a first round, so the check ends first
     $display("[tb] %0d: swap request with a held first round at the head, check first", env.cycle);
@@ -1202,7 +1199,6 @@ class cq_tests;
     env.bring_up(table_image, 1);
 
     for (int n = 0; n < cfg.resets; n++) begin
-      cq_round first;
       int unsigned sent_before = env.axis.sent;
       env.watchdog_on = 1;
       case (n % 3)
@@ -1236,16 +1232,7 @@ class cq_tests;
 
       // Access and beat in the first cycles after the release
       gen.experiment_rounds(2);
-      first = gen.out.pop_front();
-      fork
-        env.axis.send_now(first);
-        begin
-          wait_cycles(2);
-          @(negedge env.probe.clk);
-          $display("[tb] %0d: APB write in the first cycle after the synchronized release", env.cycle);
-          env.set_ctrl(1, 1, 1);
-        end
-      join
+      access_after_release();
       stream_rounds();
 
       // Load and swap while that experiment flushes, then decode again. The swap waits for

@@ -159,11 +159,7 @@ class cq_mem3_tests extends cq_soft_tests;
   // position between the marker and the older experiment. With the older final round at
   // positions 9 to 11, processor 2 has no layer in the slots that capture it.
   task abort_behind_final();
-    cfg.defaults(LargestMemory3, 0, 20);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    start_on_code(LargestMemory3);
     for (int pass = 0; pass < 2; pass++) begin
       $display("[tb] %0d: aborted experiments of 1 to %0d rounds behind a final round%s", env.cycle, WINDOW - 1,
                pass == 1 ? ", as a backlog" : " at the nominal rate");
@@ -430,7 +426,6 @@ class cq_mem3_tests extends cq_soft_tests;
   endtask
 
   task reset_at(int unsigned offset, cq_code_table table_image);
-    cq_round first;
     bit accepted;
     env.watchdog_on = 0;
     apply_reset(5);
@@ -438,15 +433,7 @@ class cq_mem3_tests extends cq_soft_tests;
 
     // Send a beat and an APB write in the first cycle after the synchronized release
     gen.experiment_rounds(3);
-    first = gen.out.pop_front();
-    fork
-      env.axis.send_now(first);
-      begin
-        wait_cycles(2);
-        @(negedge env.probe.clk);
-        env.set_ctrl(1, 1, 1);
-      end
-    join
+    access_after_release();
     stream_rounds();
 
     // Reload the memory-3 bank, which the next first round takes

@@ -57,14 +57,10 @@ class cq_ring_tests extends cq_tests;
     end
   endtask
 
-  task common_start(int unsigned ring_log2, bit [AXI_ADDR_W-1:0] ring_base);
-    cfg.defaults(LargestCode, 0, 50);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
+  task common_start(int unsigned ring_log2, bit [AXI_ADDR_W-1:0] ring_base, int unsigned rounds = 0);
     axi.setup_log2 = ring_log2;
     axi.setup_base = ring_base;
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    start_on_code(LargestCode, rounds, 50);
   endtask
 
   // Wait for a condition of the bus model, failing after a bound
@@ -390,7 +386,6 @@ class cq_ring_tests extends cq_tests;
 
   // Soft clear in mid-burst, with a stalled transfer, while flushing, with an error set, and in a round
   task ring_clear();
-    bit [31:0] value;
     common_start(12, 40'h01_0000_0000);
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
@@ -439,15 +434,7 @@ class cq_ring_tests extends cq_tests;
     gen.open_rounds(20);
     stream_rounds();
     wait_for_error();
-    soft_clear();
-    env.read(REG_ERR_STATUS, value);
-    if (!value[ERR_DMA_RESPONSE]) env.fail("the soft clear cleared ERR_STATUS.DMA response error");
-    next_experiment();
-    env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
-    env.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-    gen.experiment_rounds(10);
-    stream_rounds();
-    env.drain();
+    clear_keeping_error();
 
     $display("[tb] %0d: soft clear while a failed group still owes answers", env.cycle);
     axi.hold_responses = 1;
@@ -465,15 +452,7 @@ class cq_ring_tests extends cq_tests;
         axi.response_credit = -1;
       end
     join_none
-    soft_clear();
-    env.read(REG_ERR_STATUS, value);
-    if (!value[ERR_DMA_RESPONSE]) env.fail("the soft clear cleared ERR_STATUS.DMA response error");
-    next_experiment();
-    env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
-    env.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-    gen.experiment_rounds(10);
-    stream_rounds();
-    env.drain();
+    clear_keeping_error();
 
     $display("[tb] %0d: soft clear with a round partly received", env.cycle);
     gen.open_rounds(16);
@@ -508,20 +487,25 @@ class cq_ring_tests extends cq_tests;
     env.finish_checks();
   endtask
 
+  // Clear with a response error set, which the clear keeps, then clear the error and decode again
+  task clear_keeping_error();
+    bit [31:0] value;
+    soft_clear();
+    env.read(REG_ERR_STATUS, value);
+    if (!value[ERR_DMA_RESPONSE]) env.fail("the soft clear cleared ERR_STATUS.DMA response error");
+    next_experiment();
+    env.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+    env.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    gen.experiment_rounds(10);
+    stream_rounds();
+    env.drain();
+  endtask
+
   // Present the first beats of a round of the open experiment and stop
   task send_part_of_round(int unsigned beats);
     cq_round r = gen.next(0, 0);
     void'(gen.out.pop_back());
-    for (int i = 0; i < beats; i++) begin
-      @(negedge env.probe.clk);
-      env.axis_vif.tvalid = 1;
-      env.axis_vif.tdata = r.beats[i];
-      env.axis_vif.tlast = r.lasts[i];
-      do @(posedge env.probe.clk); while (env.axis_vif.tready !== 1'b1);
-      env.on_beat(r, i, r.beats[i], r.lasts[i]);
-    end
-    @(negedge env.probe.clk);
-    env.axis.idle();
+    env.axis.send_beats(r, beats);
   endtask
 
   // Request a clear and check it up to the first cycle after it
@@ -641,13 +625,7 @@ class cq_ring_tests extends cq_tests;
 
   task ring_soak();
     int unsigned batch = 0;
-    cfg.defaults(LargestCode, 400, 50);
-    env.ff.stall_percent = cfg.ff_stall_percent;
-    gen.jitter = cfg.jitter;
-    axi.setup_log2 = 5;
-    axi.setup_base = 40'h05_0000_0F80;
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    common_start(5, 40'h05_0000_0F80, 400);
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
     env.write(REG_IRQ_ENABLE, 32'h3);

@@ -39,18 +39,7 @@ class cq_slot_tests extends cq_tests;
     apply_reset(8);
     table_image = code(cfg.code_file);
     env.bring_up(table_image, 1);
-
-    // Nominal rate first, then a backlog so that a round waits at every barrier. Rounds of the
-    // backlog queue at the input, so their acceptance and latency are not checked.
-    random_experiments(cfg.rounds / 2, 10, 30);
-    stream_rounds();
-    gen.asap = 1;
-    env.enforce_acceptance = 0;
-    env.enforce_latency = 0;
-    random_experiments(cfg.rounds - cfg.rounds / 2, 10, 30);
-    stream_rounds();
-    env.drain();
-    env.finish_checks();
+    nominal_then_backlog(10, 30);
 
     env.read(16'(REG_COUNTER_BASE + 4 * 10), value);
     $display("[tb] slowest accepted table: largest slot time %0d cycles, bound %0d cycles", value,

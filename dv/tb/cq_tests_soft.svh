@@ -288,16 +288,7 @@ class cq_soft_tests extends cq_ring_tests;
     cq_round r = gen.next(0, 0, 1);
     void'(gen.out.pop_back());
     $display("[tb] %0d: %0d of %0d beats of a soft round sent", env.cycle, beats, r.beats.size());
-    for (int i = 0; i < beats; i++) begin
-      @(negedge env.probe.clk);
-      env.axis_vif.tvalid = 1;
-      env.axis_vif.tdata = r.beats[i];
-      env.axis_vif.tlast = r.lasts[i];
-      do @(posedge env.probe.clk); while (env.axis_vif.tready !== 1'b1);
-      env.on_beat(r, i, r.beats[i], r.lasts[i]);
-    end
-    @(negedge env.probe.clk);
-    env.axis.idle();
+    env.axis.send_beats(r, beats);
   endtask
 
   // Soft clear and rst_n in the middle of a soft round, each followed by a beat and an APB
@@ -324,7 +315,6 @@ class cq_soft_tests extends cq_ring_tests;
     end
 
     foreach (cuts[i]) begin
-      cq_round first;
       $display("[tb] %0d: rst_n after beat %0d of a soft round", env.cycle, cuts[i]);
       gen.open_rounds(5, 1);
       stream_rounds();
@@ -337,16 +327,7 @@ class cq_soft_tests extends cq_ring_tests;
 
       // Beat and register access in the first cycle after the synchronized release
       gen.experiment_rounds(3, 1);
-      first = gen.out.pop_front();
-      fork
-        env.axis.send_now(first);
-        begin
-          wait_cycles(2);
-          @(negedge env.probe.clk);
-          $display("[tb] %0d: APB write in the first cycle after the synchronized release", env.cycle);
-          env.set_ctrl(1, 1, 1);
-        end
-      join
+      access_after_release();
       stream_rounds();
 
       // Decode with the reset tables, then load the code again
