@@ -251,13 +251,7 @@ class cq_code_table;
           if (circ_word[s][b][e][31]) valid_entries.push_back(circ_word[s][b][e]);
         end
         valid_entries.rsort() with ({item[9:8], item[7:4]});
-        for (int e = 0; e < LAYER_MAX; e++) begin
-          if (e < valid_entries.size()) begin
-            circ_word[s][b][e] = valid_entries[e];
-          end else begin
-            circ_word[s][b][e] = 0;
-          end
-        end
+        set_row(s, b, valid_entries);
       end
     end
   endfunction
@@ -268,12 +262,14 @@ class cq_code_table;
     for (int e = 0; e < LAYER_MAX; e++) begin
       if (circ_word[side][row][e][31] && !drop[e]) kept.push_back(circ_word[side][row][e]);
     end
+    set_row(side, row, kept);
+  endfunction
+
+  // Write a row's entries in issue order and clear the places after them
+  function void set_row(int side, int row, bit [31:0] entries[$]);
     for (int e = 0; e < LAYER_MAX; e++) begin
-      if (e < kept.size()) begin
-        circ_word[side][row][e] = kept[e];
-      end else begin
-        circ_word[side][row][e] = 0;
-      end
+      if (e < entries.size()) circ_word[side][row][e] = entries[e];
+      else circ_word[side][row][e] = 0;
     end
   endfunction
 
