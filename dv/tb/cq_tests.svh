@@ -90,7 +90,8 @@ class cq_tests;
         memory3 = new(env);
         memory3.run_case();
       end
-      "review_clear_early", "review_slot_bound", "review_clear_offered": begin
+      "review_clear_early", "review_slot_bound", "review_clear_offered", "review_oldest_markers",
+          "review_oldest_flush", "review_clear_owed": begin
         cq_review_tests review;
         review = new(env);
         review.run_case();
