@@ -62,11 +62,11 @@ A counterexample is left in the task's ``engine_0`` folder.
      - unbounded, k-induction with k = 2
      - 20 s
    * - ``ingest``
-     - every assertion of ``cq_ingest_checker`` for the proofs and the invariants ``i_*``,
-       on the ingest alone (`Ingest proof`_)
+     - the 19 assertions of the proof form of ``cq_ingest_checker`` and the five invariants
+       ``i_*``, on the ingest alone (`Ingest proof`_)
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 15 s
+     - 30 s
    * - ``reads``
      - ``a_read_isolated``, ``a_soft_bins_own`` and the invariants ``h_*`` of
        ``cq_formal_proc``
@@ -454,13 +454,16 @@ bound checker and leaves the stream, the pop and the clear free, apart from thre
 assumptions. Reset is asserted in the first cycle only, a pop comes only with a valid head,
 and a flush only while the clear is active. Any beat may carry any flags and ``tlast``, so
 the proof covers hard and soft rounds of every length in any mix, with gaps, markers,
-clears and a full queue. The reduced build's soft round is four beats, so its bins arrive
-in one bin beat.
+clears and a full queue. The stream master is not assumed to hold a beat that is not
+taken, so the proof also covers a master that changes or withdraws its beat before
+``s_axis_tready``. The reduced build's soft round is four beats, so its bins arrive in one
+bin beat.
 
 The checker keeps its own framing of the decoded beats. It counts the beats since the last
 ``tlast`` and takes the soft flag of each round's first beat. It also assembles the bins of
 each soft round from its bin beat and keeps a copy of the round queue, with the soft flag
-and the bins of every entry, that follows the pushes, pops and flushes.
+and the bins of every entry, that follows the pushes, pops and flushes. For the head rule
+the proof form notes the head that was offered and not popped in the previous cycle.
 
 .. list-table::
    :header-rows: 1
@@ -468,6 +471,21 @@ and the bins of every entry, that follows the pushes, pops and flushes.
 
    * - Property
      - Rule
+   * - ``assert_tready_low_in_clear``
+     - ``s_axis_tready`` is low while a clear is active.
+   * - ``assert_tready_needs_room``
+     - ``s_axis_tready`` is high only while the round queue holds at most
+       ``ROUND_FIFO_DEPTH - 2`` entries (14).
+   * - ``assert_stage_room``
+     - The entries kept in the staging and those produced in the same cycle never outnumber
+       its two registers.
+   * - ``assert_push_not_full``
+     - Nothing is pushed into a full round queue.
+   * - ``assert_head_stable``
+     - A head that is offered and not popped is either withdrawn or unchanged in the next
+       cycle.
+   * - ``assert_marker_without_events``
+     - A marker at the head carries no detection events.
    * - ``assert_clear_holds_queue``
      - While a clear is active nothing is pushed into the round queue and no head is
        offered.
@@ -499,6 +517,20 @@ and the bins of every entry, that follows the pushes, pops and flushes.
    * - ``assert_bins_held``
      - No bin beat is loaded while a soft round waits in the staging.
 
+These are the 19 assertions of the proof form of ``cq_ingest_checker``. Its simulation form
+has three more, which the proof form leaves out:
+
+* ``assert_tready_low_in_reset`` cannot be stated in the proof, because reset is asserted in
+  the first cycle only and every assertion is checked out of reset. Resets in mid-traffic
+  are tested in simulation.
+* ``assert_master_holds_beat`` is a rule for the stream master, which would be an
+  assumption here. The harness does not make it.
+* ``assert_pop_with_head`` is a rule for the sequencer. The harness assumes it.
+
+``assert_push_not_full`` holds in the present RTL twice over. The push already requires a
+queue that is not full, and ``i_room_kept`` leaves no staged entry while the queue is full,
+so a push without its full term would behave the same in every reachable state.
+
 The induction closes with five invariants of the harness. Each reads the ingest's
 registers by their hierarchical names, and the task proves them.
 
@@ -509,57 +541,122 @@ registers by their hierarchical names, and the task proves them.
    * - Invariant
      - Statement
    * - ``i_pointers_agree``
-     - The checker's copy has the round queue's pointers, and the round queue's write
-       pointer is its read pointer plus its level.
+     - The bin array's copy of the read pointer (``round_queue_read_copy_q``) and the
+       checker's copy of the queue have the round queue's pointers, and the round queue's
+       write pointer is its read pointer plus its level.
    * - ``i_room_kept``
      - The round queue has room for the staged entries and two more per registered beat.
    * - ``i_experiment_formed``
      - A live round belongs to an open experiment, and full staging leaves no experiment
        open, because only a beat that aborts an open experiment twice fills it.
    * - ``i_staging_formed``
-     - No staged marker is soft. A staged soft round has its bins in the assembly
-       register, and the framing is at most one beat into the next round.
+     - No staged marker is soft or carries detection events. A staged soft round has its
+       bins in the assembly register, and the framing is at most one beat into the next
+       round.
    * - ``i_queue_formed``
-     - Every live entry of the round queue is hard if it is a marker and has the copy's
-       soft flag, and the bin array holds the copy's bins for every live soft entry.
+     - Every live marker of the round queue is hard and carries no events, every live
+       entry has the copy's soft flag, and the bin array holds the copy's bins for every
+       live soft entry.
 
-Four faults were each planted in a copy of the RTL, and the task failed on every one. It
-ended undecided, because the depth 2 base case is shorter than a soft round. A cover run of
-the same model, which is not part of ``make formal``, reached the check of a popped soft
-round's bins in cycle 9 from reset. The third fault was planted before the bin array moved
-onto the round queue's pointer control, when the bin queue still had pointers and a level
-of its own, so it has no counterpart in the present RTL and was not planted again. The
-fourth was planted in the present RTL, and the task ended undecided in 3 s with the
-induction step failing on the two assertions of its row.
+``assert_marker_without_events`` needs the event terms of ``i_staging_formed`` and
+``i_queue_formed``. With the harness as it was before they were added, the task ends
+undecided, its induction step failing on that assertion, because the step may start from a
+state that holds such a marker.
 
-The ``ingest`` task was run again alone on the RTL with the shared pointer control and the
-bin array's read pointer copy (``sby`` on ``dv/formal/ingest.sby`` with the task
-``ingest``, as ``make formal`` starts it). It proved all 18 of its assertions, 13 of the
-checker and the five invariants, by k-induction in 6 s. The other seven tasks were not run
-again for this page.
+The chain tasks assume a head rule of their own (``cq_formal_stream`` with ``CLEARS``
+set). When the head was valid and not popped in the previous cycle and no clear is active,
+the head is valid and unchanged. ``assert_head_stable`` reads the same signals, because
+``cq_top`` connects the ingest's head, valid flag, pop and clear straight to the sequencer
+and resets the ingest from the same ``rst_n_sync``. Its condition is weaker, though. It
+lets a head be withdrawn without a pop, where the chain assumes that the head stays valid
+until it is popped or a clear becomes active. The ``ingest`` task therefore proves that the
+head stays unchanged, but not that it stays valid. That second half is asserted nowhere in
+the project, in simulation or in a proof. The first half carries over to the chain for a
+sequencer that pops only a valid head and flushes only inside an active clear, which are
+the ingest harness's own assumptions.
 
-The proof form of ``cq_ingest_checker`` holds 13 of its assertions. Its simulation form
-also asserts ``s_axis_tready`` low in reset and in a clear and only with room, the stream
-beat held while not taken, no push into a full round queue, no pop without a head, a stable
-head, no events in a marker and room in the staging. These were not taken into the proof
-form and run in simulation only.
+The ``ingest`` task was run alone on the present RTL with these 19 checker assertions
+(``sby`` on ``dv/formal/ingest.sby`` with the task ``ingest``, as ``make formal`` starts
+it). It proved all 24 of its assertions, the 19 of the checker and the five invariants, by
+k-induction in 5 s. One ``make formal`` was then run on the same RTL with a layout sharing
+the machine (load average 9 to 11 on 8 cores). It took about 3.3 minutes, every task passed,
+and all 101 lines of its summary read PASS, 95 assertions proven by k-induction and the six
+of the ``writes`` task bounded at 20 cycles. The ``ingest`` task took 30 s in that run,
+which is the time that the task table gives. The other rows of that table keep the times
+of the run named below it.
+
+Faults planted in copies
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The faults in the table below are deliberate test bugs, each planted in a copy of the RTL
+and never in the product. On every one the ``ingest`` task ended undecided, with its
+induction step failing on the assertions named in the second column. Its base case, which
+checks steps 0 and 1 (step 0 is the reset cycle), passed on every fault, so the task does
+not by itself show that a fault is reached from reset. A cover run of the same model,
+which is not part of ``make formal``, reached the check of a popped soft round's bins in
+cycle 9 from reset.
+
+A bounded run from reset shows that a fault is reached. It uses a copy of
+``dv/formal/ingest.sby`` with mode ``bmc`` and the depth given, and the engine option
+``--keep-going``, so that it reports the first step at which each assertion fails rather
+than stopping at the first one. The third column gives the assertions that failed and
+their first step. The first three faults were not run in a bounded check. The third was
+planted before the bin array moved onto the round queue's pointer control, when the bin
+queue still had pointers and a level of its own, so it has no counterpart in the present
+RTL and was not planted again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 34 26 40
 
    * - Fault planted in a copy
-     - Failed assertion
+     - ``ingest`` task (undecided, induction step failed)
+     - Bounded run from reset
    * - The Z bins are read four bits above their nibbles
      - ``i_staging_formed``
+     - not run
    * - The first beat's soft flag is ignored, so every round has the hard length
      - ``assert_frame_agrees``
+     - not run
    * - The bin queue ignores the soft clear's flush (planted in the RTL before the shared
        pointer control)
      - ``assert_bins_in_step``, since removed with the bin queue's own level, and
        ``i_pointers_agree``
+     - not run
    * - The bin array's read pointer copy returns to 0 at a soft clear's flush
      - ``assert_read_copy_agrees``, ``i_pointers_agree``
+     - depth 16: ``assert_read_copy_agrees`` and ``i_pointers_agree`` at step 7, and
+       ``assert_popped_bins`` at step 14
+   * - ``s_axis_tready`` ignores an active clear
+     - ``assert_tready_low_in_clear``
+     - depth 16: ``assert_tready_low_in_clear`` at step 2, and no other
+   * - The room rule of ``s_axis_tready`` asks for one free entry beyond the staged and
+       registered ones instead of two
+     - ``i_room_kept``
+     - depth 24: ``i_room_kept`` and ``assert_tready_needs_room`` at step 19
+   * - The push ignores a full queue, and the room rule asks for one free entry instead of
+       two
+     - ``i_room_kept``
+     - depth 30: ``i_room_kept`` and ``assert_tready_needs_room`` at step 19,
+       ``assert_push_not_full`` at step 25, ``assert_queue_agrees`` and
+       ``i_pointers_agree`` at step 26, and ``i_queue_formed`` at step 28
+   * - The round queue's array is written at the read address
+     - ``i_queue_formed``
+     - depth 16: ``assert_head_stable``, ``assert_head_soft_flag``, ``assert_marker_hard``,
+       ``assert_marker_without_events`` and ``i_queue_formed`` at step 6
+   * - A short or long round does not close its experiment
+     - ``i_experiment_formed``
+     - depth 16: ``i_experiment_formed`` and ``assert_stage_room`` at step 5, and
+       ``i_staging_formed`` at step 6
+   * - A short or long round's marker carries the round's detection events
+     - ``i_staging_formed``
+     - depth 16: ``i_staging_formed`` at step 4, and ``i_queue_formed`` and
+       ``assert_marker_without_events`` at step 5
+
+The fault for ``assert_push_not_full`` changes two lines. A push without its full term
+alone behaves the same in every reachable state, as given above, so no assertion could
+catch it. The room rule is therefore weakened as well, which lets a staged entry meet a
+full queue. That single-line variant was not run.
 
 Processor and store proofs
 --------------------------
