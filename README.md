@@ -207,8 +207,8 @@ named, by the make target in the last column. Targets are those of the requireme
 | Cell area | reported | 118,422.2 µm² (807,279 cells in the layout estimate, 174,850 of them registers) | `make synth` |
 | Macro area | reported | 906.5 µm², the 11 `fakeregfile_32x46` register files of the bin queue; every other array is flops | `make synth` |
 | Setup slack at the slow corner, ideal clock, 2,083 ps with 50 ps uncertainty | no negative slack | +66.5 ps, worst at the found-layer register of processor 1's walk; the synthesis estimate of the layout meets the clock with 19 ps to spare. The register-file macro has a typical-corner Liberty only, so its paths are timed at typical | `make synth` |
-| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL as it stands, port delays from the clock at a register: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | met: 0 of 77,422 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +426.8 ps (WC) and +682.2 ps (BC), hold +33.0 ps (WC) and +7.3 ps (BC); routed clock latency 189.2 to 212.9 ps (WC) and 108.9 to 129.5 ps (BC); 14,111 hold buffers, of which the clock tree step inserted 12,977 for 10,966 endpoints and stopped at its buffer limit (15,355 in an earlier run with the port delays on the clock pin); 58,909 cells after synthesis, 78,997 standard cells placed on 23,462 µm² | `make pnr` |
-| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), same RTL and checks | every net routed, no DRC violation, no negative slack | met: 0 of 47,353 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +307.3 ps (WC) and +875.1 ps (BC), hold +35.5 ps (WC) and +8.6 ps (BC); routed clock latency 138.7 to 166.2 ps (WC) and 85.7 to 104.5 ps (BC); 4,564 hold buffers (8,006 in an earlier run with the port delays on the clock pin); 35,186 cells after synthesis, 45,975 standard cells placed on 12,100 µm² | `make pnr` |
+| Reduced build layout (`cq_top` of `rtl/cq_rtl_reduced.f`), memory-3 RTL as it stands, port delays from the clock at a register: routed, router DRC, setup and hold slack at the slow (WC) and fast (BC) corners, 2,083 ps | every net routed, no DRC violation, no negative slack | met: 0 of 77,422 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +426.8 ps (WC) and +682.2 ps (BC), hold +33.0 ps (WC) and +7.3 ps (BC); routed clock latency 189.2 to 212.9 ps (WC) and 108.9 to 129.5 ps (BC); 14,111 hold buffers, of which the clock tree step inserted 12,977 for 10,966 endpoints and stopped at its buffer limit (15,355 in an earlier run with the port delays on the clock pin); 58,909 cells after synthesis, 78,997 standard cells placed on 23,462 µm²; port delay check in two later runs on the same RTL: 135 inputs and 227 outputs checked, every timed one 50 ps (minimum) and 625 ps (maximum) from `u_reset_sync.sync_q[0]` at both corners, 38 inputs without a timed path and 46 constant outputs | `make pnr` |
+| Full-size window processor layout (`cq_window_proc` of `rtl/cq_rtl.f`, processor 0 with the soft prior path), same RTL and checks | every net routed, no DRC violation, no negative slack | met: 0 of 47,353 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +307.3 ps (WC) and +875.1 ps (BC), hold +35.5 ps (WC) and +8.6 ps (BC); routed clock latency 138.7 to 166.2 ps (WC) and 85.7 to 104.5 ps (BC); 4,564 hold buffers (8,006 in an earlier run with the port delays on the clock pin); 35,186 cells after synthesis, 45,975 standard cells placed on 12,100 µm²; port delay check in two later runs: 2,231 inputs and 659 outputs checked, every timed one 50 ps and 625 ps from `drain_count_q[0]` at both corners, 382 inputs without a timed path | `make pnr` |
 | Shipped build layout (`cq_top` of `rtl/cq_rtl.f` with the units of `PNR_UNITS_full` kept), RTL of release 1.0, same checks | every net routed, no DRC violation, no negative slack | missed: 0 of 1,038,702 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup -67.1 ps (WC, total -1,154.8 ps) and +687.6 ps (BC), hold +16.4 ps (WC) and -7.6 ps (BC, total -535.4 ps); 772,344 cells after synthesis, 1,057,174 standard cells placed on a die of 532.5 µm by 532.5 µm (48.1 % of the core), first attempt | `make pnr PNR_DESIGN=full` |
 | Shipped build layout with the soft-readout units and the bin queue macros, clock tree of strong buffers | as above | missed on hold: 0 of 1,053,460 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +13.6 ps (WC) and +519.2 ps (BC), hold +58.3 ps (WC) and -4.7 ps (BC, total -34.3 ps); 771,303 cells after synthesis with 11 `fakeregfile_32x46` macros, 1,073,300 standard cells placed on a die of 289,521 µm² (49.0 % of the core); 45 min 41 s in all and 12.5 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
 | Shipped build layout, memory-3 RTL, port delays on a virtual clock whose latency followed the clock tree, default clock buffers, first attempt | as above | missed on hold: 0 of 1,108,662 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +7.5 ps (WC) and +231.9 ps (BC), hold -54.7 ps (WC) and -218.8 ps (BC, total -410.8 ps); clock tree 662.7 to 690.0 ps at WC; 179,865 hold buffers; 811,364 cells after synthesis, 1,129,663 standard cells placed on a die of 301,191 µm²; 92 minutes and 12.9 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
@@ -218,12 +218,12 @@ named, by the make target in the last column. Targets are those of the requireme
 | Shipped build's routed netlist against its RTL, unit by unit, memory-3 RTL, second layout | proven equal | proven: 38 of 38 modules, the top module among them, in 725 s of the equivalence checker (12 minutes 37 seconds, 1.6 GB peak). The layout's final report reconnected 105 unit inputs that nothing inside their unit reads and left 24 without a driver, because its netlist step still recorded one driver an input. The same hook, with the record of the current netlist step taken through buffers, was run again alone on the layout's `6_final.odb`, reconnected those 24 and wrote the netlist that was proved. No cell or wire changed | `make equiv PNR_DESIGN=full` with `PNR_NETLIST` set to that netlist |
 | Routed netlists of the two layouts above against their RTL | proven equal | both proven (exit status 0), the reduced build in 63 to 158 s with the control rule off and the processor in 36 to 95 s, in two runs under different loads | `make pnr` (`make equiv`) |
 | Synthesized netlist of the reduced build layout above in one top-level test, started from unknown flops | passes, every control output known after reset | passed, unchanged: `top_reduced_smoke_ports` ran 40 rounds with 42 records and 40 feed-forward transfers matched, and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
-| Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 18 on the ingest alone with its soft path (task `ingest`) | `make formal` |
+| Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 24 on the ingest alone with its soft path, among them tready low in a clear and only with room, room in the staging, no push into a full round queue, a head held unchanged until popped and no detection events in a marker (task `ingest`) | `make formal` |
 | Processor proofs on the reduced build, same tables: reads only of live rounds of one experiment, no read past a pending write, no layer finishing while its check round is held for a fold, writes after their reads, processor 0 reading its own round's bins | proven | 21 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`, which both hold `a_soft_bins_own` and `h_bins_formed`), and 4 more bounded at 20 cycles (task `writes`, which also holds those two), among them no write-back after a capture and no write into the retired Z bank before its capture | `make formal` |
 | Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,975 of 2,982 coverage points) | `make coverage` |
 | Branch coverage, same files | at least 90 % | 99.3 % (1,509 of 1,519 branches) | `make coverage` |
 | Test plan cover points, the 16 of soft rounds and the 6 of coupling memory 3 included | every one hit | 42 of 42 hit | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` (49 rows, 24 of them in control logic: 27 in M01 to M44 from the first draw of 30 and its replacements, 5 in M46 to M51 drawn on the soft-readout logic, 15 in M54 to M69 drawn on the memory-3 logic and on the lines the round queue's pointer control rewrote, M64 written by hand, and M70 drawn while M69 was out of the table) | every one killed or proved equivalent, at most two waived | 43 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52 and M53 left the table when their lines went, and replacements were drawn in their place. M69 followed its line into `cq_pkg.sv` and is killed by `top_continuous` through the commit, chain property and boundary property checkers, in a run of that row alone on the RTL with the slot arithmetic in the package. M70 is killed by `top_continuous` through the commit and chain property checkers | `make mutants`, and `make mutants-ci MUTANT_UNITS=M69` for M69 |
+| Mutants of `dv/mutants/mutants.tsv` (50 rows, 25 of them in control logic: 27 in M01 to M44 from the first draw of 30 and its replacements, 5 in M46 to M51 drawn on the soft-readout logic, 15 in M54 to M69 drawn on the memory-3 logic and on the lines that the round queue's pointer control and the registered-read wrapper rewrote, M64 and M71 written by hand, and M70 drawn while M69 was out of the table) | every one killed or proved equivalent, at most two waived | 44 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52 and M53 left the table when their lines went, and replacements were drawn in their place. M69 followed its line into `cq_pkg.sv` and is killed by `top_continuous` through the commit, chain property and boundary property checkers, in a run of that row alone on the RTL with the slot arithmetic in the package. M70 is killed by `top_continuous` through the commit and chain property checkers. M71 is killed by `top_m3_reduced_review_oldest_markers` through the boundary property checker in 4 s, in a run of that row alone | `make mutants`, and `make mutants-ci MUTANT_UNITS=M69` (and `M71`) for M69 and M71 |
 | CI run (`.ci/run`, 8 cores) | about half an hour | missed: 85.5 minutes (5,132 s) on a fresh clone with an empty HOME, with a layout of the shipped build sharing the machine for the whole run (4 of its 8 cores and 12 GB); `make coverage` took 2,681 s, `make mutants` 549 s and `make formal` about 3.5 minutes. The run before, with only the smaller layouts beside it for its first 25 minutes, took 66.6 minutes (coverage 2,060 s) | `.ci/run` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
@@ -298,12 +298,17 @@ the reason. Other known issues:
   keep under 10 ps there too. In the first attempt, with the ports on a virtual clock, the
   worst hold path between registers ran from `u_chain_seq` into the syndrome register of
   `u_store` and missed by 6.4 ps at the fast corner, as on the soft-readout RTL (4.7 ps).
-- The layout check (`make pnr`) does not test that every port keeps both a minimum and a
-  maximum delay. On the reduced build and processor layouts each data input and output was
-  seen to carry one 50 ps and one 625 ps delay from the reference register, read with the
-  static timer on the routed netlists, but a constraint that lost its minimum delay would
-  still pass the check. Some ports have delays but no timed path: in the reduced build 38
-  inputs drive nothing and 46 outputs are constant.
+- The layout check (`make pnr`) finds no delay on a constant output, because such an output
+  has neither an arrival nor a timing check in the router's timer, so a constant output that
+  lost its minimum or maximum delay still passes. The reduced build has 46 constant outputs
+  (`m_axi_awaddr[4:0]`, `m_axi_awburst`, `m_axi_awcache`, `m_axi_awid`, `m_axi_awprot`,
+  `m_axi_awsize`, `m_axi_wdata[63:52]`, `m_axi_wdata[15:11]` and `m_axi_wstrb`), and the
+  processor has none. An input that drives nothing (38 in the reduced build, 382 in the
+  processor) is tested through its arrival alone, so a delay counted from another register
+  with the same clock arrival also passes. Deliberate test bugs on a copy of the constraints
+  showed both (`tools/README.rst`, Port delay check). The check prints the delays that it
+  reads, 50 ps and 625 ps on every other input and output of both layouts, but does not
+  compare them with the budgets of the Interface document (Port timing).
 - The shipped build's routed netlist is proven unit by unit, and its top module only with the
   hook that puts unit inputs that nothing inside their unit reads back on their drivers'
   nets before the netlist is written (`tools/README.rst`). The router leaves such inputs on
@@ -348,8 +353,10 @@ the reason. Other known issues:
   shipped build and 16 on the reduced build while the frame unit forms the round's flips
   (`top_review_clear_offered`, `top_m3_review_clear_offered`,
   `top_reduced_review_clear_offered`, clears starting 4 to 12 cycles into that wait). No test
-  leaves a round's result untaken, and none of these clears has a burst still owing beats or
-  answers. A held feed-forward port alone never leaves a result waiting, because the output
+  leaves a round's result untaken. `top_review_clear_owed`, `top_m3_review_clear_owed` and
+  `top_reduced_review_clear_owed` make the same clears while the host memory holds a burst's
+  data beats, its answers or both, and every one of their clears met a burst still owing
+  them; these tests were not run on a planted fault. A held feed-forward port alone never leaves a result waiting, because the output
   credits stop the chain first.
 - Mutants M26 and M27 (store padding entries past the window) are waived with their
   reasons in `dv/mutants/mutants.tsv`, so no further waiver is left. `dv/coverage/notes.rst`
@@ -409,12 +416,15 @@ the reason. Other known issues:
   `a_capture_after_writers` fails `top_m3_row_h3`, `top_m3_backlog` and
   `top_m3_reduced_backlog`.
 - The issue barrier at the oldest position (`issued` waits until every layer opened on the
-  check round at position 11 has written its row, Microarchitecture, Hazards) is caught by
-  one test only. On a copy of `cq_window_proc.sv` without the barrier's term, the eight
-  other tests run on it passed (`top_m3_backlog`, `top_m3_reduced_backlog`,
-  `top_m3_review_no_h0_row`, `top_m3_row_h3`, `top_continuous`, `top_shared_columns`,
-  `top_backlog` and `top_reduced_continuous`), and only `top_m3_reduced_review_no_h0_row`
-  failed, through `a_row_write_isolated`. No mutant row sits on that line.
+  check round at position 11 has written its row, Microarchitecture, Hazards) shows in the
+  decoded outputs only with codes whose last live X layer of a final round at position 11 has
+  fewer entries than the layer before (`random_m3_20`, `random_14`). On a copy without the
+  barrier's term (mutant M71), `top_m3_review_oldest_markers`, `top_review_oldest_markers` and
+  `top_m3_review_oldest_flush` differ from the model, while on `largest_m3` and `reduced_m3`
+  the late message write lands in the shift's own cycle and only the boundary property and
+  store checkers fail (`top_m3_review_oldest_flush_largest`,
+  `top_m3_reduced_review_oldest_markers`, `top_m3_aborts`, `top_m3_reduced_aborts`). No
+  memory-2 test on `largest` or on the reduced build reached the hazard on that copy.
 - Coupling memory 3: `random_m3_07` measures exactly its bound of 312 cycles when
   backlogged (`top_m3_review_slot_random_07`), so the bound has no margin on that table.
 - Coupling memory 3: the memory-3 accuracy ratio (1.164 at p = 0.005) meets 1.25 within
@@ -433,10 +443,27 @@ the reason. Other known issues:
   copy keeps the register file macros' address pins off the head select into the
   sequencer, which otherwise missed the clock by 81.9 ps in `make synth`.
 - Repeated code left after a scan of the tree for repeated lines: the port lists of the top,
-  the units and their bound checkers, which the house style connects by name; reset and
-  soft-clear branches that return the same registers to the same values (for example in
-  `cq_commit.sv`), kept apart because the reset is asynchronous and the flush synchronous;
-  the declarations of the pipeline stages of the slot-time bound; and similar cases in the
-  unit testbenches and the model self-test, each of which sets up its own stimulus. The
-  random code draws of `cq_codes.py` and the table assumptions of the two block proof
-  harnesses were merged into one piece each.
+  the units and their bound checkers, which the house style connects by name. The reset and
+  the soft-clear or start branches that set the same registers to the same values
+  (`cq_commit.sv`, `cq_cfg_tables.sv`) are kept apart, because the reset is asynchronous.
+  Also left are the declarations of the pipeline stages of the slot-time bound, the RAM
+  wrappers (one per macro kind), the reset-seen enable that nine bound checkers each write
+  out, and the unit testbench and model self-test cases, each of which sets up its own
+  stimulus. The random code draws, the code-file fields and register addresses of the
+  scripts, the accuracy checks, the fault-count check, the reference model's table window
+  decode, the testbench's CTRL word and the table assumptions of the two block proof
+  harnesses were each merged into one piece. The scan listed its 200 largest pairs of the
+  tree and of `rtl/`, and the rest were not looked at one by one.
+- Repeated logic found by reading the RTL, left because the RTL was frozen for the layout of
+  the shipped build and not merged since: hand-written queue pointers and levels in
+  `cq_proc_read.sv`, `cq_proc_walk.sv`, `cq_window_proc.sv`, `cq_commit.sv` and
+  `cq_result_dma.sv`, of which the first two could run on `cq_fifo_ctrl` while the others
+  have extra read pointers, read the whole queue or pop late; the write-back rank rule,
+  written in `cq_proc_walk.sv`, `cq_cfg_slot_check.sv` and `cq_cfg_slot_memory3.sv`, so the
+  slot-time bound could drift from the processor's order without a shared function (the
+  table runs compare the bound with the measured slot time); `sat_post` and `sat_prior` in
+  `cq_pkg.sv`, which apply one rule to two limits; two copies of the coupling and column
+  block match loop and of the shadow table read in `cq_cfg_tables.sv`; the END record body in
+  the error record of `cq_obs_frame.sv`; and the size check of `cq_ram_1r1w.sv` and
+  `cq_ram_1r2w.sv`. Two bound checkers each build the entering window position and two each
+  define `bank_index()`, kept so that each checker stands alone.
