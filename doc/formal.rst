@@ -29,7 +29,10 @@ Running the proofs
 of 540 s (``FORMAL_TIMEOUT``), prints each task's result as it ends, and writes one line per
 assertion to ``build/formal/summary.txt`` with its task, engine, result, depth and the
 task's run time. The list of assertions comes from each task's own model, so a property
-that a task drops is not reported as proven. The target fails when a task fails, runs past
+that a task drops is not reported as proven. In a task that ends undecided, an assertion
+that fails the induction step reads ``UNKNOWN (induction step fails)`` and the others
+``UNKNOWN (undecided)``, and ``FAIL`` is given only where the task found a failure from
+reset. The target fails when a task fails, runs past
 its limit, ends undecided, proves no assertion, or leaves no readable status, log or list.
 A counterexample is left in the task's ``engine_0`` folder.
 

@@ -65,7 +65,7 @@ mode_of() {
 
 status=0
 {
-  printf '%-22s %-11s %-18s %-8s %-34s %s\n' property task engine result depth seconds
+  printf '%-28s %-11s %-18s %-30s %-34s %s\n' property task engine result depth seconds
   for run in "${tasks[@]}"; do
     file=${run%%:*}
     task=${run#*:}
@@ -89,19 +89,24 @@ status=0
     # The task proves every assertion left in its model
     list=$build/$task/src/assertions.list
     if [[ ! -s $list ]]; then
-      printf '%-22s %-11s %-18s %-8s %-34s %s\n' "(no list)" "$task" "$engine" NOLOG "$depth" \
+      printf '%-28s %-11s %-18s %-30s %-34s %s\n' "(no list)" "$task" "$engine" NOLOG "$depth" \
         "${seconds[$task]:-}"
       status=1
       continue
     fi
     for label in $(sed -e 's:.*[./]::' "$list" | sort); do
+      # An undecided task also prints the assertions that fail its induction step
       shown=$result
-      if [[ $result != PASS ]] && grep -q "failed assertion.*[.\\]$label at" "$log" 2> /dev/null; then
+      failed=0
+      grep -q "failed assertion.*[.\\]$label at" "$log" 2> /dev/null && failed=1
+      if [[ $result == FAIL ]] && ((failed)); then
         shown=FAIL
+      elif [[ $result == UNKNOWN ]] && ((failed)); then
+        shown="UNKNOWN (induction step fails)"
       elif [[ $result != PASS ]]; then
         shown="$result (undecided)"
       fi
-      printf '%-22s %-11s %-18s %-8s %-34s %s\n' "$label" "$task" "$engine" "$shown" "$depth" \
+      printf '%-28s %-11s %-18s %-30s %-34s %s\n' "$label" "$task" "$engine" "$shown" "$depth" \
         "${seconds[$task]:-}"
     done
   done
