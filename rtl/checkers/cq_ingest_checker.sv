@@ -189,7 +189,8 @@ module cq_ingest_checker
       assert (!s_axis_tready || (round_fifo_level <= LEVEL_W'(ROUND_FIFO_DEPTH - 2)));
       assert_push_not_full : assert (!round_fifo_push || !round_fifo_full);
       assert_head_stable :
-      assert (!head_held_q || !ingest_seq_head_valid || (ingest_seq_head == head_q));
+      assert (!head_held_q || clear_active ||
+              (ingest_seq_head_valid && (ingest_seq_head == head_q)));
       assert_marker_without_events :
       assert (!ingest_seq_head_valid || !ingest_seq_head.abort_marker ||
               (ingest_seq_head.events == '0));
@@ -258,10 +259,10 @@ module cq_ingest_checker
   assert_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingest_seq_head_valid && !seq_ingest_pop |=>
-      !ingest_seq_head_valid || $stable(
+      clear_active || (ingest_seq_head_valid && $stable(
       ingest_seq_head
-  ))
-  else $error("round FIFO head changed before its pop");
+  )))
+  else $error("round FIFO head withdrawn or changed before its pop without a clear");
 
   assert_marker_without_events :
   assert property (@(posedge clk) disable iff (!rst_n)
