@@ -485,8 +485,8 @@ the proof form notes the head that was offered and not popped in the previous cy
    * - ``assert_push_not_full``
      - Nothing is pushed into a full round queue.
    * - ``assert_head_stable``
-     - A head that is offered and not popped is either withdrawn or unchanged in the next
-       cycle.
+     - A head that is offered and not popped is still offered, and unchanged, in the next
+       cycle, unless a clear is active in that cycle.
    * - ``assert_marker_without_events``
      - A marker at the head carries no detection events.
    * - ``assert_clear_holds_queue``
@@ -568,15 +568,20 @@ state that holds such a marker.
 
 The chain tasks assume a head rule of their own (``cq_formal_stream`` with ``CLEARS``
 set). When the head was valid and not popped in the previous cycle and no clear is active,
-the head is valid and unchanged. ``assert_head_stable`` reads the same signals, because
-``cq_top`` connects the ingest's head, valid flag, pop and clear straight to the sequencer
-and resets the ingest from the same ``rst_n_sync``. Its condition is weaker, though. It
-lets a head be withdrawn without a pop, where the chain assumes that the head stays valid
-until it is popped or a clear becomes active. The ``ingest`` task therefore proves that the
-head stays unchanged, but not that it stays valid. That second half is asserted nowhere in
-the project, in simulation or in a proof. The first half carries over to the chain for a
-sequencer that pops only a valid head and flushes only inside an active clear, which are
-the ingest harness's own assumptions.
+the head is valid and unchanged. ``assert_head_stable`` states exactly that rule on the
+same signals, because ``cq_top`` connects the ingest's head, valid flag, pop and clear
+straight to the sequencer and resets the ingest from the same ``rst_n_sync``. Both read the
+clear's active flag in the cycle that is checked, not in the cycle in which the head was
+noted. The assumption reads the previous cycle's valid flag without its reset, and the
+checker notes a held head only out of reset. The two agree, because no head is offered in
+reset. The ``ingest`` task therefore proves the chain's head assumption in full, both that
+the head stays valid and that it stays unchanged, for a sequencer that pops only a valid
+head and flushes only inside an active clear, which are the ingest harness's own
+assumptions. In simulation the same rule is a concurrent assertion in every top-level test
+that binds the checkers, which leaves out only the port-level tests.
+
+With this rule the ``ingest`` task was run alone and proved all 24 of its assertions by
+k-induction in 6 s. ``make formal`` was not run again with it.
 
 The ``ingest`` task was run alone on the present RTL with these 19 checker assertions
 (``sby`` on ``dv/formal/ingest.sby`` with the task ``ingest``, as ``make formal`` starts
@@ -655,6 +660,16 @@ RTL and was not planted again.
      - ``i_staging_formed``
      - depth 16: ``i_staging_formed`` at step 4, and ``i_queue_formed`` and
        ``assert_marker_without_events`` at step 5
+   * - The head's valid flag drops for one cycle when a round is pushed behind a single
+       waiting entry, with no pop and no clear
+     - ``assert_head_stable``
+     - depth 16: ``assert_head_stable`` at step 6, and no other
+
+The last fault withdraws a head without a pop or a clear, which the earlier head rule
+(withdrawn or unchanged) allowed. With that rule the ``ingest`` task proved every assertion
+on the fault, and the bounded run to depth 16 found no failure. In simulation
+``top_reduced_backlog`` reaches the fault at time 7415, the 742nd rising clock edge. There
+``assert_head_stable`` fails the test, although its scoreboard matches every commit.
 
 The fault for ``assert_push_not_full`` changes two lines. A push without its full term
 alone behaves the same in every reachable state, as given above, so no assertion could
