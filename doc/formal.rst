@@ -152,7 +152,7 @@ specification gives.
        after it.
      - The round queue is a FIFO behind the pop, hidden during a clear and emptied by its
        flush (:doc:`microarchitecture`, Syndrome ingest). The ``ingest`` task proves the
-       last two on the ingest.
+       first rule (``assert_head_stable``) and the last two on the ingest.
    * - A first round carries the next experiment number, a later round the open experiment
        and the previous sequence number plus 1. A marker carries the open experiment or,
        with no experiment open, the next number, and a cause other than zero. After a

@@ -218,7 +218,7 @@ named, by the make target in the last column. Targets are those of the requireme
 | Shipped build's routed netlist against its RTL, unit by unit, memory-3 RTL, second layout | proven equal | proven: 38 of 38 modules, the top module among them, in 725 s of the equivalence checker (12 minutes 37 seconds, 1.6 GB peak). The layout's final report reconnected 105 unit inputs that nothing inside their unit reads and left 24 without a driver, because its netlist step still recorded one driver an input. The same hook, with the record of the current netlist step taken through buffers, was run again alone on the layout's `6_final.odb`, reconnected those 24 and wrote the netlist that was proved. No cell or wire changed | `make equiv PNR_DESIGN=full` with `PNR_NETLIST` set to that netlist |
 | Routed netlists of the two layouts above against their RTL | proven equal | both proven (exit status 0), the reduced build in 63 to 158 s with the control rule off and the processor in 36 to 95 s, in two runs under different loads | `make pnr` (`make equiv`) |
 | Synthesized netlist of the reduced build layout above in one top-level test, started from unknown flops | passes, every control output known after reset | passed, unchanged: `top_reduced_smoke_ports` ran 40 rounds with 42 records and 40 feed-forward transfers matched, and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
-| Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 24 on the ingest alone with its soft path, among them tready low in a clear and only with room, room in the staging, no push into a full round queue, a head held unchanged until popped and no detection events in a marker (task `ingest`) | `make formal` |
+| Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 24 on the ingest alone with its soft path, among them tready low in a clear and only with room, room in the staging, no push into a full round queue, a head held valid and unchanged until popped or cleared, which is the chain tasks' head assumption and no detection events in a marker (task `ingest`) | `make formal` |
 | Processor proofs on the reduced build, same tables: reads only of live rounds of one experiment, no read past a pending write, no layer finishing while its check round is held for a fold, writes after their reads, processor 0 reading its own round's bins | proven | 21 assertions proven unbounded by k-induction (tasks `reads` and `scoreboard`, which both hold `a_soft_bins_own` and `h_bins_formed`), and 4 more bounded at 20 cycles (task `writes`, which also holds those two), among them no write-back after a capture and no write into the retired Z bank before its capture | `make formal` |
 | Line coverage of `rtl/*.sv`, bound checkers apart, one exclusion (`dv/coverage/exclusions.tsv`) | at least 90 % | 99.8 % (2,975 of 2,982 coverage points) | `make coverage` |
 | Branch coverage, same files | at least 90 % | 99.3 % (1,509 of 1,519 branches) | `make coverage` |
