@@ -284,13 +284,15 @@ class cq_mem3_tests extends cq_soft_tests;
   endtask
 
   // Queue a long experiment behind an empty window, so that every shift follows its barrier
-  // and the captures of the retiring round come after the shift
-  task fill_window(int unsigned rounds, output longint base);
+  // and the captures of the retiring round come after the shift. With closed the experiment
+  // ends on a final round.
+  task fill_window(int unsigned rounds, output longint base, input bit closed = 0);
     env.drain();
     wait_no_shift(2);
     base = shifts_seen;
     gen.asap = 1;
-    gen.open_rounds(rounds);
+    if (closed) gen.experiment_rounds(rounds);
+    else gen.open_rounds(rounds);
     gen.asap = 0;
     env.send_and_wait();
   endtask

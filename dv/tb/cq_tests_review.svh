@@ -168,11 +168,7 @@ class cq_review_tests extends cq_mem3_tests;
     if (markers < WINDOW) begin
       env.fail($sformatf("%0d markers never take the first one to position %0d", markers, WINDOW - 1));
     end
-    fork
-      watch_offer();
-    join_none
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    start_offer_watch();
 
     // Measure the offer once without a clear
     queue_offer_pattern(leading, markers);
@@ -188,8 +184,6 @@ class cq_review_tests extends cq_mem3_tests;
     for (int unsigned offset = first; offset <= last; offset++) begin
       cq_commit_t offered;
       longint written;
-      int unsigned taken_before;
-      int unsigned withdrawn_before;
 
       // Write the clear a set number of cycles into the offer
       queue_offer_pattern(leading, markers);
@@ -197,10 +191,7 @@ class cq_review_tests extends cq_mem3_tests;
       wait_offered(offset);
       offered = env.probe.commit_data;
       written = offer_clock - offer_start;
-      taken_before = taken_in_clear;
-      withdrawn_before = offered_after_flush;
-      offer_clear_rise = -1;
-      env.request_clear(1);
+      clear_into_offer();
       if (env.clear_requested) @(env.clear_done);
 
       // Check that the clear met the offer and withdrew it
@@ -208,15 +199,11 @@ class cq_review_tests extends cq_mem3_tests;
                env.cycle, offered.abort_marker ? "marker" : "round", offered.experiment, written,
                offer_clear_rise - offer_start, offer_flush - offer_start, offer_length,
                offer_at_rise != 0 ? "still offered" : "already taken");
-      if (offer_clear_rise < 0 || offer_at_rise == 0) begin
-        env.fail($sformatf("the clear written at +%0d did not meet the offered result", written));
-      end
-      if (taken_in_clear != taken_before) env.fail("the frame unit took a commit result during the clear");
-      if (offered_after_flush != withdrawn_before) env.fail("a commit result was still offered after the flush");
+      check_offer_withdrawn(written);
 
       // Release the port and start again in the first cycle after the clear
       env.ff.hold = 0;
-      offer_next_experiment();
+      next_experiment(1);
     end
 
     finish_sweep($sformatf("%0d clears, longest offer %0d cycles over %0d offers", last - first + 1, offer_longest,
@@ -237,39 +224,35 @@ class cq_review_tests extends cq_mem3_tests;
     end
   endtask
 
-  // Beat and counter read in the first cycle after the clear, then a whole experiment. A result
-  // is counted when the frame unit takes it, so the marker that the clear withdrew is not.
-  task offer_next_experiment();
-    cq_round first;
-    bit [31:0] value;
-    bit error;
-    gen.experiment_rounds(8);
-    first = gen.out.pop_front();
+  // Watch the offer, then reset and bring the block up on the test's code
+  task start_offer_watch();
     fork
-      env.axis.send_now(first);
-      begin
-        @(posedge env.probe.clk);
-        if (env.axis_vif.tready !== 1'b1) env.fail("s_axis_tready is low in the first cycle after the clear");
-      end
-      begin
-        env.apb.access(0, 16'(REG_COUNTER_BASE + 12), 0, value, error, 1);
-        if (error || value != env.model.experiments_aborted) begin
-          env.fail($sformatf("experiments aborted counter %0d after the clear, the frame unit took %0d markers",
-                             value, env.model.experiments_aborted));
-        end
-      end
-    join
-    env.read(16'(REG_COUNTER_BASE + 4), value);
-    if (value != env.model.rounds_committed) begin
-      env.fail($sformatf("rounds committed counter %0d after the clear, the frame unit took %0d", value,
-                         env.model.rounds_committed));
-    end
-    env.host_enabled = 1;
-    env.read(REG_STATUS, value);
-    if (value[2]) env.fail("STATUS.clear busy is still set after the clear");
-    stream_rounds();
-    env.drain();
+      watch_offer();
+    join_none
+    apply_reset(8);
+    env.bring_up(code(cfg.code_file), 1);
   endtask
+
+  // Offer counts when the clear is written
+  int unsigned taken_at_write = 0;
+  int unsigned withdrawn_at_write = 0;
+
+  // Note the counts and write the clear
+  task clear_into_offer();
+    taken_at_write = taken_in_clear;
+    withdrawn_at_write = offered_after_flush;
+    offer_clear_rise = -1;
+    env.request_clear(1);
+  endtask
+
+  // Check that the clear met the offer and withdrew it
+  function void check_offer_withdrawn(longint written);
+    if (offer_clear_rise < 0 || offer_at_rise == 0) begin
+      env.fail($sformatf("the clear written at +%0d did not meet the offered result", written));
+    end
+    if (taken_in_clear != taken_at_write) env.fail("the frame unit took a commit result during the clear");
+    if (offered_after_flush != withdrawn_at_write) env.fail("a commit result was still offered after the flush");
+  endfunction
 
   // Slots in which a final round sits alone at the oldest position, shift to shift
   cq_stat alone_slot;
@@ -277,15 +260,12 @@ class cq_review_tests extends cq_mem3_tests;
   // Settings of the oldest-position tests, with the stream and both output ports kept fast so
   // that the slot behind the final round ends on the processors' barrier
   task alone_setup(string default_code);
-    cfg.defaults(default_code, 0, 0);
-    env.ff.stall_percent = cfg.ff_stall_percent;
+    start_on_code(default_code, 0, 0);
     gen.jitter = 0;
     env.axis.idle_percent = 0;
     env.enforce_acceptance = 0;
     env.enforce_latency = 0;
     alone_slot = new("slot with the final round alone at the oldest position", FLUSH_INTERVAL - 1);
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
   endtask
 
   // Queue experiments, each followed by short first rounds, so that the abort markers empty
@@ -357,13 +337,7 @@ class cq_review_tests extends cq_mem3_tests;
       longint entry_tick;
 
       // Enter an experiment on an empty window and let the flush take its final round along
-      env.drain();
-      wait_no_shift(2);
-      base = shifts_seen;
-      gen.asap = 1;
-      gen.experiment_rounds(lead);
-      gen.asap = 0;
-      env.send_and_wait();
+      fill_window(lead, base, 1);
       wait_shift(base + lead + WINDOW - 1, alone_tick);
 
       // Send the next first round into the slot and see when it enters
@@ -384,6 +358,7 @@ class cq_review_tests extends cq_mem3_tests;
     if (alone_slot.over != 0) env.fail("a flush shift took a final round out before the next first round entered");
     env.finish_checks();
   endtask
+
   // Soft clears written into a commit result offered and not taken while the host memory holds
   // the W beats, the answers or both of the bursts in flight. The holds start with each pass,
   // so the bursts of the rounds before the final one still owe them at the clear, and they are
@@ -401,18 +376,12 @@ class cq_review_tests extends cq_mem3_tests;
     void'($value$plusargs("owed_passes=%d", passes));
     void'($value$plusargs("owed_hold=%d", hold_cycles));
     sweep_config(LargestCode);
-    fork
-      watch_offer();
-    join_none
-    apply_reset(8);
-    env.bring_up(code(cfg.code_file), 1);
+    start_offer_watch();
 
     for (int unsigned pass = 0; pass < passes; pass++) begin
       bit hold_beats = (pass % 3) != 1;
       bit hold_answers = (pass % 3) != 0;
       cq_commit_t offered;
-      int unsigned taken_before;
-      int unsigned withdrawn_before;
       int unsigned beats_at_write;
       int unsigned answers_at_write;
       longint written;
@@ -428,10 +397,7 @@ class cq_review_tests extends cq_mem3_tests;
       beats_at_write = env.axi.beats_owed();
       answers_at_write = env.axi.responses_owed();
       written = offer_clock - offer_start;
-      taken_before = taken_in_clear;
-      withdrawn_before = offered_after_flush;
-      offer_clear_rise = -1;
-      env.request_clear(1);
+      clear_into_offer();
       $display("[tb] %0d: pass %0d, %s%s held, clear written at +%0d of an offered %s, %0d bursts owe %0d beats and %0d answers",
                env.cycle, pass, hold_beats ? "W beats" : "", hold_beats && hold_answers ? " and answers" :
                hold_answers ? "answers" : "", written, offered.abort_marker ? "marker" : "round",
@@ -454,16 +420,12 @@ class cq_review_tests extends cq_mem3_tests;
       $display("[tb] %0d: clear active at +%0d of the offer, flushed at +%0d, %s", env.cycle,
                offer_clear_rise - offer_start, offer_flush - offer_start,
                offer_at_rise != 0 ? "still offered" : "already taken");
-      if (offer_clear_rise < 0 || offer_at_rise == 0) begin
-        env.fail($sformatf("the clear written at +%0d did not meet the offered result", written));
-      end
-      if (taken_in_clear != taken_before) env.fail("the frame unit took a commit result during the clear");
-      if (offered_after_flush != withdrawn_before) env.fail("a commit result was still offered after the flush");
+      check_offer_withdrawn(written);
       if (env.axi.responses_owed() != 0) env.fail("the clear ended with write answers still owed");
 
       // Release the port and start again in the first cycle after the clear
       env.ff.hold = 0;
-      offer_next_experiment();
+      next_experiment(1);
     end
 
     $display("[tb] %0d: %0d of %0d clears met a burst that owed what the bus held", env.cycle, owed_seen, passes);

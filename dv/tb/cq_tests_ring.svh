@@ -542,9 +542,9 @@ class cq_ring_tests extends cq_tests;
   endtask
 
   // The commits counter after a clear counts exactly the results that the frame unit took
-  task check_commit_counter();
+  task check_commit_counter(int unsigned settle = 4);
     bit [31:0] value;
-    wait_cycles(4);
+    wait_cycles(settle);
     env.read(16'(REG_COUNTER_BASE + 4), value);
     if (value != env.model.rounds_committed) begin
       env.fail($sformatf("after the clear the rounds committed counter is %0d, the frame unit took %0d", value,
@@ -552,10 +552,14 @@ class cq_ring_tests extends cq_tests;
     end
   endtask
 
-  // First beat and register access in the first cycle after the clear, then a whole experiment
-  task next_experiment();
+  // First beat and register access in the first cycle after the clear, then a whole experiment.
+  // With read_counters the access reads the experiments aborted counter instead of writing, and
+  // the rounds committed counter is read when the beat is in. A result is counted when the frame
+  // unit takes it, so a marker that the clear withdrew is not.
+  task next_experiment(bit read_counters = 0);
     cq_round first;
     bit [31:0] value;
+    bit error;
     gen.experiment_rounds(8);
     first = gen.out.pop_front();
     fork
@@ -564,8 +568,19 @@ class cq_ring_tests extends cq_tests;
         @(posedge env.probe.clk);
         if (env.axis_vif.tready !== 1'b1) env.fail("s_axis_tready is low in the first cycle after the clear");
       end
-      env.write(REG_IRQ_ENABLE, 32'h1, 0, 1);
+      begin
+        if (read_counters) begin
+          env.apb.access(0, 16'(REG_COUNTER_BASE + 12), 0, value, error, 1);
+          if (error || value != env.model.experiments_aborted) begin
+            env.fail($sformatf("experiments aborted counter %0d after the clear, the frame unit took %0d markers",
+                               value, env.model.experiments_aborted));
+          end
+        end else begin
+          env.write(REG_IRQ_ENABLE, 32'h1, 0, 1);
+        end
+      end
     join
+    if (read_counters) check_commit_counter(0);
     env.host_enabled = 1;
     env.read(REG_STATUS, value);
     if (value[2]) env.fail("STATUS.clear busy is still set after the clear");
