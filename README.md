@@ -140,7 +140,9 @@ configuration and constraints. That run keeps the units of `PNR_UNITS_full` in t
 apart in synthesis and layout, so that its routed netlist can be proved unit by unit. On four
 cores and the memory-3 RTL, with other jobs keeping the machine's load near 20,
 `make pnr PNR_DESIGN=full` took 70 to 92 minutes up to its report check with a peak of
-13.0 GB of memory, and needs about 16 GB free (`tools/README.rst`). The default `make pnr`,
+13.0 GB of memory, and needs about 16 GB free and 30 GB of disk (`tools/README.rst`). The
+latest run, with the proof of its routed netlist, took 84 minutes in all with
+`BUILD_JOBS=4`. The default `make pnr`,
 with both proofs and the gate-level test, took 11 to 20 minutes with `BUILD_JOBS=2` under
 loads of 15 to 21, and no step took more than 1.6 GB. `make pnr` runs outside CI.
 
@@ -213,9 +215,11 @@ named, by the make target in the last column. Targets are those of the requireme
 | Shipped build layout with the soft-readout units and the bin queue macros, clock tree of strong buffers | as above | missed on hold: 0 of 1,053,460 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +13.6 ps (WC) and +519.2 ps (BC), hold +58.3 ps (WC) and -4.7 ps (BC, total -34.3 ps); 771,303 cells after synthesis with 11 `fakeregfile_32x46` macros, 1,073,300 standard cells placed on a die of 289,521 µm² (49.0 % of the core); 45 min 41 s in all and 12.5 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
 | Shipped build layout, memory-3 RTL, port delays on a virtual clock whose latency followed the clock tree, default clock buffers, first attempt | as above | missed on hold: 0 of 1,108,662 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +7.5 ps (WC) and +231.9 ps (BC), hold -54.7 ps (WC) and -218.8 ps (BC, total -410.8 ps); clock tree 662.7 to 690.0 ps at WC; 179,865 hold buffers; 811,364 cells after synthesis, 1,129,663 standard cells placed on a die of 301,191 µm²; 92 minutes and 12.9 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full` |
 | Shipped build layout, memory-3 RTL, port delays from the clock at a register, second attempt | as above | met: 0 of 1,084,269 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +119.4 ps (WC) and +666.8 ps (BC), hold +34.6 ps (WC) and +3.0 ps (BC); clock tree 626.8 to 651.9 ps at WC; 168,676 hold buffers, 167,700 of them from the clock tree step for 155,239 endpoints; 811,871 cells after synthesis, 1,105,339 standard cells placed on a die of 301,358 µm² (49.0 % of the core); the GDS merge stopped when the machine's disk filled, so it was run again alone (the flow's `do-gds-merged`), its merged GDS was copied to `6_final.gds` as the flow does, and the report check was run on its own | `make pnr PNR_DESIGN=full` and `tools/check_pnr.sh` |
+| Shipped build layout, memory-3 RTL as it stands, port delays from the clock at a register, both hooks, in one run | every net routed, no DRC violation, no negative slack | met: 0 of 1,084,269 signal nets unrouted, 0 opens, 0 DRC and 0 antenna violations; setup +119.4 ps (WC) and +666.8 ps (BC), hold +34.6 ps (WC) and +3.0 ps (BC); routed clock latency 540.5 to 685.1 ps (WC) and 316.8 to 424.0 ps (BC); 168,676 hold buffers (22 in the floorplan, 167,700 in the clock tree step for 155,239 endpoints, 954 in global routing); 811,871 cells after synthesis, 1,105,339 standard cells placed on a die of 301,358 µm² (49.0 % of the core); port delay check: 135 inputs and 275 outputs checked, every timed one 50 ps and 625 ps from `u_reset_sync.sync_q[0]` at both corners, 7 inputs without a timed path and 29 constant outputs (4 min 44 s, 8.5 GB); 84 minutes in all with the proof below and 13.0 GB peak memory with `BUILD_JOBS=4` | `make pnr PNR_DESIGN=full`, and `tools/check_pnr.sh` again for the port delay check, which the run's own copy of the scripts did not yet hold |
 | Shipped build's routed netlist against its RTL, unit by unit, first attempt | proven equal | not proven: 30 of 38 modules proven in 362 s (the store and its 24 banks, one processor, the commit, observable, prior and result DMA units); the top module, three processors, the tables, the sequencer, the ingest and the registers refused (exit status 3) because the routed netlist leaves some unit outputs or inputs undriven | `tools/equiv_units.py`, as `make equiv PNR_DESIGN=full` runs it, on the RTL of that attempt |
 | Shipped build's routed netlist against its RTL, unit by unit, with the soft-readout units | proven equal | not proven: 37 of 38 modules proven in 662 s (the four processors, the store and its 24 banks, and every other unit); the top module refused (exit status 3) because 19 of the 40 bits of the prior unit's input `proc_prior_var_req` read nets that nothing in `cq_top` drives | `make equiv PNR_DESIGN=full` |
 | Shipped build's routed netlist against its RTL, unit by unit, memory-3 RTL, second layout | proven equal | proven: 38 of 38 modules, the top module among them, in 725 s of the equivalence checker (12 minutes 37 seconds, 1.6 GB peak). The layout's final report reconnected 105 unit inputs that nothing inside their unit reads and left 24 without a driver, because its netlist step still recorded one driver an input. The same hook, with the record of the current netlist step taken through buffers, was run again alone on the layout's `6_final.odb`, reconnected those 24 and wrote the netlist that was proved. No cell or wire changed | `make equiv PNR_DESIGN=full` with `PNR_NETLIST` set to that netlist |
+| Shipped build's routed netlist against its RTL, unit by unit, the one-run layout above | proven equal | proven: 38 of 38 modules, the top module among them, in 628 s of the equivalence checker (656 s for the step). The layout's final report reconnected 129 unit inputs that nothing inside their unit reads and left none without a driver | `make pnr PNR_DESIGN=full` (`make equiv`) |
 | Routed netlists of the two layouts above against their RTL | proven equal | both proven (exit status 0), the reduced build in 63 to 158 s with the control rule off and the processor in 36 to 95 s, in two runs under different loads | `make pnr` (`make equiv`) |
 | Synthesized netlist of the reduced build layout above in one top-level test, started from unknown flops | passes, every control output known after reset | passed, unchanged: `top_reduced_smoke_ports` ran 40 rounds with 42 records and 40 feed-forward transfers matched, and the reset checker saw all eight control outputs known | `make pnr` (`make gate`) |
 | Chain proofs on the reduced build with the active table free to be memory-2 or memory-3: commit order, nothing lost or repeated, abort clearing, experiment isolation, flush commit within 4 x 320 = 1,280 cycles of a final round's entry, soft clear within 101 cycles of its request with the window and queues empty after it, captures after the drains of every processor that writes the side, the fold hold on every live target while its side owes a fold, a set fold-owed bit clearing within the walk's bound, the retired banks refused until their captures | proven | 48 assertions proven unbounded by k-induction (tasks `safety`, `flush_local`, `flush` and `clear`), and 24 on the ingest alone with its soft path, among them tready low in a clear and only with room, room in the staging, no push into a full round queue, a head held valid and unchanged until popped or cleared, which is the chain tasks' head assumption and no detection events in a marker (task `ingest`) | `make formal` |
@@ -292,8 +296,8 @@ the reason. Other known issues:
 - Most hold buffers of the layouts sit between registers, not at the ports. The clock
   uncertainty of 50 ps applies to hold as well as setup, and after placement, with ideal
   clocks, 4,586 register endpoints of the reduced build miss hold at the fast corner with it
-  and none with 10 ps. The second layout of the shipped build on the memory-3 RTL
-  (`make pnr PNR_DESIGN=full`) meets every check of the layout with 168,676 hold buffers,
+  and none with 10 ps. The second and the one-run layout of the shipped build on the memory-3 RTL
+  (`make pnr PNR_DESIGN=full`) meet every check of the layout with 168,676 hold buffers,
   but with 3.0 ps of hold slack at the fast corner, and the reduced build and the processor
   keep under 10 ps there too. In the first attempt, with the ports on a virtual clock, the
   worst hold path between registers ran from `u_chain_seq` into the syndrome register of
@@ -313,10 +317,8 @@ the reason. Other known issues:
   hook that puts unit inputs that nothing inside their unit reads back on their drivers'
   nets before the netlist is written (`tools/README.rst`). The router leaves such inputs on
   nets without a driver when it buffers the net or takes out a synthesis buffer, and it
-  names none of them, so the proof depends on the hook's own record. On the second layout
-  the hook's record of that run missed 24 inputs, and the proved netlist was written by the
-  same hook run again alone with the current record. A layout of the shipped build made in
-  one run with the current hooks has not been proved.
+  names none of them, so the proof depends on the hook's own record. In the one-run layout
+  the hook reconnected 129 of them and left none, and the top module was proved.
 - The equivalence proof of the reduced build runs with the checker's control rule off,
   because the reset synchronizer's register finds no partner in the reference, so glitches
   on the clock and the clears are left to timing (`tools/README.rst`). The gate-level test
@@ -452,8 +454,12 @@ the reason. Other known issues:
   stimulus. The random code draws, the code-file fields and register addresses of the
   scripts, the accuracy checks, the fault-count check, the reference model's table window
   decode, the testbench's CTRL word and the table assumptions of the two block proof
-  harnesses were each merged into one piece. The scan listed its 200 largest pairs of the
-  tree and of `rtl/`, and the rest were not looked at one by one.
+  harnesses were each merged into one piece, as were the review tests' copies of the ring
+  and memory-3 test steps. The early clear sweep of the review tests stays apart from the
+  memory-3 cut sweep, because it plans each clear from the shift before its target. The
+  scan listed its 200 largest pairs of the tree and of `rtl/`, and the rest were not looked
+  at one by one. It reads no `.svh` file, so the testbench classes were scanned on a copy
+  with their files renamed.
 - Repeated logic found by reading the RTL, left because the RTL was frozen for the layout of
   the shipped build and not merged since: hand-written queue pointers and levels in
   `cq_proc_read.sv`, `cq_proc_walk.sv`, `cq_window_proc.sv`, `cq_commit.sv` and
