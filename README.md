@@ -193,7 +193,7 @@ named, by the make target in the last column. Targets are those of the requireme
 | Soft rounds, fixed-point against floating-point failure rate, 2,000 experiments of 16 soft rounds at p = 0.008, where the floating-point soft model fails 3.35 % | at most 1.25 | 1.224 (4.10 % against 3.35 %); met by a small margin, the two 95 % intervals overlap widely | `make accuracy` |
 | Soft rounds against hard rounds, fixed point, the same 2,000 experiments decoded both ways at p = 0.003, the rate of use case 3 | soft lower | 0.70 % soft against 3.60 % hard | `make accuracy` |
 | Same, memory term off (`largest_nomem`) | at most 1.25 | 1.43 (missed, listed as a known issue) | `python3 dv/scripts/cq_accuracy.py --code dv/tests/cases/largest_nomem.json` |
-| Memory-3 codes (`largest_m3` at the largest limits with nonzero H2 and H3, `row_h3`, `h3_meas`, 20 random codes, `reduced_m3`): hard and soft rounds mixed, back to back, aborts, swaps with memory-2 tables, a reset or the soft clear's `CTRL` write at every cycle 0 to 60 after a late-captured shift (the write also 61 to 100 on the shipped build), where the clear starts 4 cycles after its write, clears that start at +0 to +5 and before the shift, and clears while the commit unit offers an abort marker that is not taken | bit-exact with the reference model | every output matched in the 63 `top_m3_*` tests of `dv/tests.list` | `make test` (`top_m3_*`) |
+| Memory-3 codes (`largest_m3` at the largest limits with nonzero H2 and H3, `row_h3`, `h3_meas`, 20 random codes, `reduced_m3`): hard and soft rounds mixed, back to back, aborts, swaps with memory-2 tables, a reset or the soft clear's `CTRL` write at every cycle 0 to 60 after a late-captured shift (the write also 61 to 100 on the shipped build), where the clear starts 4 cycles after its write, clears that start at +0 to +5 and before the shift, clears while the commit unit offers an abort marker that is not taken, also while a burst owes data beats or answers, and slots ended on the issue barrier with a final round alone at the oldest position | bit-exact with the reference model | every output matched in the 68 `top_m3_*` tests of `dv/tests.list` (205 tests in all passed in the last CI run) | `make test` (`top_m3_*`) |
 | Memory-3 stimulus files against the NumPy model's expected files (hard, soft mixed, all-zero, soft rounds on H3-only measurement blocks) | bit-exact | every commit matched | `make test` (`top_m3_stim_largest`) and `model_selftest` |
 | Processor slot time, largest memory-3 code (`largest_m3`) | at most 320 cycles | 306 cycles worst; the table check bounds it at 309 | `make test-long` (`top_m3_continuous_long`) |
 | Processor slot time, 20 random memory-3 codes at the largest limits, half with shuffled rows, rounds at the nominal rate only | at most 320 cycles | 303 to 308 cycles in reference order and 306 to 312 with shuffled rows; bounds 308 to 318 | `make test` (`top_m3_random_01` to `top_m3_random_20`) |
