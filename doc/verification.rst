@@ -1354,7 +1354,7 @@ M69 was out of the table and stays.
      - queue pointer control, free count
      - ``top_backlog``
      - killed
-     - see below
+     - FIFO checker (``a_free_agrees`` on the round queue)
    * - M67
      - ingest, detection events
      - ``top_errors``
