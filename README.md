@@ -228,7 +228,7 @@ named, by the make target in the last column. Targets are those of the requireme
 | Branch coverage, same files | at least 90 % | 99.3 % (1,509 of 1,519 branches) | `make coverage` |
 | Test plan cover points, the 16 of soft rounds and the 6 of coupling memory 3 included | every one hit | 42 of 42 hit | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` (50 rows, 25 of them in control logic: 27 in M01 to M44 from the first draw of 30 and its replacements, 5 in M46 to M51 drawn on the soft-readout logic, 15 in M54 to M69 drawn on the memory-3 logic and on the lines that the round queue's pointer control and the registered-read wrapper rewrote, M64 and M71 written by hand, and M70 drawn while M69 was out of the table) | every one killed or proved equivalent, at most two waived | 44 killed, 4 proved equivalent (M21, M30, M59, M61), 2 waived (M26, M27); M05, M08, M09, M45, M48, M52 and M53 left the table when their lines went, and replacements were drawn in their place. M69 followed its line into `cq_pkg.sv` and is killed by `top_continuous` through the commit, chain property and boundary property checkers, in a run of that row alone on the RTL with the slot arithmetic in the package. M70 is killed by `top_continuous` through the commit and chain property checkers. M71 is killed by `top_m3_reduced_review_oldest_markers` through the boundary property checker in 4 s, in a run of that row alone | `make mutants`, and `make mutants-ci MUTANT_UNITS=M69` (and `M71`) for M69 and M71 |
-| CI run (`.ci/run`, 8 cores) | about half an hour | missed: 85.5 minutes (5,132 s) on a fresh clone with an empty HOME, with a layout of the shipped build sharing the machine for the whole run (4 of its 8 cores and 12 GB); `make coverage` took 2,681 s, `make mutants` 549 s and `make formal` about 3.5 minutes. The run before, with only the smaller layouts beside it for its first 25 minutes, took 66.6 minutes (coverage 2,060 s) | `.ci/run` |
+| CI run (`.ci/run`, 8 cores) | about half an hour | missed: 54.9 minutes (3,292 s) on a fresh clone with an empty HOME and no other large job on the machine, exit status 0; 205 tests passed, `make coverage` took 1,733 s, `make mutants` 324 s (50 rows), `make formal` 200 s for its longest task and the three long tests up to 341 s. An earlier run with a layout of the shipped build sharing the machine took 85.5 minutes | `.ci/run` |
 
 The latency and acceptance figures were taken with random feed-forward backpressure up to
 50 %, arrival jitter around the nominal round period and, in `make test-long`, `awready`,
@@ -360,6 +360,8 @@ the reason. Other known issues:
   data beats, its answers or both, and every one of their clears met a burst still owing
   them; these tests were not run on a planted fault. A held feed-forward port alone never leaves a result waiting, because the output
   credits stop the chain first.
+- CI misses its aim of about half an hour: the last run took 54.9 minutes, 29 of them in
+  `make coverage`, which runs every test again under Verilator.
 - Mutants M26 and M27 (store padding entries past the window) are waived with their
   reasons in `dv/mutants/mutants.tsv`, so no further waiver is left. `dv/coverage/notes.rst`
   lists the code that no test reaches and the stimulus that would reach it.
