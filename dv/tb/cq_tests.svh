@@ -179,6 +179,12 @@ class cq_tests;
     repeat (cycles) @(posedge env.probe.clk);
   endtask
 
+  // Keep the host off the register port, so that a write starts in the cycle it is driven
+  task free_register_port();
+    env.host_enabled = 0;
+    while (env.apb.locked) @(posedge env.probe.clk);
+  endtask
+
   // Stream the generated rounds, or a stimulus file when one is given
   task stream_rounds();
     if (cfg.stim_file != "") begin

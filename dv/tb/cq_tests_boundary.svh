@@ -254,8 +254,7 @@ class cq_boundary_tests extends cq_tests;
 
   // Soft clear by CTRL, waiting for its end
   task soft_clear_now(output longint pulse);
-    env.host_enabled = 0;
-    while (env.apb.locked) @(posedge env.probe.clk);
+    free_register_port();
     @(negedge env.probe.clk);
     env.request_clear(1);
     pulse = tick + 1;

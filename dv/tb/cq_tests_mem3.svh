@@ -388,12 +388,6 @@ class cq_mem3_tests extends cq_soft_tests;
     env.bring_up(table_image, 1);
   endtask
 
-  // Keep the host off the register port, so that a write starts in the cycle it is driven
-  task free_register_port();
-    env.host_enabled = 0;
-    while (env.apb.locked) @(posedge env.probe.clk);
-  endtask
-
   // Wait for the clear, then check the counter and start again in the first cycle after it
   task settle_after_clear();
     if (env.clear_requested) @(env.clear_done);

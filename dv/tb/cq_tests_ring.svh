@@ -331,8 +331,7 @@ class cq_ring_tests extends cq_tests;
     int unsigned access_cycles;
     time start;
     $display("[tb] %0d: error clear completing %0d cycles after a failing answer", env.cycle, cycles_after);
-    env.host_enabled = 0;
-    while (env.apb.locked) @(posedge env.probe.clk);
+    free_register_port();
 
     // Time a write of ERR_STATUS from its setup cycle to its completion
     @(negedge env.probe.clk);
@@ -515,8 +514,7 @@ class cq_ring_tests extends cq_tests;
     longint start;
 
     // Keep the host off the register port, so that the first cycle after the clear is free
-    env.host_enabled = 0;
-    while (env.apb.locked) @(posedge env.probe.clk);
+    free_register_port();
     start = env.cycle;
     env.request_clear();
     env.read(REG_STATUS, status);
@@ -609,8 +607,7 @@ class cq_ring_tests extends cq_tests;
         if (axi.flight.size() == DMA_MAX_BURSTS && axi.beats_owed() == 0) axi.hold_responses = 0;
       end
       wait_cycles($urandom_range(40, 2));
-      env.host_enabled = 0;
-      while (env.apb.locked) @(posedge env.probe.clk);
+      free_register_port();
       if (n == 3) begin
         env.request_clear();
         wait_cycles($urandom_range(200, 20));

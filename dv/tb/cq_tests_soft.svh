@@ -320,8 +320,7 @@ class cq_soft_tests extends cq_ring_tests;
       stream_rounds();
       send_part_of_soft_round(cuts[i]);
       wait_cycles($urandom_range(30));
-      env.host_enabled = 0;
-      while (env.apb.locked) @(posedge env.probe.clk);
+      free_register_port();
       env.watchdog_on = 0;
       apply_reset(5 + i);
 
