@@ -30,7 +30,8 @@ SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1
 	test $$status -eq 0
 
 # Layout report check: $(call PNR_CHECK,flow work folder,design nickname)
-# The check also runs the router's check_wiring on the final database.
+# The check runs the router's check_wiring on the final database, then the port delay check
+# of check_pnr_ports.sh, and fails when either fails.
 PNR_CHECK = PNR_EXE=$(PNR_EXE) $(TOOLS_DIR)/check_pnr.sh $(1) $(2)
 
 # Router, taken by the stock flow in place of its own executable
