@@ -93,8 +93,9 @@ Checks limited or waived
        bug showed it.
    * - The layout check does not compare the port delays with the budgets of the Interface
        document (Port timing).
-     - It prints the delays that it reads, which are 50 ps and 625 ps on every other port
-       of both layouts, and checks only that both exist and count from the reference.
+     - It prints the delays that it reads (50 ps and 625 ps on every timed port of both
+       layouts) but tests only that they exist, agree across edges and corners, and count
+       from the reference register.
    * - The shipped build's top module is proven only through the hook that reconnects unit
        inputs before the netlist is written.
      - The router leaves unit inputs that nothing inside their unit reads on nets without a
@@ -108,9 +109,9 @@ Checks limited or waived
        routed one.
      - That is the netlist that ``make gate`` takes, and no gate-level run of a routed
        netlist is made.
-   * - Mutants M26 and M27 are waived.
-     - They pad store entries past the window, and their reasons are in
-       ``dv/mutants/mutants.tsv``. No further waiver is left.
+   * - Mutants M26 and M27 (store padding entries past the window) are waived.
+     - Their reasons are given in ``dv/mutants/mutants.tsv``. They are the two waivers
+       allowed, so no further waiver is left.
    * - Some RTL is not reached by any test.
      - ``dv/coverage/notes.rst`` lists that code and the stimulus that would reach it.
    * - The mutant runner can read every mutant of a test as not run.
