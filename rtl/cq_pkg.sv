@@ -563,24 +563,19 @@ package cq_pkg;
     logic [$clog2(NUM_OBS)-1:0] index;
   } cq_obs_row_req_t;
 
-  // Saturating helpers
-  function automatic cq_post_t sat_post(input logic signed [POST_W+2:0] value);
-    if (value > $signed((POST_W + 3)'(POST_MAX))) begin
-      return cq_post_t'(POST_MAX);
-    end else if (value < -$signed((POST_W + 3)'(POST_MAX))) begin
-      return -cq_post_t'(POST_MAX);
+  // Clamp a sum to +-limit, the posterior or the prior limit
+  // verilator lint_off UNUSEDSIGNAL
+  // The limits are constants that fit the posterior
+  function automatic cq_post_t saturate(input logic signed [POST_W+2:0] value,
+                                        input int unsigned limit);
+    if (value > $signed((POST_W + 3)'(limit))) begin
+      return cq_post_t'(limit);
+    end else if (value < -$signed((POST_W + 3)'(limit))) begin
+      return -cq_post_t'(limit);
     end
     return value[POST_W-1:0];
   endfunction
-
-  function automatic cq_prior_t sat_prior(input logic signed [POST_W+2:0] value);
-    if (value > $signed((POST_W + 3)'(PRIOR_MAX))) begin
-      return cq_prior_t'(PRIOR_MAX);
-    end else if (value < -$signed((POST_W + 3)'(PRIOR_MAX))) begin
-      return -cq_prior_t'(PRIOR_MAX);
-    end
-    return value[PRIOR_W-1:0];
-  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Offset order of a phase
   function automatic logic [OFFSET_W-1:0] phase_offset(input cq_phase_e phase,

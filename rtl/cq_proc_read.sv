@@ -192,9 +192,9 @@ module cq_proc_read
       logic signed [SCALED_W-1:0] scaled;
       post = cq_post_t'(post_r1_q[k]);
       chan = cq_prior_t'(chan_r1_q[k]);
-      clipped = sat_prior(SUM_W'(post));
+      clipped = cq_prior_t'(saturate(SUM_W'(post), PRIOR_MAX));
       scaled = strength_r1_q[k] * clipped + SCALED_W'(prior_scaled_r1_q);
-      chan_new = sat_prior(SUM_W'(scaled >>> STRENGTH_SHIFT));
+      chan_new = cq_prior_t'(saturate(SUM_W'(scaled >>> STRENGTH_SHIFT), PRIOR_MAX));
 
       // Select the refreshed term with a single flag, because it is the latest input
       if (refresh_r1) begin
@@ -279,7 +279,7 @@ module cq_proc_read
         difference = SUM_W'($signed(base_r2_q[k])) + SUM_W'(cq_prior_t'(chan_new_r2_q[k])) -
             message;
       end
-      v2c_r2[k] = sat_post(difference);
+      v2c_r2[k] = saturate(difference, POST_MAX);
     end
   end
 

@@ -196,10 +196,10 @@ module cq_proc_writeback
         message = check_writeback_acc_words[a][k];
         first_min = (POST_W + 3)'(message.min1);
         second_min = (POST_W + 3)'(message.min2);
-        first_up = sat_post(v2c + first_min);
-        first_down = sat_post(v2c - first_min);
-        second_up = sat_post(v2c + second_min);
-        second_down = sat_post(v2c - second_min);
+        first_up = saturate(v2c + first_min, POST_MAX);
+        first_down = saturate(v2c - first_min, POST_MAX);
+        second_up = saturate(v2c + second_min, POST_MAX);
+        second_down = saturate(v2c - second_min, POST_MAX);
         use_second = (side_now_q.entry == message.index);
         negative = message.parity ^ entry_sign(message.signs, side_now_q.entry);
         if (use_second) begin
