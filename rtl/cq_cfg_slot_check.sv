@@ -48,108 +48,107 @@ module cq_cfg_slot_check
   } cq_check_ctrl_t;
 
   // Walk counters
-  logic                                                  running_q;
-  logic            [           2:0]                      sequence_q;
-  logic            [     ROW_W-1:0]                      row_q;
-  logic            [    STEP_W-1:0]                      step_q;
-  logic            [    POSN_W-1:0]                      position_q;
-  cq_check_layer_t                                       previous_q;
-  cq_check_layer_t                                       older_q;
+  logic                                            running_q;
+  logic            [           2:0]                sequence_q;
+  logic            [     ROW_W-1:0]                row_q;
+  logic            [    STEP_W-1:0]                step_q;
+  logic            [    POSN_W-1:0]                position_q;
+  cq_check_layer_t                                 previous_q;
+  cq_check_layer_t                                 older_q;
 
   // Stage 0
-  cq_phase_e                                             phase;
-  cq_check_ctrl_t                                        ctrl_s0;
-  cq_check_layer_t                                       layer_s0;
-  cq_check_layer_t                                       previous_s0;
-  cq_check_layer_t                                       older_s0;
-  cq_slot_row_t                                          row_s0;
-  logic            [    STEP_W-1:0]                      next_step;
+  cq_phase_e                                       phase;
+  cq_check_ctrl_t                                  ctrl_s0;
+  cq_check_layer_t                                 layer_s0;
+  cq_check_layer_t                                 previous_s0;
+  cq_check_layer_t                                 older_s0;
+  cq_slot_row_t                                    row_s0;
+  logic            [    STEP_W-1:0]                next_step;
 
   // Stage 1
-  cq_check_ctrl_t                                        ctrl_s1_q;
+  cq_check_ctrl_t                                  ctrl_s1_q;
   // verilator lint_off UNUSEDSIGNAL
   // Each layer of a stage needs only some of the fields that the walk records
-  cq_check_layer_t                                       layer_s1_q;
-  cq_check_layer_t                                       previous_s1_q;
-  cq_check_layer_t                                       older_s1_q;
+  cq_check_layer_t                                 layer_s1_q;
+  cq_check_layer_t                                 previous_s1_q;
+  cq_check_layer_t                                 older_s1_q;
   // verilator lint_on UNUSEDSIGNAL
-  cq_slot_row_t                                          layer_row;
-  cq_slot_row_t                                          previous_row;
-  cq_slot_row_t                                          older_row;
-  cq_slot_row_t                                          older_next_row;
-  logic            [ LAYER_MAX-1:0]                      depend;
-  logic            [ LAYER_MAX-1:0]                      older_shared;
-  logic            [ LAYER_MAX-1:0][      LAYER_MAX-1:0] older_before;
-  logic            [ LAYER_MAX-1:0][      LAYER_MAX-1:0] older_match;
-  logic            [ LAYER_MAX-1:0][COUPLING_W+CB_W-1:0] older_key;
+  cq_slot_row_t                                    layer_row;
+  cq_slot_row_t                                    previous_row;
+  cq_slot_row_t                                    older_row;
+  cq_slot_row_t                                    older_next_row;
+  logic            [ LAYER_MAX-1:0]                depend;
+  logic            [ LAYER_MAX-1:0]                older_shared;
+  logic            [ LAYER_MAX-1:0][LAYER_MAX-1:0] older_before;
+  logic            [ LAYER_MAX-1:0][LAYER_MAX-1:0] older_match;
 
   // Stage 2
-  cq_check_ctrl_t                                        ctrl_s2_q;
-  logic                                                  layer_valid_s2_q;
-  logic                                                  previous_valid_s2_q;
-  logic                                                  older_valid_s2_q;
-  logic                                                  adjacent_s2_q;
-  logic                                                  end_wait_s2_q;
-  logic            [ LAYER_MAX-1:0]                      layer_live_s2_q;
-  logic            [ LAYER_MAX-1:0]                      previous_live_s2_q;
-  logic            [ LAYER_MAX-1:0]                      older_live_s2_q;
-  logic            [ LAYER_MAX-1:0]                      depend_s2_q;
-  logic            [ LAYER_MAX-1:0]                      older_shared_s2_q;
-  logic            [ LAYER_MAX-1:0][      LAYER_MAX-1:0] older_before_s2_q;
-  logic            [ LAYER_MAX-1:0][      LAYER_MAX-1:0] older_match_s2_q;
-  logic            [ LAYER_MAX-1:0][        COUNT_W-1:0] older_rank;
-  logic            [     PICKS-1:0][      LAYER_MAX-1:0] pick;
-  logic            [     PICKS-1:0][      LAYER_MAX-1:0] pick_word;
+  cq_check_ctrl_t                                  ctrl_s2_q;
+  logic                                            layer_valid_s2_q;
+  logic                                            previous_valid_s2_q;
+  logic                                            older_valid_s2_q;
+  logic                                            adjacent_s2_q;
+  logic                                            end_wait_s2_q;
+  logic            [ LAYER_MAX-1:0]                layer_live_s2_q;
+  logic            [ LAYER_MAX-1:0]                previous_live_s2_q;
+  logic            [ LAYER_MAX-1:0]                older_live_s2_q;
+  logic            [ LAYER_MAX-1:0]                depend_s2_q;
+  logic            [ LAYER_MAX-1:0]                older_shared_s2_q;
+  logic            [ LAYER_MAX-1:0][LAYER_MAX-1:0] older_before_s2_q;
+  logic            [ LAYER_MAX-1:0][LAYER_MAX-1:0] older_match_s2_q;
+  logic            [ LAYER_MAX-1:0][  COUNT_W-1:0] older_rank;
+  logic            [     PICKS-1:0][LAYER_MAX-1:0] pick;
+  logic            [     PICKS-1:0][LAYER_MAX-1:0] pick_word;
 
   // Stage 3
-  cq_check_ctrl_t                                        ctrl_s3_q;
-  logic                                                  layer_valid_s3_q;
-  logic                                                  previous_valid_s3_q;
-  logic                                                  older_valid_s3_q;
-  logic                                                  adjacent_s3_q;
-  logic                                                  end_wait_s3_q;
-  logic            [   COUNT_W-1:0]                      layer_count_s3_q;
-  logic            [   COUNT_W-1:0]                      previous_count_s3_q;
-  logic            [   COUNT_W-1:0]                      older_count_s3_q;
-  logic            [   COUNT_W-1:0]                      depend_count_s3_q;
-  logic            [ LAYER_MAX-1:0][        COUNT_W-1:0] older_rank_s3_q;
-  logic            [     PICKS-1:0][      LAYER_MAX-1:0] pick_word_s3_q;
-  logic            [   STALL_W-1:0]                      shared_wait;
-  logic            [   STALL_W-1:0]                      refused_wait;
-  logic            [   STALL_W-1:0]                      backlog;
+  cq_check_ctrl_t                                  ctrl_s3_q;
+  logic                                            layer_valid_s3_q;
+  logic                                            previous_valid_s3_q;
+  logic                                            older_valid_s3_q;
+  logic                                            adjacent_s3_q;
+  logic                                            end_wait_s3_q;
+  logic            [   COUNT_W-1:0]                layer_count_s3_q;
+  logic            [   COUNT_W-1:0]                previous_count_s3_q;
+  logic            [   COUNT_W-1:0]                older_count_s3_q;
+  logic            [   COUNT_W-1:0]                depend_count_s3_q;
+  logic            [ LAYER_MAX-1:0][  COUNT_W-1:0] older_rank_s3_q;
+  logic            [     PICKS-1:0][LAYER_MAX-1:0] pick_word_s3_q;
+  logic            [   STALL_W-1:0]                shared_wait;
+  logic            [   STALL_W-1:0]                refused_wait;
+  logic            [   STALL_W-1:0]                backlog;
 
   // Stage 4
   // verilator lint_off UNUSEDSIGNAL
   // The last stage no longer needs the side and the walk's entry set
-  cq_check_ctrl_t                                        ctrl_s4_q;
+  cq_check_ctrl_t                                  ctrl_s4_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                  layer_valid_s4_q;
-  logic                                                  previous_valid_s4_q;
-  logic                                                  end_wait_s4_q;
-  logic            [   COUNT_W-1:0]                      layer_count_s4_q;
-  logic            [   STALL_W-1:0]                      shared_wait_s4_q;
-  logic            [   STALL_W-1:0]                      refused_wait_s4_q;
-  logic            [   STALL_W-1:0]                      backlog_s4_q;
+  logic                                            layer_valid_s4_q;
+  logic                                            previous_valid_s4_q;
+  logic                                            end_wait_s4_q;
+  logic            [   COUNT_W-1:0]                layer_count_s4_q;
+  logic            [   STALL_W-1:0]                shared_wait_s4_q;
+  logic            [   STALL_W-1:0]                refused_wait_s4_q;
+  logic            [   STALL_W-1:0]                backlog_s4_q;
 
   // Sums
-  logic            [SLOT_SUM_W-1:0]                      phase_sum_q;
-  logic            [   STALL_W-1:0]                      last_backlog_q;
-  logic                                                  last_end_wait_q;
-  logic            [SLOT_SUM_W-1:0]                      phase_sum_next;
-  logic            [   STALL_W-1:0]                      last_backlog_next;
-  logic                                                  last_end_wait_next;
-  logic            [SLOT_SUM_W-1:0]                      phase_figure;
-  logic            [SLOT_SUM_W-1:0]                      largest_a_q;
-  logic            [SLOT_SUM_W-1:0]                      largest_b_q;
-  logic                                                  done_q;
+  logic            [SLOT_SUM_W-1:0]                phase_sum_q;
+  logic            [   STALL_W-1:0]                last_backlog_q;
+  logic                                            last_end_wait_q;
+  logic            [SLOT_SUM_W-1:0]                phase_sum_next;
+  logic            [   STALL_W-1:0]                last_backlog_next;
+  logic                                            last_end_wait_next;
+  logic            [SLOT_SUM_W-1:0]                phase_figure;
+  logic            [SLOT_SUM_W-1:0]                largest_a_q;
+  logic            [SLOT_SUM_W-1:0]                largest_b_q;
+  logic                                            done_q;
 
   // Memory-3 terms
-  cq_slot_layer_t                                        slot_memory3_layer_s1;
-  logic                                                  slot_memory3_walk_end;
-  logic            [    WALK_W-1:0]                      slot_memory3_walk;
-  logic                                                  slot_memory3_start;
-  logic                                                  memory3_slot_done;
-  logic                                                  memory3_slot_over;
+  cq_slot_layer_t                                  slot_memory3_layer_s1;
+  logic                                            slot_memory3_walk_end;
+  logic            [    WALK_W-1:0]                slot_memory3_walk;
+  logic                                            slot_memory3_start;
+  logic                                            memory3_slot_done;
+  logic                                            memory3_slot_over;
 
   // Step through the positions of the eight walks
   assign phase = sequence_q[0] ? PHASE_B : PHASE_A;
@@ -257,12 +256,7 @@ module cq_cfg_slot_check
     older_row = table_row_of(cfg_slot_table, ctrl_s1_q.side, older_s1_q.row);
     older_next_row = table_row_of(cfg_slot_table, ctrl_s1_q.side, older_s1_q.next_row);
 
-    // Order by coupling, falling when the next layer of the walk sits higher, then column block
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      older_key[j] = {
-        older_row[j].coupling ^ {COUPLING_W{older_s1_q.descending}}, older_row[j].col_block
-      };
-    end
+    older_before = writeback_order(older_row, older_s1_q.descending);
     for (int j = 0; j < LAYER_MAX; j++) begin
       depend[j] = 1'b0;
       older_shared[j] = 1'b0;
@@ -277,8 +271,6 @@ module cq_cfg_slot_check
             )) begin
           older_shared[j] = 1'b1;
         end
-        older_before[j][i] = (older_key[i] < older_key[j]) ||
-            ((older_key[i] == older_key[j]) && (i < j));
         older_match[j][i] = older_s1_q.live[i] &&
             same_word(older_s1_q.offset, older_row[i], layer_s1_q.offset, layer_row[j]);
       end
@@ -324,13 +316,10 @@ module cq_cfg_slot_check
   // that do not wait for the previous layer, and find the older layer's entry of each
   always_comb begin
     logic [LAYER_MAX-1:0] free;
+    logic [LAYER_MAX-1:0][ENTRY_W-1:0] rank;
+    rank = writeback_rank(older_live_s2_q, older_shared_s2_q, older_before_s2_q);
     for (int j = 0; j < LAYER_MAX; j++) begin
-      logic [LAYER_MAX-1:0] earlier;
-      for (int i = 0; i < LAYER_MAX; i++) begin
-        earlier[i] = older_live_s2_q[i] && ((older_shared_s2_q[i] && !older_shared_s2_q[j]) ||
-            ((older_shared_s2_q[i] == older_shared_s2_q[j]) && older_before_s2_q[j][i]));
-      end
-      older_rank[j] = COUNT_W'($countones(earlier));
+      older_rank[j] = COUNT_W'(rank[j]);
     end
     free = layer_live_s2_q & ~depend_s2_q;
     for (int p = 0; p < PICKS; p++) begin

@@ -373,13 +373,10 @@ module cq_cfg_slot_memory3
   // Rank the neighbour's last layer in write-back order and find the words that the first layer
   // shares with it and with the layer before it
   always_comb begin
-    logic [LAYER_MAX-1:0][COUPLING_W+CB_W-1:0] tail_key;
     logic [LAYER_MAX-1:0] tail_marked;
+    logic [LAYER_MAX-1:0][LAYER_MAX-1:0] tail_ahead;
+    logic [LAYER_MAX-1:0][ENTRY_W-1:0] tail_rank;
     for (int f = 0; f < LAYER_MAX; f++) begin
-      tail_key[f] = {
-        pair_tail_row_x1_q[f].coupling ^ {COUPLING_W{pair_tail_x1_q.descending}},
-        pair_tail_row_x1_q[f].col_block
-      };
       tail_marked[f] = 1'b0;
       for (int g = 0; g < LAYER_MAX; g++) begin
         if (pair_tail_x1_q.next_valid && pair_next_row_x1_q[g].valid && same_word(
@@ -392,14 +389,10 @@ module cq_cfg_slot_memory3
         end
       end
     end
+    tail_ahead = writeback_order(pair_tail_row_x1_q, pair_tail_x1_q.descending);
+    tail_rank  = writeback_rank(pair_tail_x1_q.live, tail_marked, tail_ahead);
     for (int f = 0; f < LAYER_MAX; f++) begin
-      logic [LAYER_MAX-1:0] earlier;
-      for (int g = 0; g < LAYER_MAX; g++) begin
-        earlier[g] = pair_tail_x1_q.live[g] && (g != f) && ((tail_marked[g] && !tail_marked[f]) ||
-            ((tail_marked[g] == tail_marked[f]) && ((tail_key[g] < tail_key[f]) ||
-            ((tail_key[g] == tail_key[f]) && (g < f)))));
-      end
-      pair_tail_rank[f] = COUNT_W'($countones(earlier));
+      pair_tail_rank[f] = COUNT_W'(tail_rank[f]);
     end
 
     for (int e = 0; e < LAYER_MAX; e++) begin

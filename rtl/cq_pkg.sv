@@ -577,6 +577,43 @@ package cq_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Write-back order of a layer's entries, ahead[j][i] set when entry i goes ahead of entry j.
+  // The coupling order falls when the next layer of the walk sits at a higher position, because
+  // that layer shares the words of the higher couplings, and it rises otherwise.
+  // verilator lint_off UNUSEDSIGNAL
+  // The valid bits are tested by the callers
+  function automatic logic [LAYER_MAX-1:0][LAYER_MAX-1:0] writeback_order(
+      input cq_slot_entry_t [LAYER_MAX-1:0] entries, input logic descending);
+    logic [LAYER_MAX-1:0][COUPLING_W+CB_W-1:0] key;
+    logic [LAYER_MAX-1:0][LAYER_MAX-1:0] ahead;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      key[j] = {entries[j].coupling ^ {COUPLING_W{descending}}, entries[j].col_block};
+    end
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        ahead[j][i] = (key[i] < key[j]) || ((key[i] == key[j]) && (i < j));
+      end
+    end
+    return ahead;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Rank of every entry in write-back order, the live words that the next layer also reads first
+  function automatic logic [LAYER_MAX-1:0][ENTRY_W-1:0] writeback_rank(
+      input logic [LAYER_MAX-1:0] live, input logic [LAYER_MAX-1:0] shared,
+      input logic [LAYER_MAX-1:0][LAYER_MAX-1:0] ahead);
+    logic [LAYER_MAX-1:0][ENTRY_W-1:0] rank;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      logic [LAYER_MAX-1:0] earlier;
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        earlier[i] = live[i] &&
+            ((shared[i] && !shared[j]) || ((shared[i] == shared[j]) && ahead[j][i]));
+      end
+      rank[j] = ENTRY_W'($countones(earlier));
+    end
+    return rank;
+  endfunction
+
   // Offset order of a phase
   function automatic logic [OFFSET_W-1:0] phase_offset(input cq_phase_e phase,
                                                        input int unsigned step);

@@ -29,63 +29,62 @@ module cq_proc_walk
 
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(BLOCK_ROWS - 1);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(SPAN - 1);
-  localparam int unsigned ORDER_W = COUPLING_W + CB_W;
   localparam int unsigned REACH_W = $clog2((1 << OFFSET_W) + COUPLING);
   localparam int unsigned REACH = 1 << REACH_W;
   localparam int unsigned COUPLINGS = 1 << COUPLING_W;
 
-  logic                                         walk_active_q;
-  cq_phase_e                                    phase_q;
-  logic          [    ROW_W-1:0]                row_q;
-  logic          [   STEP_W-1:0]                step_q;
+  logic                                          walk_active_q;
+  cq_phase_e                                     phase_q;
+  logic           [    ROW_W-1:0]                row_q;
+  logic           [   STEP_W-1:0]                step_q;
 
-  logic          [ OFFSET_W-1:0]                candidate_offset;
-  logic                                         candidate_side;
+  logic           [ OFFSET_W-1:0]                candidate_offset;
+  logic                                          candidate_side;
   // verilator lint_off UNUSEDSIGNAL
   // Liveness needs only the count, couplings and column blocks
-  cq_row_table_t                                candidate_table;
+  cq_row_table_t                                 candidate_table;
   // verilator lint_on UNUSEDSIGNAL
-  cq_pos_flags_t [    REACH-1:0]                reach_flags;
-  logic          [COUPLINGS-1:0]                coupling_live;
-  logic          [COUPLINGS-1:0]                coupling_final;
-  logic          [LAYER_MAX-1:0]                entry_live;
-  logic                                         candidate_any;
-  logic                                         candidate_last;
-  logic                                         candidate_advance;
-  logic          [ OFFSET_W-1:0]                successor_offset;
-  logic          [    ROW_W-1:0]                successor_row;
+  cq_pos_flags_t  [    REACH-1:0]                reach_flags;
+  logic           [COUPLINGS-1:0]                coupling_live;
+  logic           [COUPLINGS-1:0]                coupling_final;
+  logic           [LAYER_MAX-1:0]                entry_live;
+  logic                                          candidate_any;
+  logic                                          candidate_last;
+  logic                                          candidate_advance;
+  logic           [ OFFSET_W-1:0]                successor_offset;
+  logic           [    ROW_W-1:0]                successor_row;
   // verilator lint_off UNUSEDSIGNAL
   // Sharing needs only the count, couplings and column blocks
-  cq_row_table_t                                successor_table;
+  cq_row_table_t                                 successor_table;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [LAYER_MAX-1:0]                candidate_shared;
-  logic          [LAYER_MAX-1:0][  ORDER_W-1:0] order_key;
-  logic          [LAYER_MAX-1:0][LAYER_MAX-1:0] candidate_before;
-  cq_word_t      [LAYER_MAX-1:0]                candidate_word;
-  cq_word_t      [LAYER_MAX-1:0]                prior_word;
-  logic          [LAYER_MAX-1:0]                prior_live;
-  logic          [LAYER_MAX-1:0][  ENTRY_W-1:0] prior_rank;
-  logic          [LAYER_MAX-1:0]                candidate_depend;
-  logic          [LAYER_MAX-1:0][  ENTRY_W-1:0] candidate_depend_rank;
+  logic           [LAYER_MAX-1:0]                candidate_shared;
+  cq_slot_entry_t [LAYER_MAX-1:0]                candidate_order;
+  logic           [LAYER_MAX-1:0][LAYER_MAX-1:0] candidate_before;
+  cq_word_t       [LAYER_MAX-1:0]                candidate_word;
+  cq_word_t       [LAYER_MAX-1:0]                prior_word;
+  logic           [LAYER_MAX-1:0]                prior_live;
+  logic           [LAYER_MAX-1:0][  ENTRY_W-1:0] prior_rank;
+  logic           [LAYER_MAX-1:0]                candidate_depend;
+  logic           [LAYER_MAX-1:0][  ENTRY_W-1:0] candidate_depend_rank;
 
-  logic                                         candidate_descending;
-  logic                                         found_valid_q;
-  logic          [LAYER_MAX-1:0]                found_shared_q;
-  logic          [LAYER_MAX-1:0][LAYER_MAX-1:0] found_before_q;
-  cq_layer_t                                    found_q;
-  cq_layer_t                                    found_next;
-  cq_word_t      [LAYER_MAX-1:0]                found_word_q;
-  cq_layer_t                                    ranked_layer;
-  logic                                         found_push;
-  logic                                         found_load;
+  logic                                          candidate_descending;
+  logic                                          found_valid_q;
+  logic           [LAYER_MAX-1:0]                found_shared_q;
+  logic           [LAYER_MAX-1:0][LAYER_MAX-1:0] found_before_q;
+  cq_layer_t                                     found_q;
+  cq_layer_t                                     found_next;
+  cq_word_t       [LAYER_MAX-1:0]                found_word_q;
+  cq_layer_t                                     ranked_layer;
+  logic                                          found_push;
+  logic                                          found_load;
 
-  cq_word_t      [LAYER_MAX-1:0]                previous_word_q;
-  logic          [LAYER_MAX-1:0]                previous_live_q;
-  logic          [LAYER_MAX-1:0][  ENTRY_W-1:0] previous_rank_q;
-  cq_layer_t     [          1:0]                queue_q;
-  logic                                         read_ptr_q;
-  logic                                         write_ptr_q;
-  logic          [          1:0]                fifo_count_q;
+  cq_word_t       [LAYER_MAX-1:0]                previous_word_q;
+  logic           [LAYER_MAX-1:0]                previous_live_q;
+  logic           [LAYER_MAX-1:0][  ENTRY_W-1:0] previous_rank_q;
+  cq_layer_t      [          1:0]                queue_q;
+  logic                                          read_ptr_q;
+  logic                                          write_ptr_q;
+  logic           [          1:0]                fifo_count_q;
 
   // Take the flags of the rounds that the layers can reach, a position past the window reading
   // as an empty round
@@ -147,23 +146,15 @@ module cq_proc_walk
     end
   end
 
-  // Order the candidate's entries pairwise by coupling and column block. The coupling order falls
-  // when the next layer of the walk sits at a higher position, because that layer shares the
-  // words of the higher couplings, and it rises otherwise. The order is registered with the found
-  // layer beside the sharing, so that ranking only combines and counts them.
+  // Order the candidate's entries for write-back. The order is registered with the found layer
+  // beside the sharing, so that ranking only combines and counts them.
   always_comb begin
     for (int j = 0; j < LAYER_MAX; j++) begin
-      order_key[j] = {
-        candidate_table.entry[j].coupling ^ {COUPLING_W{candidate_descending}},
-        candidate_table.entry[j].col_block
-      };
+      candidate_order[j].valid = candidate_table.entry[j].valid;
+      candidate_order[j].coupling = candidate_table.entry[j].coupling;
+      candidate_order[j].col_block = candidate_table.entry[j].col_block;
     end
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      for (int i = 0; i < LAYER_MAX; i++) begin
-        candidate_before[j][i] = (order_key[i] < order_key[j]) ||
-            ((order_key[i] == order_key[j]) && (i < j));
-      end
-    end
+    candidate_before = writeback_order(candidate_order, candidate_descending);
   end
 
   // Find the candidate's entries that wait for a write-back of the layer queued before it. That
@@ -272,14 +263,7 @@ module cq_proc_walk
   always_comb begin
     ranked_layer = found_q;
     ranked_layer.live_count = COUNT_W'($countones(found_q.live));
-    for (int j = 0; j < LAYER_MAX; j++) begin
-      logic [LAYER_MAX-1:0] earlier;
-      for (int i = 0; i < LAYER_MAX; i++) begin
-        earlier[i] = found_q.live[i] && ((found_shared_q[i] && !found_shared_q[j]) ||
-            ((found_shared_q[i] == found_shared_q[j]) && found_before_q[j][i]));
-      end
-      ranked_layer.rank[j] = ENTRY_W'($countones(earlier));
-    end
+    ranked_layer.rank = writeback_rank(found_q.live, found_shared_q, found_before_q);
   end
 
   // Remember the words of the last layer queued in this phase
