@@ -100,9 +100,14 @@ module cq_proc_read
   logic                                                defer_r2;
   logic                                                finish_waiting;
   cq_layer_ready_t [  FINISH_DEPTH-1:0]                pending_q;
-  logic            [  FINISH_PTR_W-1:0]                pending_head_q;
-  logic            [  FINISH_PTR_W-1:0]                pending_tail_q;
-  logic            [FINISH_COUNT_W-1:0]                pending_count_q;
+  logic                                                pending_write;
+  logic            [  FINISH_PTR_W-1:0]                pending_write_addr;
+  logic            [  FINISH_PTR_W-1:0]                pending_read_addr;
+  logic                                                pending_not_empty;
+  logic                                                pending_full;
+  logic            [FINISH_COUNT_W-1:0]                pending_free;
+  logic            [FINISH_COUNT_W-1:0]                pending_level;
+  logic                                                unused_pending;
   cq_layer_ready_t                                     pending_head;
   logic                                                launch;
   cq_layer_ready_t                                     launch_q;
@@ -328,7 +333,7 @@ module cq_proc_read
   end
 
   assign defer_r2 = valid_r2_q && tag_r2_q.last && !finish_r2_q;
-  assign finish_waiting = (pending_count_q != '0) || defer_r2;
+  assign finish_waiting = pending_not_empty || defer_r2;
   assign finish_r1 = tag_r1_q.last && !finish_waiting &&
       !fold_hold[tag_r1_q.check_bank.side][tag_r1_q.check_bank.slot];
 
@@ -347,32 +352,38 @@ module cq_proc_read
   end
 
   // Queue the layers whose finish waits, in layer order
-  assign pending_head = pending_q[pending_head_q];
-  assign launch = (pending_count_q != '0) &&
+  cq_fifo_ctrl #(
+      .DEPTH(FINISH_DEPTH)
+  ) u_pending_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (1'b0),
+      .push        (defer_r2),
+      .pop         (launch),
+      .write_enable(pending_write),
+      .write_addr  (pending_write_addr),
+      .read_addr   (pending_read_addr),
+      .not_empty   (pending_not_empty),
+      .full        (pending_full),
+      .free        (pending_free),
+      .level       (pending_level)
+  );
+
+  assign unused_pending = ^{pending_full, pending_free, pending_level};
+  assign pending_head = pending_q[pending_read_addr];
+  assign launch = pending_not_empty &&
       !fold_hold[pending_head.check_bank.side][pending_head.check_bank.slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
-      pending_head_q <= '0;
-      pending_tail_q <= '0;
-      pending_count_q <= '0;
-    end else begin
-      if (defer_r2) begin
-        pending_q[pending_tail_q].valid <= 1'b1;
-        pending_q[pending_tail_q].acc <= tag_r2_q.acc;
-        pending_q[pending_tail_q].retiring <= tag_r2_q.retiring;
-        pending_q[pending_tail_q].live_count <= tag_r2_q.live_count;
-        pending_q[pending_tail_q].check_bank <= tag_r2_q.check_bank;
-        pending_q[pending_tail_q].row <= tag_r2_q.row;
-        pending_tail_q <= pending_tail_q + 1'b1;
-      end
-      if (launch) begin
-        pending_head_q <= pending_head_q + 1'b1;
-      end
-      if (defer_r2 != launch) begin
-        pending_count_q <= defer_r2 ? pending_count_q + 1'b1 : pending_count_q - 1'b1;
-      end
+    end else if (pending_write) begin
+      pending_q[pending_write_addr].valid <= 1'b1;
+      pending_q[pending_write_addr].acc <= tag_r2_q.acc;
+      pending_q[pending_write_addr].retiring <= tag_r2_q.retiring;
+      pending_q[pending_write_addr].live_count <= tag_r2_q.live_count;
+      pending_q[pending_write_addr].check_bank <= tag_r2_q.check_bank;
+      pending_q[pending_write_addr].row <= tag_r2_q.row;
     end
   end
 
@@ -483,6 +494,6 @@ module cq_proc_read
   // Leave the third stage and the finish out of the issue barrier, because they make no store
   // access. A layer on the oldest check round is held by its message write instead. A waiting
   // finish holds the barrier, so that no layer of a slot finishes after the shift that ends it.
-  assign read_top_busy = valid_r1_q || valid_r2_q || (pending_count_q != '0) || launch_q.valid;
+  assign read_top_busy = valid_r1_q || valid_r2_q || pending_not_empty || launch_q.valid;
 
 endmodule

@@ -82,9 +82,14 @@ module cq_proc_walk
   logic           [LAYER_MAX-1:0]                previous_live_q;
   logic           [LAYER_MAX-1:0][  ENTRY_W-1:0] previous_rank_q;
   cq_layer_t      [          1:0]                queue_q;
-  logic                                          read_ptr_q;
-  logic                                          write_ptr_q;
-  logic           [          1:0]                fifo_count_q;
+  logic                                          queue_write;
+  logic                                          queue_write_addr;
+  logic                                          queue_read_addr;
+  logic                                          queue_not_empty;
+  logic                                          queue_full;
+  logic           [          1:0]                queue_free;
+  logic           [          1:0]                queue_level;
+  logic                                          unused_queue;
 
   // Take the flags of the rounds that the layers can reach, a position past the window reading
   // as an empty round
@@ -204,7 +209,7 @@ module cq_proc_walk
 
   assign candidate_any = |entry_live;
   assign candidate_last = (row_q == LAST_ROW) && (step_q == LAST_STEP);
-  assign found_push = found_valid_q && (fifo_count_q != 2'd2);
+  assign found_push = found_valid_q && !queue_full;
   assign candidate_advance = walk_active_q && (!candidate_any || !found_valid_q || found_push);
   assign found_load = candidate_advance && candidate_any;
 
@@ -283,34 +288,41 @@ module cq_proc_walk
 
   // Queue two layers ahead of the issue stage. The queue is read through a pointer, so that a
   // pop, which follows the store's late ready, loads no layer register.
+  cq_fifo_ctrl #(
+      .DEPTH(2)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (1'b0),
+      .push        (found_push),
+      .pop         (issue_walk_pop),
+      .write_enable(queue_write),
+      .write_addr  (queue_write_addr),
+      .read_addr   (queue_read_addr),
+      .not_empty   (queue_not_empty),
+      .full        (queue_full),
+      .free        (queue_free),
+      .level       (queue_level)
+  );
+
+  assign unused_queue = ^{queue_free, queue_level};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_q <= '0;
-      read_ptr_q <= 1'b0;
-      write_ptr_q <= 1'b0;
-      fifo_count_q <= '0;
-    end else begin
-      if (found_push) begin
-        queue_q[write_ptr_q] <= ranked_layer;
-        write_ptr_q <= !write_ptr_q;
-      end
-      if (issue_walk_pop) begin
-        read_ptr_q <= !read_ptr_q;
-      end
-      if (found_push != issue_walk_pop) begin
-        fifo_count_q <= found_push ? fifo_count_q + 1'b1 : fifo_count_q - 1'b1;
-      end
+    end else if (queue_write) begin
+      queue_q[queue_write_addr] <= ranked_layer;
     end
   end
 
-  assign walk_issue_layer = queue_q[read_ptr_q];
-  assign walk_issue_valid = (fifo_count_q != 2'd0);
-  assign walk_issue_next_layer = queue_q[!read_ptr_q];
-  assign walk_issue_next_valid = (fifo_count_q == 2'd2);
+  assign walk_issue_layer = queue_q[queue_read_addr];
+  assign walk_issue_valid = queue_not_empty;
+  assign walk_issue_next_layer = queue_q[!queue_read_addr];
+  assign walk_issue_next_valid = queue_full;
   assign walk_issue_push_layer = ranked_layer;
   assign walk_issue_push = found_push;
   assign walk_issue_queue = queue_q;
-  assign walk_issue_read_ptr = read_ptr_q;
-  assign walk_top_busy = walk_active_q || found_valid_q || (fifo_count_q != 2'd0);
+  assign walk_issue_read_ptr = queue_read_addr;
+  assign walk_top_busy = walk_active_q || found_valid_q || queue_not_empty;
 
 endmodule

@@ -224,23 +224,23 @@ module cq_formal_proc
       logic busy;
       busy = u_top.g_proc[proc].u_window_proc.u_walk.walk_active_q ||
           u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q ||
-          (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd0) ||
+          (u_top.g_proc[proc].u_window_proc.u_walk.queue_level != 2'd0) ||
           u_top.g_proc[proc].u_window_proc.u_issue.choice_stay_q.valid ||
           u_top.g_proc[proc].u_window_proc.u_issue.choice_after_q.valid ||
           u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
           u_top.g_proc[proc].u_window_proc.u_read.valid_r2_q ||
-          (u_top.g_proc[proc].u_window_proc.u_read.pending_count_q != '0) ||
+          (u_top.g_proc[proc].u_window_proc.u_read.pending_level != '0) ||
           u_top.g_proc[proc].u_window_proc.u_read.launch_q.valid;
       phase_agrees[proc] = (u_top.u_chain_seq.u_seq_phase.issue_wait_q[proc] ==
                             (u_top.g_proc[proc].u_window_proc.phase_open_q ||
                              u_top.seq_proc_ctrl.start)) &&
           (!busy || u_top.g_proc[proc].u_window_proc.phase_open_q) &&
-          (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd3) &&
+          (u_top.g_proc[proc].u_window_proc.u_walk.queue_level != 2'd3) &&
           (!u_top.g_proc[proc].u_window_proc.phase_open_q ||
            (u_top.g_proc[proc].u_window_proc.u_walk.phase_q == u_top.seq_proc_ctrl.phase)) &&
-          (u_top.g_proc[proc].u_window_proc.u_walk.write_ptr_q ==
-           (u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q ^
-            u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q[0])) &&
+          (u_top.g_proc[proc].u_window_proc.u_walk.queue_write_addr ==
+           (u_top.g_proc[proc].u_window_proc.u_walk.queue_read_addr ^
+            u_top.g_proc[proc].u_window_proc.u_walk.queue_level[0])) &&
           (u_top.u_boundary_props_checker.accepted_q[proc] ==
            u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) &&
           (!u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||
@@ -256,14 +256,14 @@ module cq_formal_proc
       logic side;
       side = proc_side(proc, u_top.seq_proc_ctrl.phase);
       queue = u_top.g_proc[proc].u_window_proc.u_walk.queue_q;
-      read_ptr = u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q;
+      read_ptr = u_top.g_proc[proc].u_window_proc.u_walk.queue_read_addr;
       found_live[proc] = !u_top.g_proc[proc].u_window_proc.u_walk.found_valid_q ||
           layer_live(u_top.g_proc[proc].u_window_proc.u_walk.found_q, side);
       queue_live[proc] = 1'b1;
-      if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q != 2'd0) begin
+      if (u_top.g_proc[proc].u_window_proc.u_walk.queue_level != 2'd0) begin
         queue_live[proc] &= layer_live(queue[read_ptr], side);
       end
-      if (u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) begin
+      if (u_top.g_proc[proc].u_window_proc.u_walk.queue_level == 2'd2) begin
         queue_live[proc] &= layer_live(queue[!read_ptr], side);
       end
       choice_live[proc] = 1'b1;
@@ -504,15 +504,15 @@ module cq_formal_proc
       entry = '0;
       launch = u_top.g_proc[proc].u_window_proc.u_read.launch_q;
       finish = u_top.g_proc[proc].u_window_proc.u_read.finish_q;
-      count = int'(u_top.g_proc[proc].u_window_proc.u_read.pending_count_q);
+      count = int'(u_top.g_proc[proc].u_window_proc.u_read.pending_level);
       taken = '0;
       finish_held[proc] = (count <= cq_proc_pkg::FINISH_DEPTH) &&
-          (u_top.g_proc[proc].u_window_proc.u_read.pending_tail_q ==
-           1'(int'(u_top.g_proc[proc].u_window_proc.u_read.pending_head_q) + count));
+          (u_top.g_proc[proc].u_window_proc.u_read.pending_write_addr ==
+           1'(int'(u_top.g_proc[proc].u_window_proc.u_read.pending_read_addr) + count));
       for (int i = 0; i < cq_proc_pkg::FINISH_DEPTH; i++) begin
         if (i < count) begin
           entry = u_top.g_proc[proc].u_window_proc.u_read.pending_q[
-              (int'(u_top.g_proc[proc].u_window_proc.u_read.pending_head_q) + i) %
+              (int'(u_top.g_proc[proc].u_window_proc.u_read.pending_read_addr) + i) %
               cq_proc_pkg::FINISH_DEPTH];
           finish_held[proc] &= entry.valid && !taken[entry.acc] && inflight_q[proc][entry.acc] &&
               bank_live(entry.check_bank) &&
@@ -726,9 +726,9 @@ module cq_formal_proc
       end
       for (int q = 0; q < 2; q++) begin
         queued = u_top.g_proc[proc].u_window_proc.u_walk.queue_q[q];
-        if ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd2) ||
-            ((u_top.g_proc[proc].u_window_proc.u_walk.fifo_count_q == 2'd1) &&
-             (u_top.g_proc[proc].u_window_proc.u_walk.read_ptr_q == 1'(q)))) begin
+        if ((u_top.g_proc[proc].u_window_proc.u_walk.queue_level == 2'd2) ||
+            ((u_top.g_proc[proc].u_window_proc.u_walk.queue_level == 2'd1) &&
+             (u_top.g_proc[proc].u_window_proc.u_walk.queue_read_addr == 1'(q)))) begin
           choice_held[proc] &= (queued.live_count == COUNT_W'($countones(queued.live)));
           for (int j = 0; j < LAYER_MAX; j++) begin
             if (queued.live[j]) begin

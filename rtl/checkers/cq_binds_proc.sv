@@ -24,7 +24,7 @@ bind cq_window_proc cq_window_proc_checker u_window_proc_checker (
     .read_check_finish    (read_check_finish),
     .read_writeback_ready (read_writeback_ready),
     .read_finish_defer    (u_read.defer_r2),
-    .read_finish_pending  (u_read.pending_count_q),
+    .read_finish_pending  (u_read.pending_level),
     .writeback_edge_addr  (writeback_issue_free_slot),
     .writeback_check_acc  (writeback_check_acc),
     .writeback_top_done   (writeback_top_done),
