@@ -136,6 +136,9 @@ package cq_pkg;
   localparam int unsigned RECORD_W = 256;
   localparam int unsigned RECORD_BEATS = RECORD_W / AXI_DATA_W;
 
+  // Largest RAM built from flops. Larger arrays tile the register file macro.
+  localparam int unsigned FLOP_ARRAY_BITS = 4096;
+
   // Record ring and result DMA
   localparam int unsigned RING_INDEX_W = 20;
   localparam int unsigned RING_SIZE_W = 5;

@@ -1,6 +1,8 @@
 // One-read one-write RAM with a registered read
 
-module cq_ram_1r1w_reg #(
+module cq_ram_1r1w_reg
+  import cq_pkg::FLOP_ARRAY_BITS;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,8 +16,7 @@ module cq_ram_1r1w_reg #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Arrays up to this size are flops, larger ones tile the ASAP7 register file macro
-  localparam int unsigned FLOP_LIMIT = 4096;
+  // Arrays past the flop limit tile the ASAP7 register file macro
   localparam int unsigned MACRO_WIDTH = 46;
   localparam int unsigned MACRO_DEPTH = 32;
   localparam int unsigned MACRO_ADDR_W = 5;
@@ -25,7 +26,7 @@ module cq_ram_1r1w_reg #(
   // Note that rdata holds the word read in the previous cycle only when re was high then.
   // The macros give no defined word after a cycle without a read, nor after a read of the word
   // being written in the same cycle.
-  if (WIDTH * DEPTH <= FLOP_LIMIT) begin : g_flops
+  if (WIDTH * DEPTH <= FLOP_ARRAY_BITS) begin : g_flops
     logic [WIDTH-1:0] array_rdata;
     logic [WIDTH-1:0] rdata_q;
 

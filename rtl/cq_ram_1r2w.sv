@@ -17,10 +17,10 @@ module cq_ram_1r2w #(
     output logic [ DEPTH-1:0][WIDTH-1:0] words
 );
 
-  // Arrays past 4,096 bits would need a macro with a registered read, and this build has none
-  if (WIDTH * DEPTH > 4096) begin : g_too_large
-    $error("cq_ram_1r2w: %0d x %0d exceeds the flop array limit", DEPTH, WIDTH);
-  end
+  cq_ram_size_check #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_size_check ();
 
   logic [DEPTH-1:0][WIDTH-1:0] mem_q;
 

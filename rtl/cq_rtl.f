@@ -6,6 +6,7 @@ cq_proc_pkg.sv
 
 // Wrappers and primitives
 cq_reset_sync.sv
+cq_ram_size_check.sv
 cq_fifo.sv
 cq_fifo_ctrl.sv
 cq_ram_1r1w.sv

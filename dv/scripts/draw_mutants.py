@@ -43,6 +43,7 @@ FILES = {
     "cq_fifo.sv": ("common", "top_continuous"),
     "cq_fifo_ctrl.sv": ("common", "top_continuous"),
     "cq_ram_1r1w.sv": ("common", "top_continuous"),
+    "cq_ram_size_check.sv": ("common", "top_continuous"),
     "cq_ram_1r1w_reg.sv": ("ingest", "top_soft_mix"),
     "cq_reset_sync.sv": ("common", "top_reset"),
     "cq_result_dma.sv": ("result_dma", "result_dma"),
