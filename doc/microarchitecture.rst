@@ -46,7 +46,7 @@ Units
    * - Window processor (four instances)
      - ``cq_window_proc.sv``, ``cq_proc_pkg.sv``, ``cq_proc_walk.sv``,
        ``cq_proc_issue.sv``, ``cq_proc_read.sv``, ``cq_proc_check.sv``,
-       ``cq_proc_writeback.sv``
+       ``cq_proc_writeback.sv``, ``cq_fifo_ctrl.sv``
      - Layer walk, circulant issue, memory refresh, check node, write-back
    * - Chain and termination sequencer
      - ``cq_chain_seq.sv``, ``cq_seq_phase.sv``
@@ -63,8 +63,8 @@ Units
      - ``cq_result_dma.sv``, ``cq_ram_1r1w.sv``
      - Record buffer, burst formation, AXI4 write master, ring tail, write errors
    * - Top
-     - ``cq_top.sv``, ``cq_reset_sync.sv``, ``cq_pkg.sv``
-     - Wiring, reset synchronizer, shared definitions
+     - ``cq_top.sv``, ``cq_reset_sync.sv``, ``cq_pkg.sv``, ``cq_ram_size_check.sv``
+     - Wiring, reset synchronizer, shared definitions, size check of the flop arrays
 
 The connections follow the data. The ingest feeds the sequencer, which drives the store
 (shift), the processors (phase starts and window flags) and the commit unit (retiring
@@ -448,9 +448,9 @@ Pipeline
      - Evaluates one candidate layer a cycle in the phase's row and offset order, keeps the
        live ones, marks the words that the next layer in walk order also reads and the
        entries whose word the previous layer also uses, ranks each entry for write-back, and
-       queues up to two layers (``queue_q``) behind a found-layer register. The previous
-       layer is the found one when it leaves in the same cycle, so the dependencies are
-       registered with the found layer and its words.
+       queues up to two layers (``queue_q`` on ``cq_fifo_ctrl`` pointers) behind a found-layer
+       register. The previous layer is the found one when it leaves in the same cycle, so the
+       dependencies are registered with the found layer and its words.
    * - issue
      - I
      - ``choice_q`` drives the block request. The store answers in the same cycle. The
@@ -489,7 +489,8 @@ Pipeline
        hold of its check bank is clear. Its syndrome row is read in F + 1. In F + 2 its
        accumulator takes the syndrome bits into the parity and scales both minima
        (``read_check_finish``), and write-back is told that the layer is ready. Two queued
-       layers can leave in consecutive cycles.
+       layers can leave in consecutive cycles. The queue holds two layers in registers on
+       ``cq_fifo_ctrl`` pointers.
    * - write-back
      - I + 4 on
      - The message row is written with the first posterior. One posterior per cycle in
@@ -675,7 +676,8 @@ descending when the next layer of the walk sits at a higher position (offset 0 o
 phase in the shipped build). The last layer of a phase marks no words and orders its
 couplings as if the walk went on at its first offset. Issue takes the lowest entry whose
 word is written back, so the entry order of a row still moves the slot time by a few
-cycles.
+cycles. The walk and the table check's slot-time bound both take this order and rank from
+the ``writeback_order`` and ``writeback_rank`` functions of ``cq_pkg``.
 
 ``make test`` measures the largest slot time, which must stay within 320 cycles. The
 figures below were measured with the r3 stage and the write-back order above:
@@ -1686,7 +1688,9 @@ the same cycle. The queue never reads such a word, because its two addresses mee
 when it is empty, when it does not read, or full, when it does not write. An array of up to
 4,096 bits is a ``cq_ram_1r1w`` flop array with a register on its read, and a larger one tiles the ASAP7 register file macro
 ``fakeregfile_32x46`` (32 words of 46 bits, one read and one write port) across its width,
-with every write mask bit set. The shipped bin queue takes 11
+with every write mask bit set. The limit is ``FLOP_ARRAY_BITS`` of ``cq_pkg``, and
+``cq_ram_1r1w`` and ``cq_ram_1r2w`` stop elaboration above it through
+``cq_ram_size_check``. The shipped bin queue takes 11
 macros with 16 of their 32 words used and the top 26 bits of the last macro unused. The
 reduced build's bin queue (16 x 24 bits) is flops. The macro model for simulation is in
 ``dv/models/``, and synthesis lint keeps the macro as a black box.
