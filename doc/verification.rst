@@ -1279,7 +1279,11 @@ M09 and M48 went, and when the registered-read wrapper's flop branch was built f
 half in control logic. M66 survived ``top_continuous``, whose round queue never fills, and then
 ``top_backlog`` as well. M69's line later moved with the slot arithmetic of the commit unit
 and its walk into ``cq_pkg.sv``, and its row follows the line there. M70 was drawn while
-M69 was out of the table and stays.
+M69 was out of the table and stays. The later merge of the processor's queues onto
+``cq_fifo_ctrl.sv``, of the write-back rank and the saturation into ``cq_pkg.sv`` and of the
+flop array size check removed the line of no row, so no row left the table and none was
+drawn. The rows of the processor, M65, M66 and M69 were run again on the merged RTL with
+the same results, and the proofs of M30 and M61 now read ``cq_fifo_ctrl.sv`` as well.
 
 .. list-table::
    :header-rows: 1
