@@ -136,6 +136,9 @@ package cq_pkg;
   localparam int unsigned RECORD_W = 256;
   localparam int unsigned RECORD_BEATS = RECORD_W / AXI_DATA_W;
 
+  // Largest RAM built from flops. Larger arrays tile the register file macro.
+  localparam int unsigned FLOP_ARRAY_BITS = 4096;
+
   // Record ring and result DMA
   localparam int unsigned RING_INDEX_W = 20;
   localparam int unsigned RING_SIZE_W = 5;
@@ -563,23 +566,55 @@ package cq_pkg;
     logic [$clog2(NUM_OBS)-1:0] index;
   } cq_obs_row_req_t;
 
-  // Saturating helpers
-  function automatic cq_post_t sat_post(input logic signed [POST_W+2:0] value);
-    if (value > $signed((POST_W + 3)'(POST_MAX))) begin
-      return cq_post_t'(POST_MAX);
-    end else if (value < -$signed((POST_W + 3)'(POST_MAX))) begin
-      return -cq_post_t'(POST_MAX);
+  // Clamp a sum to +-limit, the posterior or the prior limit
+  // verilator lint_off UNUSEDSIGNAL
+  // The limits are constants that fit the posterior
+  function automatic cq_post_t saturate(input logic signed [POST_W+2:0] value,
+                                        input int unsigned limit);
+    if (value > $signed((POST_W + 3)'(limit))) begin
+      return cq_post_t'(limit);
+    end else if (value < -$signed((POST_W + 3)'(limit))) begin
+      return -cq_post_t'(limit);
     end
     return value[POST_W-1:0];
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
-  function automatic cq_prior_t sat_prior(input logic signed [POST_W+2:0] value);
-    if (value > $signed((POST_W + 3)'(PRIOR_MAX))) begin
-      return cq_prior_t'(PRIOR_MAX);
-    end else if (value < -$signed((POST_W + 3)'(PRIOR_MAX))) begin
-      return -cq_prior_t'(PRIOR_MAX);
+  // Write-back order of a layer's entries, ahead[j][i] set when entry i goes ahead of entry j.
+  // The coupling order falls when the next layer of the walk sits at a higher position, because
+  // that layer shares the words of the higher couplings, and it rises otherwise.
+  // verilator lint_off UNUSEDSIGNAL
+  // The valid bits are tested by the callers
+  function automatic logic [LAYER_MAX-1:0][LAYER_MAX-1:0] writeback_order(
+      input cq_slot_entry_t [LAYER_MAX-1:0] entries, input logic descending);
+    logic [LAYER_MAX-1:0][COUPLING_W+CB_W-1:0] key;
+    logic [LAYER_MAX-1:0][LAYER_MAX-1:0] ahead;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      key[j] = {entries[j].coupling ^ {COUPLING_W{descending}}, entries[j].col_block};
     end
-    return value[PRIOR_W-1:0];
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        ahead[j][i] = (key[i] < key[j]) || ((key[i] == key[j]) && (i < j));
+      end
+    end
+    return ahead;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Rank of every entry in write-back order, the live words that the next layer also reads first
+  function automatic logic [LAYER_MAX-1:0][ENTRY_W-1:0] writeback_rank(
+      input logic [LAYER_MAX-1:0] live, input logic [LAYER_MAX-1:0] shared,
+      input logic [LAYER_MAX-1:0][LAYER_MAX-1:0] ahead);
+    logic [LAYER_MAX-1:0][ENTRY_W-1:0] rank;
+    for (int j = 0; j < LAYER_MAX; j++) begin
+      logic [LAYER_MAX-1:0] earlier;
+      for (int i = 0; i < LAYER_MAX; i++) begin
+        earlier[i] = live[i] &&
+            ((shared[i] && !shared[j]) || ((shared[i] == shared[j]) && ahead[j][i]));
+      end
+      rank[j] = ENTRY_W'($countones(earlier));
+    end
+    return rank;
   endfunction
 
   // Offset order of a phase
