@@ -12,5 +12,12 @@ top=$2
 seed=$3
 shift 3
 
+# Reuse the image of an earlier build of the same sources when the runner names a cache folder.
+# The simulator checks every source and include against the image and builds again on a change.
+cache_options=()
+if [[ -n ${SIM_CACHE:-} ]]; then
+  cache_options=(--cache "$SIM_CACHE")
+fi
+
 # Keep assertions on and let $error end the run with a non-zero status
-exec ${SIM:-poppy sim} ${SIM_FLAGS:-} -F "$file_list" --top "$top" --seed "$seed" "$@"
+exec ${SIM:-poppy sim} ${SIM_FLAGS:-} "${cache_options[@]}" -F "$file_list" --top "$top" --seed "$seed" "$@"
