@@ -8,6 +8,7 @@ known_list=$root/dv/known_issues.list
 build=${TEST_BUILD:-$root/build/test}
 jobs=${JOBS:-$(nproc)}
 test_timeout=${TEST_TIMEOUT:-900}
+share_builds=${SHARE_BUILDS:-1}
 selection=${1:-}
 
 if [[ -z ${SIM_TEST:-} ]]; then
@@ -63,6 +64,24 @@ if [[ ${#chosen[@]} -eq 0 ]]; then
   exit 1
 fi
 
+# Group the chosen tests by file lists and top
+group_file() {
+  local text=${1//\//_}
+  text=${text//,/__}
+  echo "${text// /__}.f"
+}
+
+declare -A group_of=() group_size=()
+for name in "${chosen[@]}"; do
+  read -r file_list top _ <<< "${lines[$name]}"
+  group_of[$name]="$file_list $top"
+  group_size[${group_of[$name]}]=$((${group_size[${group_of[$name]}]:-0} + 1))
+done
+
+shared() {
+  [[ $share_builds -eq 1 && ${group_size[$1]} -gt 1 ]]
+}
+
 # Run one test in its own folder and write its verdict
 run_one() {
   local name=$1
@@ -96,9 +115,16 @@ run_one() {
   # Link dv/ so that input paths relative to the repository root still resolve
   ln -s "$root/dv" "$dir/dv"
 
+  # Share the simulator's build among the tests of one group, which all name its list file
+  local cache="" files=$dir/files.f
+  if shared "${group_of[$name]}"; then
+    cache=$cache_dir
+    files=$cache_dir/$(group_file "${group_of[$name]}")
+  fi
+
   local start=$SECONDS
-  (cd "$dir" && timeout --kill-after=10 "$test_timeout" \
-    $SIM_TEST "$dir/files.f" "$top" "$seed" "${plusargs[@]}") > "$log" 2>&1
+  (cd "$dir" && SIM_CACHE=$cache timeout --kill-after=10 "$test_timeout" \
+    $SIM_TEST "$files" "$top" "$seed" "${plusargs[@]}") > "$log" 2>&1
   local status=$?
   local elapsed=$((SECONDS - start))
 
@@ -141,22 +167,62 @@ report_one() {
 mkdir -p "$build"
 echo "test: running ${#chosen[@]} tests, $jobs at a time, logs in ${build#"$root"/}/"
 
-# Run the tests with at most $jobs at once
-declare -A job_names=()
-for name in "${chosen[@]}"; do
-  while [[ ${#job_names[@]} -ge $jobs ]]; do
-    wait -n -p finished
-    report_one "${job_names[$finished]}"
-    unset "job_names[$finished]"
-  done
-  echo "test: start $name"
-  run_one "$name" &
-  job_names[$!]=$name
+# Write one list file per shared group. The simulator keys its cache on the path of the list
+# file, so every test of a group must name the same file.
+cache_dir=$build/.sim-cache
+groups_shared=0
+for group in "${!group_size[@]}"; do
+  shared "$group" || continue
+  groups_shared=$((groups_shared + 1))
+  mkdir -p "$cache_dir"
+  read -r file_list _ <<< "$group"
+  for part in ${file_list//,/ }; do
+    echo "-F $root/$part"
+  done > "$cache_dir/$(group_file "$group")"
 done
-while [[ ${#job_names[@]} -gt 0 ]]; do
+if [[ $groups_shared -gt 0 ]]; then
+  echo "test: $groups_shared sets of file lists serve more than one test, and each is built once by its first test"
+fi
+
+# Hold the other tests of a shared group until its first test has built it. The first test
+# fills the simulator's cache, and tests that started beside it would each build the same
+# image again. A failed build is not remembered, so every test of its group still runs and
+# fails on its own.
+declare -A group_state=() job_names=() builders=()
+declare -a pending=("${chosen[@]}")
+
+start_ready() {
+  local -a later=()
+  local name group
+  for name in "${pending[@]}"; do
+    group=${group_of[$name]}
+    if [[ ${#job_names[@]} -ge $jobs ]] || { shared "$group" && [[ ${group_state[$group]:-} == building ]]; }; then
+      later+=("$name")
+      continue
+    fi
+    if shared "$group" && [[ -z ${group_state[$group]:-} ]]; then
+      group_state[$group]=building
+      echo "test: start $name, which builds for the ${group_size[$group]} tests of its file lists"
+      run_one "$name" &
+      builders[$!]=$group
+    else
+      echo "test: start $name"
+      run_one "$name" &
+    fi
+    job_names[$!]=$name
+  done
+  pending=("${later[@]}")
+}
+
+while [[ ${#pending[@]} -gt 0 || ${#job_names[@]} -gt 0 ]]; do
+  start_ready
   wait -n -p finished
   report_one "${job_names[$finished]}"
   unset "job_names[$finished]"
+  if [[ -n ${builders[$finished]+set} ]]; then
+    group_state[${builders[$finished]}]=built
+    unset "builders[$finished]"
+  fi
 done
 
 # Summarize

@@ -89,7 +89,9 @@ cp -r "$root/rtl" "$root/dv" "$base/"
 declare -A baseline_ok=() baseline_seconds=() baseline_marker=()
 baseline_tests=$(for id in "${ids[@]}"; do echo "${test[$id]}"; done | sort -u | paste -sd, -)
 echo "mutants: baseline run of $baseline_tests on the unmutated RTL"
-TEST_BUILD=$build/baseline JOBS=$jobs TEST_TIMEOUT=${TEST_TIMEOUT:-900} \
+# Build every baseline test on its own, because a mutant's time limit is taken from this run
+# and each mutant builds its copy.
+TEST_BUILD=$build/baseline JOBS=$jobs TEST_TIMEOUT=${TEST_TIMEOUT:-900} SHARE_BUILDS=0 \
   "$base/dv/run_tests.sh" "$baseline_tests" > "$build/baseline.log" 2>&1
 sed -n 's/^test: \[/mutants: baseline [/p' "$build/baseline.log"
 for name in ${baseline_tests//,/ }; do
