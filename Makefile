@@ -214,7 +214,7 @@ mutants-ci:
 
 # Chain proofs on the reduced build
 formal:
-	@FORMAL_BUILD=$(BUILD)/formal dv/formal/run_formal.sh
+	@FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(JOBS) dv/formal/run_formal.sh
 
 # Decoding accuracy of use case 3, hard and soft
 accuracy:

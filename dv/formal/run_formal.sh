@@ -6,6 +6,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 formal=$root/dv/formal
 build=${FORMAL_BUILD:-$root/build/formal}
 task_timeout=${FORMAL_TIMEOUT:-540}
+jobs=${FORMAL_JOBS:-$(nproc)}
 # Proof file and task of each run, the task name naming its folder
 tasks=(chain:safety chain:flush_local chain:flush chain:clear ingest:ingest proc:reads proc:scoreboard
   proc:writes)
@@ -19,11 +20,11 @@ fi
 rm -rf "$build"
 mkdir -p "$build"
 
-# Start every task with its own time limit
-declare -A started=()
-for run in "${tasks[@]}"; do
-  file=${run%%:*}
-  task=${run#*:}
+# Start the tasks, at most $jobs at a time, each with its own time limit. The limit counts wall
+# time, so tasks that shared a small machine all at once would run out of it.
+declare -A started=() seconds=()
+start_task() {
+  local file=${1%%:*} task=${1#*:}
   echo "formal: start $task"
   started[$task]=$SECONDS
   (
@@ -32,20 +33,27 @@ for run in "${tasks[@]}"; do
         > "$build/$task.log" 2>&1
     echo $? > "$build/$task.rc"
   ) &
-done
+}
 
-# Report each task as it ends
-declare -A seconds=()
+# Report each task as it ends and start the next
+next=0
+running=0
 remaining=${#tasks[@]}
 while ((remaining > 0)); do
+  while ((running < jobs && next < ${#tasks[@]})); do
+    start_task "${tasks[next]}"
+    next=$((next + 1))
+    running=$((running + 1))
+  done
   sleep 5
   for run in "${tasks[@]}"; do
     task=${run#*:}
-    if [[ -z ${seconds[$task]+set} && -f $build/$task.rc ]]; then
+    if [[ -n ${started[$task]+set} && -z ${seconds[$task]+set} && -f $build/$task.rc ]]; then
       seconds[$task]=$((SECONDS - started[$task]))
       status=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
       echo "formal: $task ${status:-NO STATUS} (${seconds[$task]} s)"
       remaining=$((remaining - 1))
+      running=$((running - 1))
     fi
   done
 done
