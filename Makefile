@@ -58,6 +58,7 @@ BUILD_JOBS ?= 3
 TESTS ?=
 TEST ?=
 TEST_TIMEOUT ?= 900
+COVERAGE_LIST ?= dv/coverage/coverage.list
 LONG_TIMEOUT ?= 1800
 MUTANT_UNITS ?= store window_proc result_dma
 
@@ -129,7 +130,8 @@ help:
 	@echo "make test          every test of dv/tests.list in the simulator (TESTS=a,b for a subset)"
 	@echo "make elab          synthesis lint of the shipped and reduced builds"
 	@echo "make sim-verilator TEST=name   one test under Verilator"
-	@echo "make coverage      line, branch and cover-point coverage under Verilator"
+	@echo "make coverage      line, branch and cover-point coverage under Verilator, over the tests"
+	@echo "                   of dv/coverage/coverage.list (COVERAGE_LIST=dv/tests.list for all)"
 	@echo "make synth         synthesis at the slow corner, reports in build/synth/"
 	@echo "make synth SYNTH_BUILD=reduced   the same for the reduced build"
 	@echo "make pnr           synthesis and layout of the reduced build and of one full-size"
@@ -225,7 +227,7 @@ accuracy:
 # Line, branch and cover-point coverage under Verilator
 coverage: check-lists
 	@JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
-	  COVERAGE_BUILD=$(BUILD)/coverage dv/scripts/run_coverage.sh
+	  COVERAGE_LIST=$(abspath $(COVERAGE_LIST)) COVERAGE_BUILD=$(BUILD)/coverage dv/scripts/run_coverage.sh
 
 sim-verilator:
 	@test -n "$(TEST)" || { echo "sim-verilator: give TEST=name"; exit 1; }

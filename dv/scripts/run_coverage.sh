@@ -4,7 +4,7 @@ set -uo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 test_list=${TEST_LIST:-$root/dv/tests.list}
-known_list=$root/dv/known_issues.list
+coverage_list=${COVERAGE_LIST:-$root/dv/coverage/coverage.list}
 build=${COVERAGE_BUILD:-$root/build/coverage}
 jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-2}
@@ -19,11 +19,33 @@ for tool in verilator verilator_coverage "$python"; do
   fi
 done
 
-# Read the registry and group the tests by build
-declare -a names=() groups=()
-declare -A lines=() group_of=() group_list=() group_top=() known=()
-while read -r name file_list top seed rest; do
+# Read the coverage list. Its first word on each line is a test name, so the registry itself
+# can stand in for it to run every test.
+declare -a names=()
+declare -A listed=()
+if [[ ! -f $coverage_list ]]; then
+  echo "coverage: the coverage list $coverage_list is missing"
+  exit 1
+fi
+while read -r name _; do
   [[ -z $name ]] && continue
+  if [[ -n ${listed[$name]+set} ]]; then
+    echo "coverage: $name is listed twice in ${coverage_list#"$root"/}"
+    exit 1
+  fi
+  listed[$name]=1
+  names+=("$name")
+done < <(sed -e 's/#.*$//' "$coverage_list")
+if [[ ${#names[@]} -eq 0 ]]; then
+  echo "coverage: ${coverage_list#"$root"/} lists no test"
+  exit 1
+fi
+
+# Find each listed test in the registry and group the tests by build
+declare -a groups=()
+declare -A lines=() group_of=() group_list=() group_top=() registered=()
+while read -r name file_list top seed rest; do
+  [[ -z $name || -z ${listed[$name]+set} ]] && continue
   if [[ -z $top || -z $seed ]]; then
     echo "coverage: the line of $name in ${test_list#"$root"/} names no usable file list, top and seed"
     exit 1
@@ -36,7 +58,7 @@ while read -r name file_list top seed rest; do
     fi
     group+=__$(basename "$part" .f)
   done
-  names+=("$name")
+  registered[$name]=1
   lines[$name]="$seed ${rest:-}"
   if [[ -z ${group_list[$group]+set} ]]; then
     groups+=("$group")
@@ -45,21 +67,19 @@ while read -r name file_list top seed rest; do
   fi
   group_of[$name]=$group
 done < <(sed -e 's/#.*$//' "$test_list")
-if [[ ${#names[@]} -eq 0 ]]; then
-  echo "coverage: ${test_list#"$root"/} lists no test"
-  exit 1
-fi
-if [[ -f $known_list ]]; then
-  while read -r name _; do
-    [[ -z $name || $name == \#* ]] && continue
-    known[$name]=1
-  done < "$known_list"
-fi
+missing=0
+for name in "${names[@]}"; do
+  if [[ -z ${registered[$name]+set} ]]; then
+    echo "coverage: $name of ${coverage_list#"$root"/} is not in ${test_list#"$root"/}"
+    missing=1
+  fi
+done
+[[ $missing -eq 0 ]] || exit 1
 
 rm -rf "$build"
 mkdir -p "$build"
 started=$SECONDS
-echo "coverage: ${#names[@]} tests in ${#groups[@]} builds, $jobs tests at a time, in ${build#"$root"/}/"
+echo "coverage: ${#names[@]} tests of ${coverage_list#"$root"/} in ${#groups[@]} builds, $jobs tests at a time, in ${build#"$root"/}/"
 
 # Build one binary per file list and top. The class code of the testbenches takes many
 # minutes to compile with optimization and runs only a few times slower without it, so the
@@ -114,18 +134,16 @@ run_one() {
 declare -i done_count=0 failed=0
 declare -a data_files=() failing=()
 report_one() {
-  local name=$1 verdict tag=""
+  local name=$1 verdict
   verdict=$(cat "$build/test/$name/verdict" 2> /dev/null || echo "FAIL no verdict written")
   done_count+=1
   if [[ $verdict == PASS* ]]; then
     data_files+=("$build/test/$name/coverage.dat")
-  elif [[ -n ${known[$name]+set} ]]; then
-    tag=" (known issue, data left out)"
   else
     failed+=1
     failing+=("$name")
   fi
-  printf 'coverage: [%d/%d] %-28s %s%s\n' "$done_count" "${#names[@]}" "$name" "$verdict" "$tag"
+  printf 'coverage: [%d/%d] %-28s %s\n' "$done_count" "${#names[@]}" "$name" "$verdict"
 }
 
 # Start every build, and queue each group's tests as soon as its binary is ready
