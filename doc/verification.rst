@@ -578,6 +578,11 @@ of the cycles.
      - the reduced soft tests in the port-level mode
      - bit-exact feed-forward transfers and ring records, registers and counters
 
+Tests whose lines name the same file lists and top share one build in the simulator. The
+first of them builds it, and the others start once that test has ended. Each test still
+runs in its own folder with its own log and verdict, and when the shared build fails, every
+test of the set fails.
+
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
 with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
 by up to 300 cycles, once with hard rounds (``top_continuous_long``) and once with soft
@@ -1055,7 +1060,8 @@ that processor reads stay with valid rounds of one experiment and that no read p
 pending write-back. :doc:`formal` gives the proof models, their assumptions, the results
 and the write and capture rules that are checked only to a bounded depth or in
 simulation. The same properties run in every top-level test through
-``cq_chain_props_checker`` and ``cq_boundary_props_checker``.
+``cq_chain_props_checker`` and ``cq_boundary_props_checker``. The tasks run in parallel, at
+most ``JOBS`` at a time, because the time limit of each task counts wall time.
 
 Cover points
 ------------
@@ -1068,10 +1074,10 @@ does not name. The result DMA points watch only the AXI4 master and the APB writ
 they hold for any implementation that follows :doc:`interface`.
 
 ``make coverage`` also measures line and branch coverage of ``rtl/*.sv``, the bound
-checkers apart, over every test of ``dv/tests.list`` that passes under Verilator. Each
+checkers apart, over the tests of the coverage list below, run under Verilator. Each
 distinct file list and top is built once, and its tests run from that binary. The target
-fails below 90 % of lines or of branches in total, when a test fails, or when a report is
-missing or cannot be read. Lines that no legal input can reach may be excluded in
+fails below 90 % of lines or of branches in total, when a listed test fails or is not in
+``dv/tests.list``, or when a report is missing or cannot be read. Lines that no legal input can reach may be excluded in
 ``dv/coverage/exclusions.tsv``, each with its reason, and the summary
 (``build/coverage/summary.txt``) lists the exclusions, the figures of every file and the
 lines that were not reached.
@@ -1221,6 +1227,57 @@ lines that were not reached.
      - a swap clears ``cfg_core_active.memory3``, which restores the release 1.0 capture points
      - ``top_m3_swaps``
 
+Coverage list
+-------------
+
+``make coverage`` runs the tests of ``dv/coverage/coverage.list`` rather than the whole
+regression, to keep CI short. Each listed test is also a line of ``dv/tests.list``, so it
+runs in ``make test`` as well. The list was picked from the coverage data of 79 tests: every
+reduced-build, port-level and unit test, and the 35 shipped-build tests that the cover point
+table names or that exercise the slot check, the ring, the swaps and the memory-3 codes. It
+is the cheapest set found whose merged data reaches every line, branch and cover point that
+any of the 79 reached. Most of it runs on the reduced build, whose tests are short, and it
+holds a shipped-build test only for what the reduced tests do not reach. Each test below
+reaches something that no other listed test reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it adds to the list
+   * - ``top_ring_wrap``
+     - ``cov_dma_ring_wrap``, which only this test and ``top_ring_full`` hit
+   * - ``top_m3_swaps``
+     - ``cov_m3_swap_to_memory2`` and two register read branches
+   * - ``top_m3_h3_meas``
+     - ``cov_m3_bin_position_3``
+   * - ``top_slot_review_shared``
+     - the slot check of shipped-size tables with shared columns, ``cov_one_round_experiment``
+       and ``cov_stream_backpressure``
+   * - ``top_reduced_ring_clear``
+     - the soft clear of the result DMA and the sequencer with bursts in flight
+   * - ``top_soft_reduced_errors``
+     - the soft abort cover points and the ingest's aborts of long rounds and early first
+       beats
+   * - ``top_reduced_review_clear_offered``
+     - a clear while the commit unit and the frame unit offer a result
+   * - ``top_reduced_swap``
+     - a table swap branch of the configuration tables
+   * - ``top_reduced_zero``
+     - ``cov_zero_stream``
+   * - ``top_reduced_smoke_ports``
+     - a register read that only the port-level mode makes
+   * - ``store_reduced``
+     - the second arm of the read address guard in both RAM wrappers
+   * - ``window_proc``
+     - one branch of the processor's read stage that none of the other 78 tests reached
+
+The list reaches 2,975 of 2,982 lines (99.8 %), 1,509 of 1,519 branches (99.3 %) and all 42
+cover points, the same figures as the whole regression and the union of the 79 tests
+(``make coverage``). When you add a cover point, or RTL that the listed tests do not reach,
+add a test that reaches it to the list. ``make coverage COVERAGE_LIST=dv/tests.list`` runs
+every test of the regression instead.
+
 Sign-off of the netlists
 ------------------------
 
@@ -1259,7 +1316,9 @@ test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in
 ``MUTANT_UNITS`` also takes row ids (``make mutants-ci MUTANT_UNITS="M54 M55"``), and the
 copies go under the build folder given to make. Each
 mutant is run against its own test with a wall-clock limit of four times that test's
-baseline run, and at least 120 seconds. A test failure or the testbench's cycle watchdog
+baseline run, and at least 120 seconds. The baseline run builds each test on its own, as
+every mutant run builds its copy, so that the limit includes a build. Mutants run in
+parallel, up to ``JOBS`` at a time. A test failure or the testbench's cycle watchdog
 kills a mutant. A copy that does not build or runs past the wall-clock limit is not run,
 and the run then fails. A row names its file and the old text of its line but no line
 number, so that an edit elsewhere in the file cannot make it stale. Before any mutant runs,

@@ -122,7 +122,7 @@ make lint test elab coverage formal mutants test-long
 | `make gate` | `top_reduced_smoke_ports` on the synthesized netlist of the reduced build, with every flop starting unknown |
 | `make test-long` | the 20,000-round continuous tests of `dv/tests_long.list`: hard rounds, soft rounds, and a memory-3 code with a quarter of its rounds soft |
 | `make accuracy` | use case 3 on 2,000 experiments: fixed-point against floating-point NumPy models with hard rounds, with soft rounds and on the memory-3 code under its circuit-level fault model, and soft against hard decoding |
-| `make coverage` | every test of `dv/tests.list` under Verilator with line, branch and cover-point coverage, checked against 90 % of lines and branches and the test plan's cover points, with the figures in `build/coverage/summary.txt` |
+| `make coverage` | the tests of `dv/coverage/coverage.list` under Verilator with line, branch and cover-point coverage, checked against 90 % of lines and branches and the test plan's cover points, with the figures in `build/coverage/summary.txt` (`COVERAGE_LIST=dv/tests.list` runs every test) |
 | `make mutants` | every mutant of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make mutants-ci` | the mutants of the units that have their own testbench (store, window processor and result DMA) |
 | `make formal` | the chain, soft clear, ingest, processor read and scoreboard proofs and the bounded write check on the reduced build, with one line per assertion in `build/formal/summary.txt` (see `doc/formal.rst`) |
