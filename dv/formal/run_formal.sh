@@ -7,9 +7,9 @@ formal=$root/dv/formal
 build=${FORMAL_BUILD:-$root/build/formal}
 task_timeout=${FORMAL_TIMEOUT:-540}
 jobs=${FORMAL_JOBS:-$(nproc)}
-# Proof file and task of each run, the task name naming its folder
-tasks=(chain:safety chain:flush_local chain:flush chain:clear ingest:ingest proc:reads proc:scoreboard
-  proc:writes)
+# Proof file and task of each run, the task name naming its folder, longest first
+tasks=(chain:safety proc:scoreboard proc:writes proc:reads chain:flush chain:flush_local chain:clear
+  ingest:ingest)
 summary=$build/summary.txt
 
 if ! command -v sby > /dev/null; then
