@@ -86,7 +86,7 @@ make lint test elab coverage formal mutants test-long
 | `make test` | every test of `dv/tests.list` in the simulator with assertions on (`TESTS=a,b` for some) |
 | `make elab` | the synthesis lint, which refuses latches, combinational loops and undriven or multiply driven nets |
 | `make test-long` | the 20,000-round tests of `dv/tests_long.list` |
-| `make coverage` | the tests under Verilator, checked against 90 % of lines and branches and the test plan's cover points |
+| `make coverage` | the tests of `dv/coverage/coverage.list` under Verilator, checked against 90 % of lines and branches and the test plan's cover points (`COVERAGE_LIST=dv/tests.list` runs every test) |
 | `make formal` | the proofs on the reduced build (Formal proofs document) |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` on a copy of the RTL (`make mutants-ci` for the units with their own testbench) |
 | `make accuracy` | use case 3 on 2,000 experiments against the floating-point NumPy models |
