@@ -453,6 +453,76 @@ Memory.
        ``a_flush_empties``. ``top_m3_reduced_clear_sweep`` met a burst address issued in
        the cycle after the clear write (Later L1)
 
+Post-processor
+--------------
+
+The post-processor, the third feature after the release, changed the architecture again, and
+its plan had a review of its own by a reviewer who had no part in it. Its five cases are
+listed below under the names they carry in that review (P1 to P5), each with the prefix
+Post.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Post P1
+     - The correction's Z folds may land only after the phase-A Z layers of the next slot
+       have finished, but the plan counted the correction walk in the fold-owed bit, which
+       holds those same finishes. Processor 3's phase-A finishes wait for the correction,
+       the correction waits for them, the issue barrier never comes and the chain hangs,
+       soft clear included. The reduced build hangs the same way on both sides.
+     - High
+     - A separate correction-owed bit per side holds only the finishes that must see the
+       correction, never the phase-A layers of the slot that the retiring shift starts, and
+       the sequencer releases each side's correction walk once those phase-A finishes are
+       done. The fold-owed bit never counts the correction.
+     - ``top_post_every_round``, ``top_post_m3_every_round``,
+       ``top_post_reduced_every_round`` and ``top_post_reduced_m3_every_round`` (rounds
+       that leave detectors on both sides, half of them as a backlog, with the cycle
+       watchdog), and the commit checker's ``a_post_owed_bound`` and
+       ``a_correction_after_phase_a``
+   * - Post P2
+     - One engine that serves the sides in turn takes up to 96 cycles. With a memory-3 bank
+       both walks wait for the phase-B drains, and the final round's round and end records
+       cross a half-rate bus, which leaves almost nothing of the flush margin.
+     - High
+     - The added latency is at most 64 cycles, with one engine per side, and the flush
+       figure must hold with fault records on and a memory-3 bank.
+     - ``top_post_m3_flush_latency`` (post-processor active on the final round, fault
+       records on, a memory-3 bank, half-rate ``awready`` and ``wready``) and the commit
+       checker's ``a_post_added_latency``
+   * - Post P3
+     - The plan restated that a memory-2 bank captures Z after the oldest processor's
+       phase-A drain. In the reduced build processor 0 still writes the retiring round's Z
+       posteriors in phase B through H2, so that capture would be early.
+     - Medium
+     - The reduced build captures both sides of every bank after all phase-B drains, as its
+       RTL already did (``MEM2_Z_AFTER_A`` is false there).
+     - ``top_post_reduced_every_round``, ``top_post_reduced_directed`` and
+       ``top_post_reduced_late_z``, bit-exact against the reference model
+   * - Post P4
+     - The memory-3 plan let the edge buffers grow to 20 words. With the captured levels that
+       would put the counted storage over 131,072 bits.
+     - Low
+     - The edge buffers stay at 16 words, and the totals are restated from the measured
+       storage.
+     - The storage table of ``make synth`` and the storage count of the Decoder document
+   * - Post P5
+     - A correction with H2 or H3 folds but none aimed at the next round did not hold that
+       round's capture, so with a short slot the next slot's phase-A finishes on later
+       rounds could run before the correction's H3 fold landed.
+     - Medium
+     - A capture waits for the whole correction walk of its side of the round before, and
+       the correction-owed bit stays set across later shifts until its walk ends.
+     - ``top_post_late_z`` and ``top_post_reduced_late_z`` (a bank whose Z side has H2 and
+       H3 entries and no H1, with a backlog), and the commit checker's
+       ``a_capture_after_correction``
+
 Later findings
 --------------
 
