@@ -100,6 +100,16 @@ package cq_pkg;
   localparam int unsigned BIN_PAYLOAD_W = AXIS_W * SOFT_BIN_BEATS;
   localparam int unsigned BIN_POSITIONS = COUPLING + 1;
 
+  // Post-processor: candidates examined per side, posterior levels and their thresholds, and
+  // the cycles that it may add to a round's result after the round's last walk
+  localparam int unsigned POST_CANDIDATES = 32;
+  localparam int unsigned POST_CAND_W = $clog2(POST_CANDIDATES + 1);
+  localparam int unsigned LEVEL_W = 2;
+  localparam int unsigned LEVEL_THRESHOLDS = 3;
+  localparam int unsigned LEVEL_THRESHOLD_W = 6;
+  localparam int unsigned VAR_W = $clog2(VARS);
+  localparam int unsigned POST_ADDED_LIMIT = 64;
+
   // Chain timing
   localparam int unsigned FLUSH_INTERVAL = 320;
   localparam int unsigned TIMER_W = 16;
@@ -164,6 +174,7 @@ package cq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PRIOR_Z = 16'h001C;
   localparam logic [APB_ADDR_W-1:0] REG_STRENGTH_LO = 16'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_STRENGTH_HI = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_POST_CFG = 16'h0028;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_STATUS = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h0034;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0038;
@@ -180,6 +191,7 @@ package cq_pkg;
   localparam logic [31:0] CQ_ID_VALUE = 32'h4351_0100;
   localparam int unsigned FEATURE_SOFT = 0;
   localparam int unsigned FEATURE_MEM3 = 1;
+  localparam int unsigned FEATURE_POST = 2;
   localparam int unsigned FEATURE_COUPLING_LSB = 4;
   localparam int unsigned CIRC_WINDOW_ENTRIES = 16;
   localparam int unsigned CIRC_WINDOW_ROWS = 8;
@@ -282,6 +294,12 @@ package cq_pkg;
     logic [2:0] block_rows;
   } cq_code_dim_t;
 
+  // Post-processor settings of a bank; threshold n - 1 is the n-th level threshold
+  typedef struct packed {
+    logic enable;
+    logic [LEVEL_THRESHOLDS-1:0][LEVEL_THRESHOLD_W-1:0] threshold;
+  } cq_post_cfg_t;
+
   // Active bank seen by the core
   typedef struct packed {
     cq_row_table_t [NUM_SIDES-1:0][BLOCK_ROWS-1:0] row;
@@ -292,6 +310,7 @@ package cq_pkg;
     cq_code_dim_t code_dim;
     logic [NUM_SIDES-1:0][SOFT_BINS-1:0][PRIOR_W-1:0] soft_prior;
     logic memory3;
+    cq_post_cfg_t post;
   } cq_cfg_active_t;
 
   // Per-position window flags
@@ -450,7 +469,28 @@ package cq_pkg;
     logic [SEQ_W-1:0] seq;
     logic [NUM_SIDES-1:0][VARS-1:0] faults;
     logic [NUM_SIDES-1:0][CHECKS-1:0] residual;
+    logic [NUM_SIDES-1:0] post_processed;
+    logic [NUM_SIDES-1:0] unsolved;
   } cq_commit_t;
+
+  // Posterior levels of one side's variables, taken with the signs at the capture
+  typedef logic [VARS-1:0][LEVEL_W-1:0] cq_side_levels_t;
+
+  // Post-processor job of one side, valid for one cycle. The commit unit holds the residual,
+  // levels and flag unchanged until the job's result or a flush.
+  typedef struct packed {
+    logic valid;
+    logic final_round;
+    logic [CHECKS-1:0] residual;
+    cq_side_levels_t level;
+  } cq_post_job_t;
+
+  // Post-processor result of one side, valid for one cycle; correction is 0 unless solved
+  typedef struct packed {
+    logic valid;
+    logic solved;
+    logic [VARS-1:0] correction;
+  } cq_post_result_t;
 
   // Feed-forward payload
   typedef struct packed {
@@ -470,7 +510,9 @@ package cq_pkg;
     cq_cause_e cause;
     logic [SEQ_W-1:0] seq;
     logic [EXP_W-1:0] experiment;
-    logic [4:0] reserved_lo;
+    logic reserved_lo;
+    logic [NUM_SIDES-1:0] unsolved;
+    logic [NUM_SIDES-1:0] post_processed;
     logic aborted;
     logic final_round;
     logic first_round;
@@ -521,6 +563,8 @@ package cq_pkg;
     logic round_committed;
     logic experiment_ended;
     logic experiment_aborted;
+    logic [NUM_SIDES-1:0] side_post_processed;
+    logic [NUM_SIDES-1:0] side_unsolved;
     logic [ERR_W-1:0] error;
   } cq_event_t;
 
@@ -580,6 +624,19 @@ package cq_pkg;
       return -cq_prior_t'(PRIOR_MAX);
     end
     return value[PRIOR_W-1:0];
+  endfunction
+
+  // Level of a posterior: the number of thresholds that its magnitude reaches
+  function automatic logic [LEVEL_W-1:0] post_level(
+      input cq_post_t value, input logic [LEVEL_THRESHOLDS-1:0][LEVEL_THRESHOLD_W-1:0] threshold);
+    logic [POST_W-1:0] magnitude;
+    logic [LEVEL_W-1:0] level;
+    magnitude = value[POST_W-1] ? POST_W'(-value) : POST_W'(value);
+    level = '0;
+    for (int unsigned n = 0; n < LEVEL_THRESHOLDS; n++) begin
+      level = level + LEVEL_W'(magnitude >= POST_W'(threshold[n]));
+    end
+    return level;
   endfunction
 
   // Offset order of a phase
