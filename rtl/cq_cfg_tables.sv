@@ -127,6 +127,7 @@ module cq_cfg_tables
   logic [COUNT_W-1:0] row_count_q;
   logic [COUNT_W-1:0] row_count_next;
   logic [NUM_MATRICES-1:0][COL_BLOCKS-1:0] row_pair_seen_q;
+  logic [NUM_MATRICES-1:0][COL_BLOCKS-1:0] walk_pair;
   logic check_memory3_q;
   logic check_pass;
   logic col_block_bad;
@@ -144,6 +145,21 @@ module cq_cfg_tables
   logic [1:0][OBS_WORDS-1:0][APB_DATA_W-1:0] obs_rdata;
   logic [DATA_VARS-1:0] obs_row_q;
   logic [DATA_VARS-1:0] obs_active_row;
+
+  // Read one shadow entry, zero past the table's rows and entries
+  function automatic cq_raw_entry_t shadow_entry(input logic side, input logic [2:0] row,
+                                                 input logic [3:0] entry);
+    cq_raw_entry_t result;
+    result = '0;
+    for (int unsigned r = 0; r < BLOCK_ROWS; r++) begin
+      for (int unsigned e = 0; e < LAYER_MAX; e++) begin
+        if (row == 3'(r) && entry == 4'(e)) begin
+          result = shadow_table_q[side][r][e];
+        end
+      end
+    end
+    return result;
+  endfunction
 
   // Decode the table address
   assign circ_hit = (regs_cfg_req.addr[APB_ADDR_W-1:10] == REG_CIRC_BASE[APB_ADDR_W-1:10]);
@@ -168,14 +184,7 @@ module cq_cfg_tables
   assign access_write = access_start && regs_cfg_req.write && !access_refused;
 
   always_comb begin
-    circ_read_entry = '0;
-    for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
-      for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
-        if (circ_hit && circ_row == 3'(row) && circ_entry == 4'(entry)) begin
-          circ_read_entry = shadow_table_q[circ_side][row][entry];
-        end
-      end
-    end
+    circ_read_entry = circ_hit ? shadow_entry(circ_side, circ_row, circ_entry) : '0;
   end
 
   always_comb begin
@@ -418,14 +427,7 @@ module cq_cfg_tables
 
   // Check one circulant entry per cycle
   always_comb begin
-    walk_entry = '0;
-    for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
-      for (int unsigned entry = 0; entry < LAYER_MAX; entry++) begin
-        if (walk_row_q == ROW_W'(row) && walk_entry_q == WALK_ENTRY_W'(entry)) begin
-          walk_entry = shadow_table_q[walk_side_q][row][entry];
-        end
-      end
-    end
+    walk_entry = shadow_entry(walk_side_q, 3'(walk_row_q), 4'(walk_entry_q));
   end
   assign walk_row_end = (walk_entry_q == WALK_ENTRY_W'(LAYER_MAX - 1));
   assign walk_side_end = walk_row_end && (walk_row_q == ROW_W'(BLOCK_ROWS - 1));
@@ -444,16 +446,15 @@ module cq_cfg_tables
   end
 
   always_comb begin
-    pair_repeat = 1'b0;
     for (int unsigned coupling = 0; coupling < NUM_MATRICES; coupling++) begin
       for (int unsigned block = 0; block < COL_BLOCKS; block++) begin
-        if (walk_entry.coupling == COUPLING_W'(coupling) &&
-            walk_entry.col_block == RAW_FIELD_W'(block) && row_pair_seen_q[coupling][block]) begin
-          pair_repeat = 1'b1;
-        end
+        walk_pair[coupling][block] = (walk_entry.coupling == COUPLING_W'(coupling)) &&
+            (walk_entry.col_block == RAW_FIELD_W'(block));
       end
     end
   end
+
+  assign pair_repeat = |(walk_pair & row_pair_seen_q);
 
   assign row_count_next = row_count_q + COUNT_W'(walk_entry.valid);
 
@@ -541,14 +542,7 @@ module cq_cfg_tables
             if (walk_entry.coupling == COUPLING_W'(COUPLING)) begin
               check_memory3_q <= 1'b1;
             end
-            for (int unsigned coupling = 0; coupling < NUM_MATRICES; coupling++) begin
-              for (int unsigned block = 0; block < COL_BLOCKS; block++) begin
-                if (walk_entry.coupling == COUPLING_W'(coupling) &&
-                    walk_entry.col_block == RAW_FIELD_W'(block)) begin
-                  row_pair_seen_q[coupling][block] <= 1'b1;
-                end
-              end
-            end
+            row_pair_seen_q <= row_pair_seen_q | walk_pair;
           end else begin
             row_invalid_seen_q <= 1'b1;
           end
