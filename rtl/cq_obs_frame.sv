@@ -36,6 +36,7 @@ module cq_obs_frame
   localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_QUEUE_DEPTH + 1);
 
   // Body field offsets, the same in every build
+  localparam int unsigned BODY_W = RECORD_W - AXI_DATA_W;
   localparam int unsigned BODY_RESIDUAL_X = 0;
   localparam int unsigned BODY_RESIDUAL_Z = 80;
   localparam int unsigned BODY_FLIPS_X = 160;
@@ -102,6 +103,7 @@ module cq_obs_frame
   logic                                                record_push;
   logic                                                record_push_last;
   cq_record_t                                          record_push_data;
+  logic            [        BODY_W-1:0]                end_body;
   logic                                                record_not_empty;
   logic                                                record_full;
   logic            [RECORD_LEVEL_W-1:0]                record_free;
@@ -304,6 +306,14 @@ module cq_obs_frame
   assign record_push = record_wanted && !record_full && !clear_active;
   assign record_push_last = record_push && (plan_rest == '0);
 
+  // Close an experiment with its frame and round count, in the end and error records alike
+  always_comb begin
+    end_body = '0;
+    end_body[BODY_FRAME_X+:NUM_OBS] = report_frame_q[SIDE_X];
+    end_body[BODY_FRAME_Z+:NUM_OBS] = report_frame_q[SIDE_Z];
+    end_body[BODY_ROUNDS+:COUNT_FIELD_W] = report_rounds_q;
+  end
+
   // Form the record of the current step
   always_comb begin
     record_push_data = '0;
@@ -323,9 +333,7 @@ module cq_obs_frame
         end else begin
           record_push_data.header.record_type = RECORD_ERROR;
           record_push_data.header.cause = result_q.cause;
-          record_push_data.body[BODY_FRAME_X+:NUM_OBS] = report_frame_q[SIDE_X];
-          record_push_data.body[BODY_FRAME_Z+:NUM_OBS] = report_frame_q[SIDE_Z];
-          record_push_data.body[BODY_ROUNDS+:COUNT_FIELD_W] = report_rounds_q;
+          record_push_data.body = end_body;
         end
       end
       STEP_FAULT_X: begin
@@ -347,9 +355,7 @@ module cq_obs_frame
       default: begin
         record_push_data.header.record_type = RECORD_END;
         record_push_data.header.first_round = 1'b0;
-        record_push_data.body[BODY_FRAME_X+:NUM_OBS] = report_frame_q[SIDE_X];
-        record_push_data.body[BODY_FRAME_Z+:NUM_OBS] = report_frame_q[SIDE_Z];
-        record_push_data.body[BODY_ROUNDS+:COUNT_FIELD_W] = report_rounds_q;
+        record_push_data.body = end_body;
       end
     endcase
   end
