@@ -598,6 +598,7 @@ package cq_pkg;
     logic refused;
     logic active_memory3;
     logic shadow_memory3;
+    logic active_post;
   } cq_cfg_status_t;
 
   // Observable row request
