@@ -25,7 +25,7 @@ module cq_ingest
     output cq_event_t ingest_regs_event
 );
 
-  localparam int unsigned LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1);
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1);
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_SOFT_ROUND);
   localparam int unsigned ENTRY_BITS = $bits(cq_round_entry_t);
   localparam int unsigned QUEUE_ADDR_W = $clog2(ROUND_FIFO_DEPTH);
@@ -71,8 +71,8 @@ module cq_ingest
   logic [ENTRY_BITS-1:0] round_fifo_head;
   logic round_fifo_not_empty;
   logic round_fifo_full;
-  logic [LEVEL_W-1:0] round_fifo_free;
-  logic [LEVEL_W-1:0] round_fifo_level;
+  logic [QUEUE_LEVEL_W-1:0] round_fifo_free;
+  logic [QUEUE_LEVEL_W-1:0] round_fifo_level;
   logic unused_level;
   logic round_queue_write;
   logic [QUEUE_ADDR_W-1:0] round_queue_write_addr;
@@ -124,8 +124,8 @@ module cq_ingest
   assign clear_active = seq_ingest_clear.active;
   assign clear_flush = seq_ingest_clear.flush;
   assign s_axis_tready = rst_n && !clear_active &&
-      ({1'b0, round_fifo_free} >= (LEVEL_W + 1)'(stage_count_q) +
-       (LEVEL_W + 1)'({beat_valid_q, 1'b0}) + (LEVEL_W + 1)'(2));
+      ({1'b0, round_fifo_free} >= (QUEUE_LEVEL_W + 1)'(stage_count_q) +
+       (QUEUE_LEVEL_W + 1)'({beat_valid_q, 1'b0}) + (QUEUE_LEVEL_W + 1)'(2));
 
   // Register the beat at the port, so that no port path reaches the round logic
   always_ff @(posedge clk or negedge rst_n) begin

@@ -46,12 +46,12 @@ module cq_formal_ingest
   end
 
   // Invariants for the induction, each a fact of the ingest that the task proves as well
-  localparam int unsigned LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1);
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1);
   localparam int unsigned ADDR_W = $clog2(ROUND_FIFO_DEPTH);
   localparam int unsigned BEAT_W = $clog2(BEATS_PER_SOFT_ROUND);
 
   logic [ADDR_W-1:0] read_ptr;
-  logic [LEVEL_W-1:0] level;
+  logic [QUEUE_LEVEL_W-1:0] level;
   logic [1:0] stage_count;
   cq_round_entry_t [1:0] stage_entry;
   logic [BEAT_W-1:0] beat_index;
@@ -76,8 +76,8 @@ module cq_formal_ingest
       (u_ingest.u_round_queue.write_ptr_q == read_ptr + ADDR_W'(level));
 
   // Keep room in the round queue for the staging and a registered beat's two entries
-  assign room_kept = (LEVEL_W + 1)'(ROUND_FIFO_DEPTH) >= (LEVEL_W + 1)'(level) +
-      (LEVEL_W + 1)'(stage_count) + (LEVEL_W + 1)'({u_ingest.beat_valid_q, 1'b0});
+  assign room_kept = (QUEUE_LEVEL_W + 1)'(ROUND_FIFO_DEPTH) >= (QUEUE_LEVEL_W + 1)'(level) +
+      (QUEUE_LEVEL_W + 1)'(stage_count) + (QUEUE_LEVEL_W + 1)'({u_ingest.beat_valid_q, 1'b0});
 
   // Only a beat that aborts an open experiment twice fills the staging, and it closes the
   // experiment, so the next beat adds at most one entry
@@ -115,7 +115,7 @@ module cq_formal_ingest
     queue_formed = 1'b1;
     for (int slot = 0; slot < ROUND_FIFO_DEPTH; slot++) begin
       if (ADDR_W'(ADDR_W'(slot) - read_ptr) < ADDR_W'(level) ||
-          (level == LEVEL_W'(ROUND_FIFO_DEPTH))) begin
+          (level == QUEUE_LEVEL_W'(ROUND_FIFO_DEPTH))) begin
         if (queue_entry[slot].abort_marker &&
             (queue_entry[slot].soft_round || (queue_entry[slot].events != '0))) begin
           queue_formed = 1'b0;

@@ -3,7 +3,7 @@
 module cq_ingest_checker
   import cq_pkg::*;
 #(
-    localparam int unsigned LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1),
+    localparam int unsigned QUEUE_LEVEL_W = $clog2(ROUND_FIFO_DEPTH + 1),
     localparam int unsigned BEAT_W = $clog2(BEATS_PER_SOFT_ROUND),
     localparam int unsigned QUEUE_ADDR_W = $clog2(ROUND_FIFO_DEPTH)
 ) (
@@ -20,8 +20,8 @@ module cq_ingest_checker
     input logic                                 seq_ingest_pop,
     input logic                                 round_fifo_push,
     input logic                                 round_fifo_full,
-    input logic            [       LEVEL_W-1:0] round_fifo_free,
-    input logic            [       LEVEL_W-1:0] round_fifo_level,
+    input logic            [ QUEUE_LEVEL_W-1:0] round_fifo_free,
+    input logic            [ QUEUE_LEVEL_W-1:0] round_fifo_level,
     input logic            [  QUEUE_ADDR_W-1:0] round_queue_read_addr,
     input logic            [  QUEUE_ADDR_W-1:0] round_queue_read_copy,
     input logic            [               1:0] stage_count_q,
@@ -62,7 +62,8 @@ module cq_ingest_checker
     end
   end
 
-  assign queue_empty = (round_fifo_free == LEVEL_W'(ROUND_FIFO_DEPTH)) && (stage_count_q == '0);
+  assign queue_empty = (round_fifo_free == QUEUE_LEVEL_W'(ROUND_FIFO_DEPTH)) &&
+      (stage_count_q == '0);
 
   // Frame the decoded beats by tlast alone
   logic [FRAME_W-1:0] frame_count_q;
@@ -126,7 +127,7 @@ module cq_ingest_checker
   // Follow the round queue with the expected bins and soft flag of every entry
   logic [ADDR_W-1:0] queue_write_q;
   logic [ADDR_W-1:0] queue_read_q;
-  logic [LEVEL_W-1:0] queue_level_q;
+  logic [QUEUE_LEVEL_W-1:0] queue_level_q;
   cq_round_bins_t queue_bins_q[ROUND_FIFO_DEPTH];
   logic [ROUND_FIFO_DEPTH-1:0] queue_soft_q;
   logic popped_soft_q;
@@ -150,7 +151,8 @@ module cq_ingest_checker
         if (round_fifo_push) begin
           queue_write_q <= queue_write_q + ADDR_W'(1);
         end
-        queue_level_q <= queue_level_q + LEVEL_W'(round_fifo_push) - LEVEL_W'(seq_ingest_pop);
+        queue_level_q <= queue_level_q + QUEUE_LEVEL_W'(round_fifo_push) -
+            QUEUE_LEVEL_W'(seq_ingest_pop);
       end
     end
   end
@@ -186,7 +188,7 @@ module cq_ingest_checker
     if (rst_n) begin
       assert_tready_low_in_clear : assert (!clear_active || !s_axis_tready);
       assert_tready_needs_room :
-      assert (!s_axis_tready || (round_fifo_level <= LEVEL_W'(ROUND_FIFO_DEPTH - 2)));
+      assert (!s_axis_tready || (round_fifo_level <= QUEUE_LEVEL_W'(ROUND_FIFO_DEPTH - 2)));
       assert_push_not_full : assert (!round_fifo_push || !round_fifo_full);
       assert_head_stable :
       assert (!head_held_q || clear_active ||
@@ -234,7 +236,7 @@ module cq_ingest_checker
 
   assert_tready_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tready |-> round_fifo_level <= LEVEL_W'(ROUND_FIFO_DEPTH - 2))
+      s_axis_tready |-> round_fifo_level <= QUEUE_LEVEL_W'(ROUND_FIFO_DEPTH - 2))
   else $error("tready high with fewer than two free entries");
 
   assert_master_holds_beat :
