@@ -11,6 +11,7 @@ module cq_cfg_slot_check
 
     input cq_slot_table_t cfg_slot_table,
     input logic           cfg_slot_memory3,
+    input logic           cfg_slot_post,
     input logic           cfg_slot_start,
 
     output logic slot_cfg_done,
@@ -538,6 +539,7 @@ module cq_cfg_slot_check
       .rst_n                (rst_n),
       .cfg_slot_table       (cfg_slot_table),
       .cfg_slot_start       (cfg_slot_start),
+      .cfg_slot_post        (cfg_slot_post),
       .slot_memory3_layer_s1(slot_memory3_layer_s1),
       .slot_memory3_walk_end(slot_memory3_walk_end),
       .slot_memory3_walk    (slot_memory3_walk),
@@ -555,7 +557,7 @@ module cq_cfg_slot_check
       slot_cfg_over = memory3_slot_over;
     end else begin
       slot_cfg_done = done_q;
-      slot_cfg_over = (largest_a_q + largest_b_q) > SLOT_SUM_W'(SLOT_BUDGET);
+      slot_cfg_over = bound_over(cfg_slot_post, largest_a_q, largest_b_q);
     end
   end
 

@@ -11,6 +11,7 @@ module cq_cfg_slot_memory3
 
     input cq_slot_table_t cfg_slot_table,
     input logic           cfg_slot_start,
+    input logic           cfg_slot_post,
 
     input cq_slot_layer_t                  slot_memory3_layer_s1,
     input logic                            slot_memory3_walk_end,
@@ -684,7 +685,7 @@ module cq_cfg_slot_memory3
     end else begin
       memory3_done_q <= bound_ready_q && !cfg_slot_start;
       if (bound_ready_q) begin
-        memory3_over_q <= (largest_a_q + largest_b_q) > SLOT_SUM_W'(SLOT_BUDGET);
+        memory3_over_q <= bound_over(cfg_slot_post, largest_a_q, largest_b_q);
       end
     end
   end

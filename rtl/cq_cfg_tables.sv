@@ -49,6 +49,7 @@ module cq_cfg_tables
     logic [COL_BLOCKS-1:0][CLASS_W-1:0] prior_class;
     logic [NUM_SIDES-1:0][PRIOR_CLASSES-1:0][PRIOR_W-1:0] prior_value;
     logic [STRENGTH_ENTRIES-1:0][STRENGTH_W-1:0] strength;
+    cq_post_cfg_t post;
   } cq_scalar_bank_t;
 
   // Soft prior table of one bank, by side and bin
@@ -222,6 +223,12 @@ module cq_cfg_tables
           }];
         end
       end
+      REG_POST_CFG[APB_ADDR_W-1:2]: begin
+        access_rdata[0] = shadow_scalar_q.post.enable;
+        for (int unsigned level = 0; level < LEVEL_THRESHOLDS; level++) begin
+          access_rdata[8*(level+1)+:LEVEL_THRESHOLD_W] = shadow_scalar_q.post.threshold[level];
+        end
+      end
       default: begin
         if (circ_used) begin
           access_rdata[3:0] = circ_read_entry.shift;
@@ -331,6 +338,12 @@ module cq_cfg_tables
             shadow_scalar_q.strength[{
               table_addr_q[2], 3'(index)
             }] <= table_wdata_q[STRENGTH_W*index+:STRENGTH_W];
+          end
+        end
+        REG_POST_CFG[APB_ADDR_W-1:2]: begin
+          shadow_scalar_q.post.enable <= table_wdata_q[0];
+          for (int unsigned level = 0; level < LEVEL_THRESHOLDS; level++) begin
+            shadow_scalar_q.post.threshold[level] <= table_wdata_q[8*(level+1)+:LEVEL_THRESHOLD_W];
           end
         end
         default: begin
@@ -492,6 +505,7 @@ module cq_cfg_tables
       .rst_n           (rst_n),
       .cfg_slot_table  (slot_table),
       .cfg_slot_memory3(check_memory3_q),
+      .cfg_slot_post   (shadow_scalar_q.post.enable),
       .cfg_slot_start  (slot_start_q),
       .slot_cfg_done   (slot_done),
       .slot_cfg_over   (slot_over)
@@ -598,6 +612,7 @@ module cq_cfg_tables
   assign cfg_seq_swap_pending = (check_state_q == CHECK_PENDING);
   assign cfg_regs_status.active_memory3 = active_memory3_q;
   assign cfg_regs_status.shadow_memory3 = shadow_memory3_q;
+  assign cfg_regs_status.active_post = active_scalar_q.post.enable;
 
   // Present the active bank
   always_comb begin
@@ -608,6 +623,7 @@ module cq_cfg_tables
     cfg_core_active.prior_value = active_scalar_q.prior_value;
     cfg_core_active.soft_prior = active_soft_prior_q;
     cfg_core_active.memory3 = active_memory3_q;
+    cfg_core_active.post = active_scalar_q.post;
     for (int unsigned side = 0; side < NUM_SIDES; side++) begin
       for (int unsigned row = 0; row < BLOCK_ROWS; row++) begin
         cfg_core_active.row[side][row].count = active_count_q[side][row];
