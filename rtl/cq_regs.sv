@@ -45,9 +45,9 @@ module cq_regs
 );
 
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned NUM_COUNTERS = 11;
+  localparam int unsigned NUM_COUNTERS = 13;
   localparam int unsigned EVENT_COUNTERS = NUM_COUNTERS - 1;
-  localparam int unsigned MAX_SLOT_COUNTER = NUM_COUNTERS - 1;
+  localparam int unsigned MAX_SLOT_COUNTER = 10;
   localparam int unsigned COUNTER_INDEX_W = 4;
   localparam int unsigned HALF_W = APB_DATA_W / 2;
   localparam int unsigned IRQ_W = 2;
@@ -57,7 +57,7 @@ module cq_regs
 
   // Build options shown in FEATURES
   localparam logic [APB_DATA_W-1:0] FEATURES_VALUE = (APB_DATA_W'(1) << FEATURE_SOFT) |
-      (APB_DATA_W'(COUPLING > COUPLING_MEM2) << FEATURE_MEM3) |
+      (APB_DATA_W'(COUPLING > COUPLING_MEM2) << FEATURE_MEM3) | (APB_DATA_W'(1) << FEATURE_POST) |
       (APB_DATA_W'(FEATURE_COUPLING_W'(COUPLING)) << FEATURE_COUPLING_LSB);
 
   typedef enum logic [3:0] {
@@ -154,7 +154,8 @@ module cq_regs
       REG_STATUS[APB_ADDR_W-1:2]: decode_sel = SEL_STATUS;
       REG_CODE_DIM[APB_ADDR_W-1:2], REG_NORM[APB_ADDR_W-1:2], REG_PRIOR_CLASS[APB_ADDR_W-1:2],
       REG_PRIOR_X[APB_ADDR_W-1:2], REG_PRIOR_Z[APB_ADDR_W-1:2],
-      REG_STRENGTH_LO[APB_ADDR_W-1:2], REG_STRENGTH_HI[APB_ADDR_W-1:2]:
+      REG_STRENGTH_LO[APB_ADDR_W-1:2], REG_STRENGTH_HI[APB_ADDR_W-1:2],
+      REG_POST_CFG[APB_ADDR_W-1:2]:
       decode_sel = SEL_TABLE;
       REG_ERR_STATUS[APB_ADDR_W-1:2]: decode_sel = SEL_ERR_STATUS;
       REG_IRQ_STATUS[APB_ADDR_W-1:2]: decode_sel = SEL_IRQ_STATUS;
@@ -186,7 +187,8 @@ module cq_regs
   assign clear_busy = seq_regs_clear.active || ctrl_soft_clear_q;
 
   assign status_value = {
-    25'd0,
+    24'd0,
+    cfg_regs_status.active_post,
     cfg_regs_status.shadow_memory3,
     cfg_regs_status.active_memory3,
     dma_regs_status.idle,
@@ -434,6 +436,11 @@ module cq_regs
     return DMA_COUNT_W'(ingest_bit) + DMA_COUNT_W'(obs_bit);
   endfunction
 
+  function automatic logic [DMA_COUNT_W-1:0] sides(input logic [NUM_SIDES-1:0] ingest_bits,
+                                                   input logic [NUM_SIDES-1:0] obs_bits);
+    return DMA_COUNT_W'($countones(ingest_bits)) + DMA_COUNT_W'($countones(obs_bits));
+  endfunction
+
   always_comb begin
     counter_increment[0] = both(ingest_event_q.round_accepted, obs_event_q.round_accepted);
     counter_increment[1] = both(ingest_event_q.round_committed, obs_event_q.round_committed);
@@ -446,10 +453,17 @@ module cq_regs
         both(ingest_event_q.error[ERR_DROPPED_ROUND], obs_event_q.error[ERR_DROPPED_ROUND]);
     counter_increment[8] = dma_regs_status.records_written;
     counter_increment[9] = dma_regs_status.records_dropped;
+
+    // Counters 11 and 12 sit past the largest slot time
+    counter_increment[10] =
+        sides(ingest_event_q.side_post_processed, obs_event_q.side_post_processed);
+    counter_increment[11] = sides(ingest_event_q.side_unsolved, obs_event_q.side_unsolved);
   end
 
   // Count events in two halves with a registered carry, saturating at the top
   for (genvar index = 0; index < EVENT_COUNTERS; index++) begin : g_counter
+    localparam int unsigned COUNTER = (index < MAX_SLOT_COUNTER) ? index : index + 1;
+
     logic [HALF_W-1:0] low_q;
     logic [HALF_W-1:0] high_q;
     logic [HALF_W-1:0] high_next_q;
@@ -481,7 +495,7 @@ module cq_regs
     end
 
     // Read the pending carry through a mux, because an adder here would sit behind the address
-    assign counter_value[index] = {carry_q ? high_next_q : high_q, low_q};
+    assign counter_value[COUNTER] = {carry_q ? high_next_q : high_q, low_q};
   end
 
   // Track the longest slot
