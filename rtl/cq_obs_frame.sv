@@ -322,6 +322,12 @@ module cq_obs_frame
     record_push_data.header.first_round = result_q.round_valid && result_q.first_round;
     record_push_data.header.final_round = result_q.round_valid && result_q.final_round;
     record_push_data.header.aborted = result_q.abort_marker;
+
+    // Flag post-processing in the round and fault records only
+    if (result_q.round_valid && (step != STEP_END)) begin
+      record_push_data.header.post_processed = result_q.post_processed;
+      record_push_data.header.unsolved = result_q.unsolved;
+    end
     case (step)
       STEP_FIRST: begin
         if (result_q.round_valid) begin
@@ -412,6 +418,10 @@ module cq_obs_frame
       event_q.experiment_ended <= accept && commit_obs_data.round_valid &&
           commit_obs_data.final_round;
       event_q.experiment_aborted <= accept && commit_obs_data.abort_marker;
+      if (accept && commit_obs_data.round_valid) begin
+        event_q.side_post_processed <= commit_obs_data.post_processed;
+        event_q.side_unsolved <= commit_obs_data.unsolved;
+      end
     end
   end
 
