@@ -82,5 +82,12 @@ bind cq_obs_frame cq_obs_frame_checker u_obs_frame_checker (
     .record_wanted        (record_wanted),
     .record_full          (record_full),
     .record_push          (record_push),
-    .record_push_last     (record_push_last)
+    .record_push_last     (record_push_last),
+    .push_record_type     (record_push_data.header.record_type),
+    .push_post_processed  (record_push_data.header.post_processed),
+    .push_unsolved        (record_push_data.header.unsolved),
+    .result_post_processed(result_q.post_processed),
+    .result_unsolved      (result_q.unsolved),
+    .event_post_processed (obs_regs_event.side_post_processed),
+    .event_unsolved       (obs_regs_event.side_unsolved)
 );

@@ -60,6 +60,7 @@ bind cq_regs cq_regs_checker u_regs_checker (
     .regs_cfg_swap_req (regs_cfg_swap_req),
     .active_memory3    (cfg_regs_status.active_memory3),
     .shadow_memory3    (cfg_regs_status.shadow_memory3),
+    .active_post       (cfg_regs_status.active_post),
     .irq_status_q      (irq_status_q),
     .irq_enable_q      (irq_enable_q),
     .irq               (irq)
@@ -80,5 +81,7 @@ bind cq_cfg_tables cq_cfg_tables_checker u_cfg_tables_checker (
     .table_addr_q        (table_addr_q),
     .table_wdata_q       (table_wdata_q),
     .shadow_soft_prior_q (shadow_soft_prior_q),
-    .active_soft_prior_q (active_soft_prior_q)
+    .active_soft_prior_q (active_soft_prior_q),
+    .shadow_post         (shadow_scalar_q.post),
+    .active_post         (active_scalar_q.post)
 );

@@ -19,13 +19,19 @@ module cq_cfg_tables_checker
     input logic [APB_ADDR_W-1:2]                             table_addr_q,
     input logic [APB_DATA_W-1:0]                             table_wdata_q,
     input logic [ NUM_SIDES-1:0][SOFT_BINS-1:0][PRIOR_W-1:0] shadow_soft_prior_q,
-    input logic [ NUM_SIDES-1:0][SOFT_BINS-1:0][PRIOR_W-1:0] active_soft_prior_q
+    input logic [ NUM_SIDES-1:0][SOFT_BINS-1:0][PRIOR_W-1:0] active_soft_prior_q,
+
+    // Post-processor settings
+    input cq_post_cfg_t shadow_post,
+    input cq_post_cfg_t active_post
 );
 
   typedef logic [NUM_SIDES-1:0][SOFT_BINS-1:0][PRIOR_W-1:0] cq_soft_table_t;
 
   logic swap_taken;
   logic soft_write;
+  logic post_write;
+  cq_post_cfg_t post_written;
   cq_soft_table_t soft_written;
   logic active_has_h3;
   logic shadow_has_h3;
@@ -37,6 +43,7 @@ module cq_cfg_tables_checker
   assign swap_taken = seq_cfg_swap && cfg_seq_swap_pending;
   assign soft_write = table_write_q &&
       (table_addr_q[APB_ADDR_W-1:6] == REG_SOFT_BASE[APB_ADDR_W-1:6]);
+  assign post_write = table_write_q && (table_addr_q == REG_POST_CFG[APB_ADDR_W-1:2]);
 
   // Find coupling-3 entries in both banks
   always_comb begin
@@ -62,6 +69,14 @@ module cq_cfg_tables_checker
   always_comb begin
     soft_written = shadow_soft_prior_q;
     soft_written[table_addr_q[5]][table_addr_q[4:2]] = table_wdata_q[PRIOR_W-1:0];
+  end
+
+  // Unpack a POST_CFG write
+  always_comb begin
+    post_written.enable = table_wdata_q[0];
+    for (int level = 0; level < LEVEL_THRESHOLDS; level++) begin
+      post_written.threshold[level] = table_wdata_q[8*(level+1)+:LEVEL_THRESHOLD_W];
+    end
   end
 
   // Check swap control
@@ -153,6 +168,41 @@ module cq_cfg_tables_checker
       cfg_regs_status.shadow_memory3
   ))
   else $error("shadow memory-3 flag changed outside a check or a swap");
+
+  // Check the post-processor settings
+  assert_post_reset :
+  assert property (@(posedge clk) !rst_n |-> (shadow_post == '0) && (active_post == '0))
+  else $error("post-processor settings not zero in reset");
+
+  assert_post_presented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cfg_core_active.post == active_post) && (cfg_regs_status.active_post == active_post.enable))
+  else $error("active post-processor settings not presented to the core and the status");
+
+  assert_post_swap_exchanges :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_taken |=> (shadow_post == $past(
+      active_post
+  )) && (active_post == $past(
+      shadow_post
+  )))
+  else $error("swap did not exchange the post-processor settings");
+
+  assert_post_active_only_at_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) !swap_taken |=> $stable(active_post))
+  else $error("active post-processor settings changed outside a swap");
+
+  assert_post_shadow_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !swap_taken && post_write |=> shadow_post == $past(
+      post_written
+  ))
+  else $error("POST_CFG write did not land on the shadow settings");
+
+  assert_post_shadow_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !swap_taken && !post_write |=> $stable(
+      shadow_post
+  ))
+  else $error("shadow post-processor settings changed without a write or a swap");
 
   assert_refusal_only_write :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,7 +24,16 @@ module cq_obs_frame_checker
     input logic           record_wanted,
     input logic           record_full,
     input logic           record_push,
-    input logic           record_push_last
+    input logic           record_push_last,
+
+    // Post-processing flags of the pushed record, the held result and the event
+    input cq_record_type_e                 push_record_type,
+    input logic            [NUM_SIDES-1:0] push_post_processed,
+    input logic            [NUM_SIDES-1:0] push_unsolved,
+    input logic            [NUM_SIDES-1:0] result_post_processed,
+    input logic            [NUM_SIDES-1:0] result_unsolved,
+    input logic            [NUM_SIDES-1:0] event_post_processed,
+    input logic            [NUM_SIDES-1:0] event_unsolved
 );
 
   // Check only once a first reset has cleared the design. The flag starts at zero in
@@ -141,6 +150,40 @@ module cq_obs_frame_checker
       seq_obs_clear.active |-> !obs_dma_record_valid && !accept && !ff_push && !record_push)
   else
     $error("obs_frame: result taken, or transfer or record formed or offered during a soft clear");
+
+  // Check the post-processing flags
+  a_unsolved_post_processed :
+  assert property (@(posedge clk) disable iff (!checking)
+      commit_obs_valid |-> (commit_obs_data.unsolved & ~commit_obs_data.post_processed) == '0)
+  else $error("obs_frame: unsolved side that was not post-processed");
+
+  a_post_flags_round :
+  assert property (@(posedge clk) disable iff (!checking)
+      record_push && (push_record_type inside {RECORD_ROUND, RECORD_FAULT}) |->
+      (push_post_processed == result_post_processed) && (push_unsolved == result_unsolved))
+  else $error("obs_frame: round or fault record without its round's post-processing flags");
+
+  a_post_flags_closing :
+  assert property (@(posedge clk) disable iff (!checking)
+      obs_dma_record_valid && (obs_dma_record.header.record_type inside {RECORD_END, RECORD_ERROR})
+      |-> (obs_dma_record.header.post_processed == '0) && (obs_dma_record.header.unsolved == '0))
+  else $error("obs_frame: end or error record with post-processing flags");
+
+  a_post_event :
+  assert property (@(posedge clk) disable iff (!checking)
+      accept && commit_obs_data.round_valid |=>
+      (event_post_processed == $past(
+      commit_obs_data.post_processed
+  )) && (event_unsolved == $past(
+      commit_obs_data.unsolved
+  )))
+  else $error("obs_frame: post-processing events differ from the accepted round");
+
+  a_post_event_idle :
+  assert property (@(posedge clk) disable iff (!checking)
+      !(accept && commit_obs_data.round_valid) |=>
+      (event_post_processed == '0) && (event_unsolved == '0))
+  else $error("obs_frame: post-processing event without an accepted round");
 
   a_clear_empties :
   assert property (@(posedge clk) disable iff (!checking)

@@ -24,6 +24,7 @@ module cq_regs_checker
     input logic                  regs_cfg_swap_req,
     input logic                  active_memory3,
     input logic                  shadow_memory3,
+    input logic                  active_post,
     input logic [           1:0] irq_status_q,
     input logic [           1:0] irq_enable_q,
     input logic                  irq
@@ -112,6 +113,7 @@ module cq_regs_checker
       apb_pready && !apb_pwrite && (apb_paddr[APB_ADDR_W-1:2] == REG_FEATURES[APB_ADDR_W-1:2]) |->
       !apb_pslverr && (apb_prdata[FEATURE_SOFT] == 1'b1) &&
       (apb_prdata[FEATURE_MEM3] == (COUPLING > COUPLING_MEM2)) &&
+      (apb_prdata[FEATURE_POST] == 1'b1) &&
       (apb_prdata[FEATURE_COUPLING_LSB+:4] == 4'(COUPLING)))
   else $error("FEATURES does not read the build options");
 
@@ -122,6 +124,14 @@ module cq_regs_checker
       {shadow_memory3, active_memory3}
   ))
   else $error("STATUS memory-3 bits do not follow the table banks");
+
+  assert_status_post :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready && !apb_pwrite && (apb_paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]) |->
+      apb_prdata[7] == $past(
+      active_post
+  ))
+  else $error("STATUS bit 7 does not follow the active bank's post-processor enable");
 
   assert_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
