@@ -16,6 +16,7 @@
 #define CQ_REG_PRIOR_Z         0x01Cu
 #define CQ_REG_STRENGTH_LO     0x020u
 #define CQ_REG_STRENGTH_HI     0x024u
+#define CQ_REG_POST_CFG        0x028u
 #define CQ_REG_ERR_STATUS      0x030u
 #define CQ_REG_IRQ_STATUS      0x034u
 #define CQ_REG_IRQ_ENABLE      0x038u
@@ -50,10 +51,12 @@
 #define CQ_STATUS_RING_IDLE    (1u << 4)
 #define CQ_STATUS_ACTIVE_MEM3  (1u << 5)
 #define CQ_STATUS_SHADOW_MEM3  (1u << 6)
+#define CQ_STATUS_ACTIVE_POST  (1u << 7)
 
 /* FEATURES fields */
 #define CQ_FEATURE_SOFT        (1u << 0)
 #define CQ_FEATURE_MEM3        (1u << 1)
+#define CQ_FEATURE_POST        (1u << 2)
 #define CQ_FEATURE_COUPLING_SHIFT 4u
 #define CQ_FEATURE_COUPLING_MASK  0xFu
 #define CQ_FEATURE_COUPLING(v) \
@@ -64,6 +67,16 @@
 #define CQ_CODE_DIM(rows, data, meas, obs) \
   (((uint32_t)(rows) & 0x7u) | (((uint32_t)(data) & 0xFu) << 8) | \
    (((uint32_t)(meas) & 0x7u) << 16) | (((uint32_t)(obs) & 0x1Fu) << 24))
+
+/* POST_CFG fields, thresholds n = 1 to 3 of 6 bits each */
+#define CQ_POST_ENABLE         (1u << 0)
+#define CQ_POST_THRESHOLD_MASK 0x3Fu
+#define CQ_POST_THRESHOLD_SHIFT(n) (8u * (uint32_t)(n))
+#define CQ_POST_THRESHOLD(n, v) \
+  (((uint32_t)(v) & CQ_POST_THRESHOLD_MASK) << CQ_POST_THRESHOLD_SHIFT(n))
+#define CQ_POST_CFG(enable, t1, t2, t3) \
+  (((enable) ? CQ_POST_ENABLE : 0u) | CQ_POST_THRESHOLD(1, t1) | CQ_POST_THRESHOLD(2, t2) | \
+   CQ_POST_THRESHOLD(3, t3))
 
 /* ERR_STATUS fields */
 #define CQ_ERR_GAP             (1u << 0)
@@ -96,7 +109,9 @@ enum cq_counter {
   CQ_COUNT_DROPPED_ROUNDS = 7,
   CQ_COUNT_RECORDS_WRITTEN = 8,
   CQ_COUNT_RECORDS_DROPPED = 9,
-  CQ_COUNT_MAX_SLOT_CYCLES = 10
+  CQ_COUNT_MAX_SLOT_CYCLES = 10,
+  CQ_COUNT_POST_PROCESSED_SIDES = 11,
+  CQ_COUNT_UNSOLVED_SIDES = 12
 };
 
 /* Circulant window entry */
@@ -147,6 +162,9 @@ enum cq_counter {
 #define CQ_RECORD_FIRST(h)     ((uint32_t)(((h) >> 8) & 1u))
 #define CQ_RECORD_FINAL(h)     ((uint32_t)(((h) >> 9) & 1u))
 #define CQ_RECORD_ABORT(h)     ((uint32_t)(((h) >> 10) & 1u))
+/* Post-processing flags of a round's round and fault records, side 0 for X and 1 for Z */
+#define CQ_RECORD_POST_PROCESSED(h, side) ((uint32_t)(((h) >> (11u + (uint32_t)(side))) & 1u))
+#define CQ_RECORD_UNSOLVED(h, side) ((uint32_t)(((h) >> (13u + (uint32_t)(side))) & 1u))
 #define CQ_RECORD_EXPERIMENT(h) ((uint32_t)(((h) >> 16) & 0xFFFFu))
 #define CQ_RECORD_SEQ(h)       ((uint32_t)(((h) >> 32) & 0xFFFFu))
 #define CQ_RECORD_CAUSE(h)     ((uint32_t)(((h) >> 48) & 0xFu))
