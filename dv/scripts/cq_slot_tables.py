@@ -8,8 +8,8 @@ import re
 import sys
 
 import cq_common as common
-from cq_common import (REG_CIRC_BASE, REG_CODE_DIM, REG_NORM, REG_PRIOR_CLASS, REG_PRIOR_X, REG_PRIOR_Z,
-                       REG_STRENGTH_HI, REG_STRENGTH_LO)
+from cq_common import (REG_CIRC_BASE, REG_CODE_DIM, REG_NORM, REG_POST_CFG, REG_PRIOR_CLASS, REG_PRIOR_X,
+                       REG_PRIOR_Z, REG_STRENGTH_HI, REG_STRENGTH_LO)
 
 ROOT = common.REPO
 
@@ -47,6 +47,11 @@ def edge_depth():
 
 def drain_limit():
     return read_constant("rtl/cq_pkg.sv", r"PROC_DRAIN_LIMIT\s*=\s*(\d+)\s*;")
+
+
+def post_limit():
+    """Cycles from a shift until the retired round's correction folds have landed (D)."""
+    return read_constant("rtl/cq_pkg.sv", r"POST_D_LIMIT\s*=\s*(\d+)\s*;")
 
 
 def span_offset(phase_b, step):
@@ -226,8 +231,20 @@ def walk_hold(walk, index, edge, drain):
     return hold
 
 
-def slot_bound(rows_by_side, edge, drain):
-    """Slot-time bound of a bank, with the memory-3 terms when an entry has coupling 3."""
+def slot_bound(rows_by_side, edge, drain, post_d_limit=None):
+    """Slot-time bound of a bank, with the memory-3 terms when an entry has coupling 3.
+
+    A bank that enables the post-processor passes post_d_limit and is bounded by
+    max(A + R, D) + B. R is 0 in the shipped build, which is the one modelled here, because
+    no phase-A layer finishes on a correction fold target before the release."""
+    largest_a, largest_b, memory3 = phase_figures(rows_by_side, edge, drain)
+    if post_d_limit is None:
+        return largest_a + largest_b, memory3
+    return max(largest_a, post_d_limit) + largest_b, memory3
+
+
+def phase_figures(rows_by_side, edge, drain):
+    """Phase-A and phase-B figures of a bank, the memory-3 terms included."""
     walks = []
     for index in range(WALKS):
         phase_b = index & 1
@@ -239,7 +256,7 @@ def slot_bound(rows_by_side, edge, drain):
     if not memory3:
         largest_a = max(walks[index].figure for index in range(0, WALKS, 2))
         largest_b = max(walks[index].figure for index in range(1, WALKS, 2))
-        return largest_a + largest_b, memory3
+        return largest_a, largest_b, memory3
     largest_a = 0
     largest_b = 0
     floor_b = 0
@@ -261,7 +278,7 @@ def slot_bound(rows_by_side, edge, drain):
             floor_b = max(floor_b, hold)
         else:
             largest_a = max(largest_a, walk.figure + max(barrier, hold))
-    return max(largest_a, floor_b) + largest_b, memory3
+    return max(largest_a, floor_b), largest_b, memory3
 
 
 def read_apb(path):
@@ -280,6 +297,19 @@ def read_apb(path):
             if row < BLOCK_ROWS:
                 rows[side][row].append(((data >> 8) & 3, (data >> 4) & 0xF))
     return rows
+
+
+def read_post(path):
+    """Enable bit of the last POST_CFG write of a shadow bank load."""
+    enable = False
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#")[0].strip()
+            if line:
+                address, data = (int(field, 16) for field in line.split())
+                if address == REG_POST_CFG:
+                    enable = bool(data & 1)
+    return enable
 
 
 def legal(rows):
@@ -391,12 +421,15 @@ def main():
     args = parser.parse_args()
     edge = edge_depth()
     drain = drain_limit()
-    print("edge buffer {} words, drain limit {} cycles".format(edge, drain))
+    limit = post_limit()
+    print("edge buffer {} words, drain limit {} cycles, correction folds within {} cycles".format(
+        edge, drain, limit))
     for path in args.bound:
-        bound, memory3 = slot_bound(read_apb(path), edge, drain)
-        print("{}: {} bank, bound {} cycles, {}".format(
-            path, "memory-3" if memory3 else "memory-2", bound,
-            "accepted" if bound <= BUDGET else "refused"))
+        enable = read_post(path)
+        bound, memory3 = slot_bound(read_apb(path), edge, drain, limit if enable else None)
+        print("{}: {} bank{}, bound {} cycles, {}".format(
+            path, "memory-3" if memory3 else "memory-2", " with the post-processor" if enable else "",
+            bound, "accepted" if bound <= BUDGET else "refused"))
     if args.write:
         accepted, refused = search(edge, drain)
         command = "python3 dv/scripts/cq_slot_tables.py --write"
