@@ -262,6 +262,10 @@ Word 0 is the header and words 1 to 3 form a 192-bit body ``B``.
      - part of a fault record: 0 X data, 1 Z data, 2 measurement
    * - 8, 9, 10
      - first, final, aborted
+   * - 11, 12
+     - post-processed X, post-processed Z
+   * - 13, 14
+     - unsolved X, unsolved Z
    * - 31:16
      - experiment number
    * - 47:32
@@ -294,6 +298,15 @@ set. An aborted experiment gets one error record when its marker reaches window 
 there is none), the abort flag and the cause. The end and error record bodies carry the
 frame and round count of the table above. All header and body bits that this section does
 not name are 0.
+
+Bits 11 to 14 describe the post-processor's work on the round (:doc:`decoder`). A side's
+post-processed bit is set when the active bank enables the post-processor and the side had a
+nonzero residual after the commit walk. Its unsolved bit is set as well when no correction
+was found, and the residual of the round record is then the residual that was left. A
+solved side reports a zero residual, and its flips and fault records include the
+correction. The bits are the same in the round record and the three fault records of a
+round, and they are 0 in end and error records and whenever the active bank leaves the
+post-processor off.
 
 Record ring
 -----------
@@ -412,7 +425,7 @@ Registers
 
 Registers are 32 bits wide. The register block decodes a registered copy of the address, so
 every access has wait states: one for the control, status, ring and counter registers and
-for unmapped addresses, two for the table space (CODE_DIM to STRENGTH_HI and the three
+for unmapped addresses, two for the table space (CODE_DIM to POST_CFG and the three
 windows), and four for a table-space write whose strobes are not all set. Software and
 testbenches should rely only on ``pready``. Reserved bits read 0. An access to an unmapped address completes with ``pslverr`` and
 reads 0.
@@ -435,7 +448,7 @@ reads 0.
    * - 0x008
      - STATUS
      - RO
-     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy, [4] ring idle, [5] active bank is memory-3, [6] shadow bank is memory-3 (Table swap)
+     - [0] swap pending, [1] window empty, [2] clear busy, [3] table check busy, [4] ring idle, [5] active bank is memory-3, [6] shadow bank is memory-3 (Table swap), [7] active bank enables the post-processor
    * - 0x00C
      - CODE_DIM
      - RW, shadow
@@ -464,6 +477,10 @@ reads 0.
      - STRENGTH_HI
      - RW, shadow
      - positions 8..15
+   * - 0x028
+     - POST_CFG
+     - RW, shadow
+     - [0] post-processor enable, [13:8] threshold 1, [21:16] threshold 2, [29:24] threshold 3 (Post-processor settings)
    * - 0x030
      - ERR_STATUS
      - W1C
@@ -499,11 +516,11 @@ reads 0.
    * - 0x054
      - FEATURES
      - RO
-     - [0] soft rounds supported, [1] coupling memory 3 supported, [7:4] largest coupling memory; reads 0x0000_0033, writes are ignored
+     - [0] soft rounds supported, [1] coupling memory 3 supported, [2] post-processor supported, [7:4] largest coupling memory; reads 0x0000_0037, writes are ignored
    * - 0x080 + 4n
      - counters
      - RO
-     - n = 0 rounds accepted, 1 rounds committed, 2 experiments ended, 3 experiments aborted, 4 gaps, 5 short rounds, 6 long rounds, 7 dropped rounds, 8 records written, 9 records dropped, 10 largest slot time in cycles; 32 bits, saturating
+     - n = 0 rounds accepted, 1 rounds committed, 2 experiments ended, 3 experiments aborted, 4 gaps, 5 short rounds, 6 long rounds, 7 dropped rounds, 8 records written, 9 records dropped, 10 largest slot time in cycles, 11 post-processed sides, 12 unsolved sides; 32 bits, saturating
    * - 0x400
      - CIRC window
      - RW, shadow
@@ -551,6 +568,22 @@ the shadow bank, so it is written and read back like the other tables and swaps 
 bank. Both tables are 0 after reset. Words from ``0xC40`` to ``0xFFC`` read 0 and ignore
 writes.
 
+Post-processor settings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``POST_CFG`` is part of the shadow bank. It is written and read back like the other shadow
+tables, swaps with the bank, and is 0 after reset, so the post-processor is off until you
+swap in a bank that enables it. A bank with the enable clear decodes bit for bit as it
+would without the post-processor, with the same slot times. The three thresholds are unsigned 6-bit
+values. A variable's level is the number of thresholds that the magnitude of its posterior
+reaches, and the post-processor takes its candidates in order of level (:doc:`decoder`).
+The tests and accuracy runs use thresholds 4, 8 and 16, which with the enable is
+``POST_CFG`` = 0x1008_0401. ``STATUS`` bit 7 is the enable of the active bank.
+
+The post-processed sides counter (n = 11) and the unsolved sides counter (n = 12) count the
+flags of bits 11 to 14 of the round records. A round adds 0, 1 or 2 to each, in the cycle
+that the commit unit hands its result to the frame unit, like the rounds committed counter.
+
 Table swap
 ~~~~~~~~~~
 
@@ -567,7 +600,10 @@ the code. A refused bank leaves ``STATUS.swap pending`` clear and the active ban
 The order of the entries in a row is not refused and never changes the result, but it
 changes the slot time and so the bound. A bank that passes sets ``STATUS.swap pending``.
 The pending swap binds to the next round with the first flag that reaches the head of the
-round queue, and takes effect as :doc:`decoder` describes. After the swap the shadow bank
+round queue, and takes effect as :doc:`decoder` describes. The round waits until no valid
+round is left in the window, the commit unit is idle, the post-processor has no job, and no
+correction fold of a retired round is owed, so the enable and the thresholds change only
+with the bank and never under a round that uses them. After the swap the shadow bank
 holds the previous active tables.
 
 A bank with a valid entry of coupling 3 is a memory-3 bank. The check records this flag for
@@ -677,6 +713,15 @@ larger of the largest phase A count and that floor, plus the largest phase B cou
 bound exceeds 320 cycles, as it does a memory-2 bank. It takes about 30 cycles longer for a
 memory-3 bank.
 
+A bank that sets ``POST_CFG.enable`` adds the post-processor's term to either bound. With
+``A`` the phase A part and ``B`` the phase B part of the bound above (for a memory-3 bank,
+``A`` is the larger of the largest phase A count and the floor), the bound is
+``max(A + R, D) + B``. ``D`` is the latest time after a shift at which the correction folds
+of the round that the shift retired have landed on both sides, 100 cycles (80 in the
+reduced build). ``R`` is 0, and 16 cycles in the reduced build, whose phase A layers finish
+on the correction's targets before its walk is released, so that phase B waits for a drain
+and the walk. The check still refuses a bound over 320 cycles and takes the same time as
+for the bank with the enable clear.
 Errors
 ------
 
