@@ -189,7 +189,7 @@ Registers, tables and priors
      - Pulse on a write of ``CTRL.swap_req``
    * - ``cfg_regs_status``
      - Swap pending and check busy levels, refused pulse, memory-3 flags of the active and
-       the shadow bank
+       the shadow bank, post-processor enable of the active bank
    * - ``cfg_seq_swap_pending``, ``seq_cfg_swap``
      - Validated swap waiting (level), swap now (pulse, registered in the sequencer)
    * - ``cfg_core_active``
@@ -233,6 +233,16 @@ writes. A landed write changes one entry of the shadow table, and the swap excha
 two tables in the same cycle as the rest of the bank. The active table drives
 ``cfg_core_active.soft_prior`` straight from its flops.
 
+``POST_CFG`` is held in the scalar settings of each bank (``cq_post_cfg_t``), so it is
+written, read back, refused during a check and swapped exactly like ``NORM``. The active
+settings drive ``cfg_core_active.post`` and STATUS bit 7 from their flops. The slot check
+reads the shadow enable, which no write can change while the check runs or a swap is
+pending.
+
+The register block counts post-processed and unsolved sides in counters 11 and 12 from the
+two-bit side fields of the frame unit's event, 0 to 2 per cycle. Counter 10 (largest slot
+time) is not an event counter, so the generate loop of the event counters skips its index.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 15 15
@@ -249,9 +259,10 @@ two tables in the same cycle as the rest of the bank. The active table drives
      - 2 x 10 x 4
      - 80
      - yes
-   * - Scalar settings (dimensions, norm, classes, priors, strengths), two banks
-     - 2 x 161
-     - 322
+   * - Scalar settings (dimensions, norm, classes, priors, strengths, post-processor
+       settings), two banks
+     - 2 x 180
+     - 360
      - yes
    * - Soft prior tables, shadow and active
      - 2 x 16 x 6
@@ -958,6 +969,21 @@ that reads the last walk comes eight steps in. A memory-3 bank therefore takes 3
 longer to check than a memory-2 bank (155 cycles from the start pulse of the layer walk to
 the result, against 125).
 
+Post-processor banks
+^^^^^^^^^^^^^^^^^^^^
+
+A bank that enables the post-processor is bounded by ``max(A + R, D) + B``, with ``A`` and
+``B`` the phase figures of either bank kind, ``D`` = ``POST_D_LIMIT`` and ``R`` =
+``POST_PHASE_A_WAIT`` of ``cq_cfg_slot_pkg`` (0, and ``PROC_DRAIN_LIMIT +
+POST_D_WALK_CYCLES`` in the reduced build). ``bound_over`` compares it without another
+adder: the bound is over the budget when ``A + B > 320 - R`` or ``B > 320 - D``, two
+compares with constants beside the present sum, so a bank takes the same number of check
+cycles with the enable set or clear. The largest codes have phase A figures of 156 to 162
+cycles, above ``D`` (100 cycles), so the enable leaves their bounds unchanged
+(``dv/scripts/cq_slot_tables.py --bound`` on ``slot_accepted.apb``, ``slot_m3_accepted.apb``
+and ``largest_m3.apb`` with a ``POST_CFG`` write added). The script reads a ``POST_CFG``
+write in a bank load and applies the same term.
+
 .. list-table::
    :header-rows: 1
 
@@ -1428,6 +1454,13 @@ flips are ready 36 cycles after the result is taken. A marker skips this step. T
 then pushes one feed-forward entry, updates the frame, and pushes the result's records one
 a cycle in the order round (or error), fault parts 0 to 2, end.
 
+The post-processed and unsolved flags of a valid round's result go into the headers of its
+round and fault records, and the end and error records leave them 0. The same flags leave
+as the event's ``side_post_processed`` and ``side_unsolved`` fields in the cycle after the
+result is taken, with ``round_committed``. The faults of a result already include the
+post-processor's correction, so the flips need no change. The end and error records share
+one body (frame, round count), formed once.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 15 15
@@ -1449,8 +1482,8 @@ a cycle in the order round (or error), fault parts 0 to 2, end.
      - 16
      - pointers only
    * - Result copy
-     - 680
-     - 680
+     - 684
+     - 684
      - no
    * - Frame, round count, experiment, open flag
      - 32 + 16 + 16 + 1
@@ -1943,8 +1976,9 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        pulses, and no soft clear while one is busy. A ring setting write while the ring is
        not idle gets ``pslverr``, a restart only on an accepted ring write while idle, an
        error clear only on a write of ERR_STATUS bit 6 that no new error meets. FEATURES
-       reads the build options, and STATUS bits 5 and 6 follow the memory-3 flags of the
-       banks. ``irq`` follows status and enable.
+       reads the build options with bit 2 set, STATUS bits 5 and 6 follow the memory-3
+       flags of the banks and bit 7 the active post-processor enable. ``irq`` follows
+       status and enable.
    * - ``cq_cfg_tables_checker``
      - ``cq_cfg_tables``
      - A swap only while pending, the active bank stable outside a swap, pending and busy
@@ -1954,7 +1988,9 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        The active memory-3 flag on ``cfg_core_active`` and equal to whether the active
        table has a coupling-3 entry, the shadow flag equal to the checked table while a swap
        is pending, both flags exchanged at a swap, and the shadow flag changed only by a
-       check or a swap.
+       check or a swap. The post-processor settings 0 after reset, the active ones on
+       ``cfg_core_active`` and STATUS, exchanged at a swap and stable outside it, and the
+       shadow ones changed only by a POST_CFG write, to the value written.
    * - ``cq_store_checker``
      - ``cq_store``
      - Every request, write, fold and shift inside the window. A write-back only to a
@@ -2023,7 +2059,10 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        five records per result, credits returned only for queued results. Abort transfers
        carry no flips and no final flag, and each taken transfer returns one credit.
        During a soft clear no result taken, nothing formed and no record offered, and after
-       its flush the unit idle with an empty record queue.
+       its flush the unit idle with an empty record queue. An unsolved side always
+       post-processed, the flags of a round and fault record equal to its result's, none in
+       an end or error record, and the side events equal to the flags of a taken round and
+       0 otherwise.
    * - ``cq_fifo_checker``
      - ``cq_fifo_ctrl``
      - Bound to the pointer control of every queue, the round queue included. No push when
