@@ -13,13 +13,15 @@ class cq_ref_model;
   localparam int RegPriorZ = 4;
   localparam int RegStrengthLo = 5;
   localparam int RegStrengthHi = 6;
-  localparam int ShadowRegs = 7;
+  localparam int RegPostCfg = 7;
+  localparam int ShadowRegs = 8;
   localparam int ObsWindowRows = 16;
   localparam int ObsWords = (DATA_VARS + 31) / 32;
-  localparam int NumCounters = 11;
+  localparam int NumCounters = 13;
   localparam bit [31:0] CircFieldMask = 32'h8000_03FF;
   localparam bit [31:0] CodeDimMask = 32'h1F07_0F07;
   localparam bit [31:0] PriorValueMask = 32'h3F3F_3F3F;
+  localparam bit [31:0] PostCfgMask = 32'h3F3F_3F01;
   localparam int SoftWindowWords = NUM_SIDES * SOFT_BINS;
 
   // Memory-3 slot bound: edge buffer depth, fold hold ends of sides Z and X, capture hold
@@ -45,6 +47,8 @@ class cq_ref_model;
   int unsigned rounds_committed;
   int unsigned experiments_ended;
   int unsigned experiments_aborted;
+  int unsigned sides_post_processed;
+  int unsigned sides_unsolved;
 
   // Further figures for the testbench
   int unsigned rounds_dropped;
@@ -82,6 +86,7 @@ class cq_ref_model;
   int tab_strength[STRENGTH_ENTRIES];
   int tab_soft_prior[NUM_SIDES][SOFT_BINS];
   bit [DATA_VARS-1:0] tab_obs[NUM_SIDES][NUM_OBS];
+  cq_post_cfg_t tab_post;
 
   // Ingest
   int beat_count;
@@ -111,6 +116,10 @@ class cq_ref_model;
   int unsigned arrival_count;
   bit coupling_live[WINDOW][NUM_MATRICES];
   bit fold_live[NUM_MATRICES];
+
+  // Correction of the round that retires at the next shift, folded between its phases
+  bit correction_owed;
+  bit [VARS-1:0] correction_faults[NUM_SIDES];
 
   // Store contents per side and physical slot
   int post[NUM_SIDES][WINDOW][VARS];
@@ -164,6 +173,8 @@ class cq_ref_model;
     rounds_committed = 0;
     experiments_ended = 0;
     experiments_aborted = 0;
+    sides_post_processed = 0;
+    sides_unsolved = 0;
     rounds_dropped = 0;
     slots_run = 0;
     invariant_failures = 0;
@@ -267,6 +278,10 @@ class cq_ref_model;
     end
     flushing   = 0;
     frame_open = 0;
+    correction_owed = 0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      correction_faults[side] = '0;
+    end
   endfunction
 
   // Soft clear: forget the open experiment, its window and every output the block has not
@@ -278,6 +293,8 @@ class cq_ref_model;
         experiments_aborted--;
       end else begin
         rounds_committed--;
+        sides_post_processed -= $countones(commit_expected[i].post_processed);
+        sides_unsolved -= $countones(commit_expected[i].unsolved);
         if (commit_expected[i].final_round) begin
           experiments_ended--;
         end
@@ -345,6 +362,7 @@ class cq_ref_model;
       REG_PRIOR_Z: reg_index = RegPriorZ;
       REG_STRENGTH_LO: reg_index = RegStrengthLo;
       REG_STRENGTH_HI: reg_index = RegStrengthHi;
+      REG_POST_CFG: reg_index = RegPostCfg;
       default: ;
     endcase
 
@@ -397,6 +415,7 @@ class cq_ref_model;
       RegNorm: return 32'hF;
       RegPriorClass: return (32'h1 << (2 * COL_BLOCKS)) - 1;
       RegPriorX, RegPriorZ: return PriorValueMask;
+      RegPostCfg: return PostCfgMask;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -415,12 +434,13 @@ class cq_ref_model;
       REG_ID: return CQ_ID_VALUE;
       REG_FEATURES: return features_value();
 
-      // The other STATUS bits follow the hardware's timing. The memory-3 bits hold whenever
-      // the same read shows neither a pending swap nor a busy check.
+      // The other STATUS bits follow the hardware's timing. The memory-3 bits and the active
+      // post-processor enable hold whenever the same read shows neither a pending swap nor a
+      // busy check.
       REG_STATUS: begin
         known = 0;
-        known_bits = (32'd1 << 5) | (32'd1 << 6);
-        return {25'd0, bank_memory3[shadow], bank_memory3[active_bank], 5'd0};
+        known_bits = (32'd1 << 5) | (32'd1 << 6) | (32'd1 << 7);
+        return {24'd0, tab_post.enable, bank_memory3[shadow], bank_memory3[active_bank], 5'd0};
       end
       REG_CTRL: return {30'd0, ctrl_fault_record_enable, ctrl_enable};
       REG_IRQ_ENABLE: return irq_enable;
@@ -439,6 +459,7 @@ class cq_ref_model;
       REG_PRIOR_Z: return shadow_reg[shadow][RegPriorZ];
       REG_STRENGTH_LO: return shadow_reg[shadow][RegStrengthLo];
       REG_STRENGTH_HI: return shadow_reg[shadow][RegStrengthHi];
+      REG_POST_CFG: return shadow_reg[shadow][RegPostCfg];
       default: ;
     endcase
 
@@ -472,6 +493,7 @@ class cq_ref_model;
     bit [31:0] value = '0;
     value[FEATURE_SOFT] = 1;
     value[FEATURE_MEM3] = 1;
+    value[FEATURE_POST] = 1;
     value[FEATURE_COUPLING_LSB+:4] = 4'(COUPLING);
     return value;
   endfunction
@@ -965,6 +987,10 @@ class cq_ref_model;
         tab_soft_prior[side][bin] = int'(signed'(soft_word[bank][side][bin]));
       end
     end
+    tab_post.enable = shadow_reg[bank][RegPostCfg][0];
+    for (int n = 0; n < LEVEL_THRESHOLDS; n++) begin
+      tab_post.threshold[n] = shadow_reg[bank][RegPostCfg][8+8*n+:LEVEL_THRESHOLD_W];
+    end
   endfunction
 
   // Ingest
@@ -1156,10 +1182,12 @@ class cq_ref_model;
   // One slot: shift, phase A, phase B, commit of the oldest position
   function void run_slot(cq_round_entry_t entry, cq_round_bins_t entry_bins, bit is_entry);
     shift_window(entry, entry_bins, is_entry);
-    for (int phase = 0; phase < 2; phase++) begin
-      for (int proc = 0; proc < NUM_PROC; proc++) begin
-        run_phase(proc, cq_phase_e'(phase));
-      end
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      run_phase(proc, PHASE_A);
+    end
+    fold_correction();
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      run_phase(proc, PHASE_B);
     end
     commit_oldest();
     slots_run++;
@@ -1472,10 +1500,13 @@ class cq_ref_model;
     bit [VARS-1:0] faults[NUM_SIDES];
     bit [CHECKS-1:0] residual[NUM_SIDES];
     bit [NUM_OBS-1:0] flips[NUM_SIDES];
+    bit [NUM_SIDES-1:0] post_processed = '0;
+    bit [NUM_SIDES-1:0] unsolved = '0;
     cq_commit_t result = '0;
     cq_ff_payload_t transfer = '0;
 
     find_live_folds();
+    correction_owed = 0;
     for (int side = 0; side < NUM_SIDES; side++) begin
 
       // Capture the hard decisions
@@ -1494,6 +1525,22 @@ class cq_ref_model;
       for (int k = 1; k < NUM_MATRICES; k++) begin
         if (fold_live[k]) begin
           syndrome[side][pos_slot[oldest-k]] ^= apply_matrix(side, k, faults[side]);
+        end
+      end
+
+      // Post-process a side left with unsatisfied detectors. The correction joins the faults
+      // at once, but its folds wait for phase A of the next slot.
+      correction_faults[side] = '0;
+      if (tab_post.enable && residual[side] != '0) begin
+        bit [VARS-1:0] correction;
+        post_processed[side] = 1;
+        if (post_process(side, slot, residual[side], pos_final[oldest], correction)) begin
+          faults[side] ^= correction;
+          residual[side] = '0;
+          correction_faults[side] = correction;
+          correction_owed = 1;
+        end else begin
+          unsolved[side] = 1;
         end
       end
 
@@ -1527,8 +1574,12 @@ class cq_ref_model;
       result.faults[side]   = faults[side];
       result.residual[side] = residual[side];
     end
+    result.post_processed = post_processed;
+    result.unsolved = unsolved;
     commit_expected.push_back(result);
     rounds_committed++;
+    sides_post_processed += $countones(post_processed);
+    sides_unsolved += $countones(unsolved);
 
     transfer.experiment = pos_exp[oldest];
     transfer.seq = pos_seq[oldest];
@@ -1547,6 +1598,127 @@ class cq_ref_model;
       ended_exp[pos_exp[oldest]] = 1;
       frame_open = 0;
     end
+  endfunction
+
+  // Fold the owed correction of the round that left at this shift into the rounds that it
+  // still reaches. The targets are one position older than at the commit, and the live rule
+  // is taken again because an abort at this shift may have cleared them.
+  function void fold_correction();
+    bit open = 1;
+    if (!correction_owed) begin
+      return;
+    end
+    correction_owed = 0;
+    for (int k = 1; k < NUM_MATRICES; k++) begin
+      int target = WINDOW - k;
+      open = open && !pos_first[target];
+      if (open && pos_valid[target]) begin
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          syndrome[side][pos_slot[target]] ^= apply_matrix(side, k, correction_faults[side]);
+        end
+      end
+    end
+  endfunction
+
+  // Post-processor
+
+  // H0 column of every variable of one side, as the checks that it reaches
+  function void h0_columns(int side, output bit [CHECKS-1:0] column[VARS]);
+    for (int v = 0; v < VARS; v++) begin
+      column[v] = '0;
+    end
+    for (int row = 0; row < BLOCK_ROWS; row++) begin
+      for (int entry = 0; entry < tab_count[side][row]; entry++) begin
+        int base;
+        int shift;
+        if (tab_coupling[side][row][entry] != 0) begin
+          continue;
+        end
+        base  = tab_block[side][row][entry] * CIRC;
+        shift = tab_shift[side][row][entry];
+        for (int lane = 0; lane < CIRC; lane++) begin
+          column[base+((lane+shift)%CIRC)][row*CIRC+lane] ^= 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Level of every variable of a captured side, 0 for a block that was never read
+  function int capture_level(int side, int slot, int v);
+    if (block_state[side][slot][v/CIRC] == StateFresh) begin
+      return 0;
+    end
+    return int'(post_level(cq_post_t'(post[side][slot][v]), tab_post.threshold));
+  endfunction
+
+  // Ordered elimination over one side's residual. Returns 1 when the residual is solved, with
+  // the candidates that combine to it.
+  function bit post_process(int side, int slot, bit [CHECKS-1:0] residual, bit final_round,
+                            output bit [VARS-1:0] correction);
+    bit [CHECKS-1:0] column[VARS];
+    int level[VARS];
+    int order[$];
+    bit [CHECKS-1:0] basis[$];
+    bit [VARS-1:0] basis_members[$];
+    int pivot[$];
+    bit [CHECKS-1:0] reduced = residual;
+    bit [VARS-1:0] reduced_members = '0;
+    int variables = final_round ? DATA_VARS : VARS;
+
+    correction = '0;
+    h0_columns(side, column);
+    for (int v = 0; v < variables; v++) begin
+      level[v] = capture_level(side, slot, v);
+    end
+
+    // List the candidates by level, then by index
+    for (int rank = 0; rank <= LEVEL_THRESHOLDS; rank++) begin
+      for (int v = 0; v < variables; v++) begin
+        if (level[v] == rank && (column[v] & residual) != '0) begin
+          order.push_back(v);
+        end
+      end
+    end
+
+    // Reduce each examined candidate against the basis
+    for (int n = 0; n < order.size() && n < int'(POST_CANDIDATES); n++) begin
+      bit [CHECKS-1:0] vector = column[order[n]];
+      bit [VARS-1:0] members = '0;
+      int lowest = 0;
+      members[order[n]] = 1'b1;
+      foreach (basis[b]) begin
+        if (vector[pivot[b]]) begin
+          vector  ^= basis[b];
+          members ^= basis_members[b];
+        end
+      end
+      if (vector == '0) begin
+        continue;
+      end
+
+      // Take the lowest set row as the pivot and clear it from the rest
+      while (!vector[lowest]) begin
+        lowest++;
+      end
+      foreach (basis[b]) begin
+        if (basis[b][lowest]) begin
+          basis[b] ^= vector;
+          basis_members[b] ^= members;
+        end
+      end
+      if (reduced[lowest]) begin
+        reduced ^= vector;
+        reduced_members ^= members;
+      end
+      basis.push_back(vector);
+      basis_members.push_back(members);
+      pivot.push_back(lowest);
+      if (reduced == '0) begin
+        correction = reduced_members;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function void retire_marker();
@@ -1591,6 +1763,8 @@ class cq_ref_model;
     record.header.final_round = result.final_round;
     record.header.experiment = result.experiment;
     record.header.seq = result.seq;
+    record.header.post_processed = result.post_processed;
+    record.header.unsolved = result.unsolved;
     record.body[0+:CHECKS] = result.residual[SIDE_X];
     record.body[BodyResidualZ+:CHECKS] = result.residual[SIDE_Z];
     record.body[BodyFlipsX+:NUM_OBS] = flips[SIDE_X];

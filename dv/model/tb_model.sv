@@ -296,20 +296,34 @@ module tb_model;
         expect_equal({label, ": error record type"}, record.header.record_type, RECORD_ERROR);
         expect_equal({label, ": error record cause"}, record.header.cause, result.cause);
         expect_equal({label, ": error record frame"}, record.body[31:0], transfer.frame);
+        expect_equal({label, ": error record post-processor flags"},
+                     {record.header.unsolved, record.header.post_processed}, 0);
         continue;
       end
       expect_equal({label, ": round record type"}, record.header.record_type, RECORD_ROUND);
       expect_equal({label, ": round record seq"}, record.header.seq, result.seq);
+      expect_equal({label, ": round record post-processor flags"},
+                   {record.header.unsolved, record.header.post_processed},
+                   {result.unsolved, result.post_processed});
       checks++;
       if (record.body[2*CHECKS-1:0] != {result.residual[SIDE_Z], result.residual[SIDE_X]} ||
           record.body[2*CHECKS+:2*NUM_OBS] != transfer.flips) begin
         fail($sformatf("%s: round record body of seq %h", label, result.seq));
       end
-      record_index += fault_parts;
+
+      // Fault records carry the round's flags, and closing records none
+      for (int part = 0; part < fault_parts; part++) begin
+        record = model.record_expected[record_index++];
+        expect_equal({label, ": fault record post-processor flags"},
+                     {record.header.unsolved, record.header.post_processed},
+                     {result.unsolved, result.post_processed});
+      end
       if (result.final_round) begin
         record = model.record_expected[record_index++];
         expect_equal({label, ": end record type"}, record.header.record_type, RECORD_END);
         expect_equal({label, ": end record frame"}, record.body[31:0], transfer.frame);
+        expect_equal({label, ": end record post-processor flags"},
+                     {record.header.unsolved, record.header.post_processed}, 0);
       end
     end
     expect_equal({label, ": record count"}, model.record_expected.size(), record_index);
@@ -845,7 +859,7 @@ module tb_model;
   function automatic void expect_memory3(string label, bit active, bit shadow);
     bit known;
     bit [31:0] value = model.apb_read_expect(REG_STATUS, known);
-    expect_equal({label, ": STATUS known bits"}, {known, model.known_bits}, {1'b0, 32'h60});
+    expect_equal({label, ": STATUS known bits"}, {known, model.known_bits}, {1'b0, 32'hE0});
     expect_equal({label, ": STATUS memory-3 bits"}, value[6:5], {shadow, active});
   endfunction
 
@@ -949,11 +963,11 @@ module tb_model;
     // Read the feature register
     model.reset();
     value = model.apb_read_expect(REG_FEATURES, known);
-    expect_equal("FEATURES", {known, value}, {1'b1, 32'h33});
+    expect_equal("FEATURES", {known, value}, {1'b1, 32'h37});
     expect_equal("FEATURES known bits", model.known_bits, 32'hFFFF_FFFF);
     model.apb_write(REG_FEATURES, 32'h0);
     value = model.apb_read_expect(REG_FEATURES, known);
-    expect_equal("FEATURES ignores writes", value, 32'h33);
+    expect_equal("FEATURES ignores writes", value, 32'h37);
     expect_memory3("after reset", 0, 0);
 
     // Fold a hand-set commit through H0 to H3. X row 0: H0 block 0 shift 0, H1 block 0
@@ -1320,6 +1334,295 @@ module tb_model;
     check_records("random memory-3 code with fault records");
   endtask
 
+  // Post-processor
+
+  // Load X and Z rows 0 and 1 of a hand code with the post-processor on at thresholds 4, 8
+  // and 16, and make it active through one empty experiment
+  function automatic bit start_post_code(string label, bit [31:0] dim, bit [31:0] row0[$], bit [31:0] row1[$]);
+    model.reset();
+    load_settings(dim);
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int entry = 0; entry < LAYER_MAX; entry++) begin
+        bit [15:0] base = REG_CIRC_BASE + 16'(4 * side * CIRC_WINDOW_ROWS * CIRC_WINDOW_ENTRIES);
+        model.apb_write(base + 16'(4 * entry), (entry < row0.size()) ? row0[entry] : '0);
+        model.apb_write(base + 16'(4 * (CIRC_WINDOW_ENTRIES + entry)), (entry < row1.size()) ? row1[entry] : '0);
+      end
+    end
+    model.apb_write(REG_POST_CFG, 32'h1008_0401);
+    if (!request_swap(label, 1)) begin
+      return 0;
+    end
+    push_round(1, 1, 1, '0, '0);
+    model.idle_flush();
+    return model.tab_post.enable;
+  endfunction
+
+  // Set a hand round at position 11 with rounds at 8 to 10 behind it, every block read, no
+  // syndrome and every posterior at 30 (level 3, no fault)
+  function automatic void set_post_round(bit final_round);
+    set_oldest_positions(4'b0000, 4'b0000, 4'b0000);
+    model.pos_final[WINDOW-1] = final_round;
+    for (int position = WINDOW - 4; position < WINDOW; position++) begin
+      model.pos_exp[position] = 16'h0042;
+      model.pos_seq[position] = 16'(position);
+    end
+    model.arrival_count = WINDOW - 1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        model.syndrome[side][slot] = '0;
+        for (int c = 0; c < COL_BLOCKS; c++) begin
+          model.block_state[side][slot][c] = 1;
+        end
+        for (int v = 0; v < VARS; v++) begin
+          model.post[side][slot][v] = 30;
+        end
+      end
+    end
+    model.commit_expected.delete();
+    model.ff_expected.delete();
+    model.record_expected.delete();
+  endfunction
+
+  // Commit the hand round and compare one side's faults, residual and flags
+  function automatic void expect_post(string label, int side, bit [VARS-1:0] faults, bit [CHECKS-1:0] residual,
+                                      bit post_processed, bit unsolved);
+    cq_commit_t result;
+    model.commit_oldest();
+    expect_equal({label, ": results"}, model.commit_expected.size(), 1);
+    if (model.commit_expected.size() != 1) begin
+      return;
+    end
+    result = model.commit_expected[0];
+    expect_wide({label, ": faults"}, result.faults[side], faults);
+    expect_wide({label, ": residual"}, result.residual[side], residual);
+    expect_equal({label, ": post-processed and unsolved"},
+                 {result.post_processed[side], result.unsolved[side]}, {post_processed, unsolved});
+    expect_equal({label, ": round record flags"},
+                 {model.record_expected[0].header.unsolved, model.record_expected[0].header.post_processed},
+                 {result.unsolved, result.post_processed});
+  endfunction
+
+  function automatic bit [VARS-1:0] var_set(int members[$]);
+    bit [VARS-1:0] value = '0;
+    foreach (members[index]) begin
+      value[members[index]] = 1'b1;
+    end
+    return value;
+  endfunction
+
+  // Directed checks of the post-processor rule on hand-set rounds. Levels at thresholds 4, 8
+  // and 16: |P| of 2 is level 0, 5 and 6 level 1, 9 and 10 level 2, 20 and 30 level 3.
+  task automatic run_post_checks();
+    bit known;
+    bit [31:0] value;
+    bit [31:0] no_words[$];
+    bit [31:0] pair_row[$];
+    int lanes[$];
+    cq_round_entry_t marker;
+
+    $display("tb_model: post-processor checks");
+
+    // Read back POST_CFG in the shadow bank, swap it in, and keep it off STATUS until then
+    model.reset();
+    value = model.apb_read_expect(REG_POST_CFG, known);
+    expect_equal("POST_CFG after reset", {known, value}, {1'b1, 32'h0});
+    model.apb_write(REG_POST_CFG, 32'hFFFF_FFFF);
+    value = model.apb_read_expect(REG_POST_CFG, known);
+    expect_equal("POST_CFG field mask", {known, value}, {1'b1, 32'h3F3F_3F01});
+    model.apb_write(REG_POST_CFG, 32'h1008_0401);
+    value = model.apb_read_expect(REG_STATUS, known);
+    expect_equal("STATUS post-processor bit before the swap", value[7], 0);
+    load_row_code(32'h0001_0201, '{32'h8000_0000}, '{32'h8000_0000});
+    void'(request_swap("post-processor bank", 1));
+    model.apb_write(REG_POST_CFG, 32'h0000_0000);
+    value = model.apb_read_expect(REG_POST_CFG, known);
+    expect_equal("POST_CFG write dropped while a swap waits", value, 32'h1008_0401);
+    push_round(1, 1, 1, '0, '0);
+    model.idle_flush();
+    value = model.apb_read_expect(REG_STATUS, known);
+    expect_equal("STATUS post-processor bit after the swap", {model.known_bits[7], value[7]}, 2'b11);
+    value = model.apb_read_expect(REG_POST_CFG, known);
+    expect_equal("POST_CFG of the old active bank after the swap", value, 32'h0);
+    expect_equal("active thresholds", {model.tab_post.threshold[2], model.tab_post.threshold[1],
+                                       model.tab_post.threshold[0]}, {6'd16, 6'd8, 6'd4});
+
+    // One row, data block 0 and measurement block 10 unshifted: variables t and 160 + t
+    // each reach check t alone
+    pair_row = '{32'h8000_0000, 32'h8000_00A0};
+    if (!start_post_code("single checks", 32'h0001_0201, pair_row, no_words)) begin
+      fail("single checks: post-processor bank not active");
+      return;
+    end
+
+    // A single detector solved by the data variable of the lower level
+    set_post_round(0);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+    model.post[SIDE_X][WINDOW-1][3] = 2;
+    model.post[SIDE_X][WINDOW-1][DATA_VARS+3] = 10;
+    expect_post("data variable", SIDE_X, var_set('{3}), '0, 1, 0);
+    expect_equal("data variable: side Z untouched",
+                 {model.commit_expected[0].post_processed[SIDE_Z], model.commit_expected[0].unsolved[SIDE_Z]}, 0);
+    expect_equal("data variable: correction owed", model.correction_owed, 1);
+
+    // The same detector solved by the measurement variable of the lower level
+    set_post_round(0);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+    model.post[SIDE_X][WINDOW-1][3] = 20;
+    model.post[SIDE_X][WINDOW-1][DATA_VARS+3] = 5;
+    expect_post("measurement variable", SIDE_X, var_set('{DATA_VARS + 3}), '0, 1, 0);
+
+    // Equal levels go by index, and a correction can take back a committed fault
+    set_post_round(0);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+    model.post[SIDE_X][WINDOW-1][3] = 6;
+    model.post[SIDE_X][WINDOW-1][DATA_VARS+3] = 5;
+    expect_post("equal levels", SIDE_X, var_set('{3}), '0, 1, 0);
+    set_post_round(0);
+    model.post[SIDE_Z][WINDOW-1][3] = -2;
+    model.post[SIDE_Z][WINDOW-1][DATA_VARS+3] = 2;
+    expect_post("committed fault taken back", SIDE_Z, '0, '0, 1, 0);
+
+    // A zero residual leaves the round alone
+    set_post_round(0);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+    model.post[SIDE_X][WINDOW-1][3] = -20;
+    expect_post("zero residual", SIDE_X, var_set('{3}), '0, 0, 0);
+    expect_equal("zero residual: no correction owed", model.correction_owed, 0);
+
+    // Two rows: data variable v also reaches check 16 + (v - 1) mod 16, and measurement
+    // variable 176 + t check 16 + t. A final round has no measurement candidates, so check 3
+    // stays unsolved. Otherwise variable 3 joins the basis first, and variable 163 then
+    // solves it alone.
+    if (!start_post_code("two rows", 32'h0002_0202, pair_row, '{32'h8000_0001, 32'h8000_00B0})) begin
+      fail("two rows: post-processor bank not active");
+      return;
+    end
+    set_post_round(1);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+    model.post[SIDE_X][WINDOW-1][3] = 2;
+    model.post[SIDE_X][WINDOW-1][DATA_VARS+3] = 2;
+    expect_post("final round unsolved", SIDE_X, '0, CHECKS'(1) << 3, 1, 1);
+    expect_equal("final round unsolved: no correction owed", model.correction_owed, 0);
+    set_post_round(0);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+    model.post[SIDE_X][WINDOW-1][3] = 2;
+    expect_post("combination through the basis", SIDE_X, var_set('{DATA_VARS + 3}), '0, 1, 0);
+
+    // Data blocks 0 and 1 with shifts 0 and 1: variables t and 16 + (t + 1) mod 16 reach
+    // check t alone. Residual checks 3 and 5, taken in the order 3, 20, 22, 5: variable 20
+    // depends on variable 3 and is skipped, and 22 then solves.
+    if (!start_post_code("dependent", 32'h0001_0201, '{32'h8000_0000, 32'h8000_0011}, no_words)) begin
+      fail("dependent: post-processor bank not active");
+      return;
+    end
+    set_post_round(0);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(16'h0028);
+    model.post[SIDE_X][WINDOW-1][3] = 1;
+    model.post[SIDE_X][WINDOW-1][20] = 2;
+    model.post[SIDE_X][WINDOW-1][22] = 9;
+    model.post[SIDE_X][WINDOW-1][5] = 20;
+    expect_post("dependent candidate skipped", SIDE_X, var_set('{3, 22}), '0, 1, 0);
+
+    // Data blocks 0 to 3 in row 0 unshifted and in row 1 shifted by 1, and measurement block
+    // 10 in row 0: the data variables of lane v share the column {v, 16 + (v - 1) mod 16}, so
+    // checks 0 to 7 need the eight measurement variables 160 to 167. With 24 data candidates
+    // at level 0 the last of those is candidate 32 and solves, and with 25 it is candidate 33
+    // and the side stays unsolved.
+    if (!start_post_code("limit", 32'h0002_0402,
+                         '{32'h8000_0000, 32'h8000_0010, 32'h8000_0020, 32'h8000_0030, 32'h8000_00A0},
+                         '{32'h8000_0001, 32'h8000_0011, 32'h8000_0021, 32'h8000_0031})) begin
+      fail("limit: post-processor bank not active");
+      return;
+    end
+    for (int lane = 0; lane < 8; lane++) begin
+      lanes.push_back(DATA_VARS + lane);
+    end
+    for (int extra = 0; extra < 2; extra++) begin
+      set_post_round(0);
+      model.syndrome[SIDE_Z][WINDOW-1] = CHECKS'(8'hFF);
+      for (int lane = 0; lane < 8; lane++) begin
+        for (int block = 0; block < 3; block++) begin
+          model.post[SIDE_Z][WINDOW-1][block*CIRC+lane] = 2;
+        end
+        model.post[SIDE_Z][WINDOW-1][3*CIRC+lane] = 20;
+        model.post[SIDE_Z][WINDOW-1][DATA_VARS+lane] = 5;
+      end
+      if (extra) begin
+        model.post[SIDE_Z][WINDOW-1][3*CIRC] = 2;
+        expect_post("33rd candidate not examined", SIDE_Z, '0, CHECKS'(8'hFF), 1, 1);
+      end else begin
+        expect_post("32nd candidate solves", SIDE_Z, var_set(lanes), '0, 1, 0);
+      end
+    end
+    expect_equal("limit: sides counted", {model.sides_post_processed, model.sides_unsolved}, {32'd2, 32'd1});
+
+    // The hand fold code: a correction of variable 3 folds through H1 into check 2 and through
+    // H2 into check 1, after the next shift and not at the commit
+    if (!start_post_code("correction folds", 32'h0001_0201,
+                         '{32'h8000_0000, 32'h8000_0101, 32'h8000_0202, 32'h8000_0315}, no_words)) begin
+      fail("correction folds: post-processor bank not active");
+      return;
+    end
+    marker = '0;
+    for (int variant = 0; variant < 4; variant++) begin
+      string label;
+      bit [CHECKS-1:0] at_10;
+      bit [CHECKS-1:0] at_9;
+      set_post_round(0);
+      model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+      model.post[SIDE_X][WINDOW-1][3] = 2;
+      model.syndrome[SIDE_X][WINDOW-2] = CHECKS'(16'h8000);
+      at_10 = CHECKS'(16'h8004);
+      at_9 = CHECKS'(16'h0002);
+      case (variant)
+        0: label = "correction folds";
+        1: begin
+          label = "correction folds: first round at 9";
+          model.pos_first[WINDOW-3] = 1;
+          at_9 = '0;
+        end
+        2: begin
+          label = "correction folds: abort at the shift";
+          at_10 = CHECKS'(16'h8000);
+          at_9 = '0;
+        end
+        default: begin
+          label = "correction folds: soft clear";
+          at_10 = CHECKS'(16'h8000);
+          at_9 = '0;
+        end
+      endcase
+      expect_post(label, SIDE_X, var_set('{3}), '0, 1, 0);
+      expect_wide({label, ": nothing folded at the commit"},
+                  {model.syndrome[SIDE_X][WINDOW-2], model.syndrome[SIDE_X][WINDOW-3]},
+                  {CHECKS'(16'h8000), CHECKS'(0)});
+      if (variant == 3) begin
+        model.soft_clear(0);
+        expect_equal({label, ": correction dropped"}, model.correction_owed, 0);
+        model.syndrome[SIDE_X][WINDOW-2] = CHECKS'(16'h8000);
+        set_oldest_positions(4'b0000, 4'b0000, 4'b0000);
+        model.arrival_count = WINDOW - 1;
+      end
+      marker.abort_marker = (variant == 2);
+      marker.experiment = 16'h0042;
+      marker.cause = CAUSE_GAP;
+      model.shift_window(marker, '0, variant == 2);
+      model.fold_correction();
+      expect_wide({label, ": folds after the shift"},
+                  {model.syndrome[SIDE_X][WINDOW-2], model.syndrome[SIDE_X][WINDOW-3]}, {at_10, at_9});
+      expect_equal({label, ": correction no longer owed"}, model.correction_owed, 0);
+    end
+
+    // Reset drops an owed correction
+    set_post_round(0);
+    model.syndrome[SIDE_X][WINDOW-1] = CHECKS'(1) << 3;
+    model.post[SIDE_X][WINDOW-1][3] = 2;
+    model.commit_oldest();
+    expect_equal("reset: correction owed before", model.correction_owed, 1);
+    model.reset();
+    expect_equal("reset: correction dropped", {model.correction_owed, model.tab_post.enable}, 0);
+  endtask
+
   initial begin
     string case_dir;
     string expect_dir;
@@ -1362,6 +1665,7 @@ module tb_model;
     run_abort_checks(case_dir);
     run_soft_checks();
     run_memory3_checks();
+    run_post_checks();
     run_bound_checks(case_dir);
     run_memory3_random(11, 300);
     run_memory3_random(12, 300);
