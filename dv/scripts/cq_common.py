@@ -51,6 +51,7 @@ REG_PRIOR_X = 0x018
 REG_PRIOR_Z = 0x01C
 REG_STRENGTH_LO = 0x020
 REG_STRENGTH_HI = 0x024
+REG_POST_CFG = 0x028
 REG_CIRC_BASE = 0x400
 REG_OBS_BASE = 0x800
 REG_SOFT_BASE = 0xC00
@@ -149,6 +150,9 @@ class Code:
         for side, key in enumerate(("obs_x", "obs_z")):
             for index, text in enumerate(raw[key]):
                 self.obs[side, index] = from_hex(text, DATA_VARS)
+        post = raw.get("post", {})
+        self.post_enable = bool(post.get("enable", 0))
+        self.post_thresholds = tuple(post.get("thresholds", (4, 8, 16)))
         self.h = np.zeros((NUM_SIDES, COUPLINGS, CHECKS, VARS), dtype=np.uint8)
         for side in range(NUM_SIDES):
             for row, entries in enumerate(self.rows[side]):

@@ -22,6 +22,18 @@ its own bin at the block's FRESH read (the 6-bit soft prior table in fixed
 mode, the bin's exact log-likelihood ratio in float mode), and its block
 takes no memory refresh afterwards.
 
+With the post-processor on (the code file's "post" settings, or the post
+argument), a committed side with a nonzero residual is post-processed. Its
+candidates are the round's variables with an H0 entry on a check of the
+residual (no measurement variables in a final round), taken by level and
+then by index in fixed mode, where the level counts the thresholds that |P|
+reaches, and by exact |P| and then by index in float mode. At most the first
+POST_CANDIDATES are reduced against a basis over GF(2), and the side is
+solved as soon as the residual lies in the span of the basis. A solved side
+commits e ^ d with a zero residual, and the folds of d through H1 to H3 land
+between phase A and phase B of the next slot, under the live rule taken
+after that slot's shift.
+
 The model runs a batch of streams that share one round pattern (all flags
 equal), so an accuracy run decodes thousands of experiments at once. Every run
 checks the residual invariant per experiment: the detection events equal
@@ -56,6 +68,8 @@ STALE = 1
 CURRENT = 2
 
 PHASE_OFFSETS = ((1, 0, 2), (2, 1, 0))
+POST_CANDIDATES = 32
+POST_THRESHOLDS = (4, 8, 16)
 FLOAT_START = 1.0e6
 LANES = np.arange(CIRC)
 
@@ -63,7 +77,7 @@ LANES = np.arange(CIRC)
 class WindowModel:
     """Window of twelve positions with per-slot banks, batched over streams."""
 
-    def __init__(self, code, mode, batch, rate=None):
+    def __init__(self, code, mode, batch, rate=None, post=None):
         self.code = code
         self.mode = mode
         self.batch = batch
@@ -84,6 +98,15 @@ class WindowModel:
             self.start = FLOAT_START
         self.norm = code.norm
         self.live_cache = {}
+
+        # Post-processor settings, H0 columns as integers over the checks, and its figures
+        self.post_enable = code.post_enable if post is None else bool(post)
+        self.thresholds = code.post_thresholds
+        self.columns = [[int(common.to_hex(code.h[side, 0][:, v], 20), 16) for v in range(VARS)]
+                        for side in range(NUM_SIDES)]
+        self.owed = None
+        self.post_processed = 0
+        self.unsolved = 0
 
         # Banks per side and slot
         shape = (NUM_SIDES, WINDOW, batch)
@@ -273,18 +296,29 @@ class WindowModel:
         faults = np.zeros((self.batch, NUM_SIDES, VARS), dtype=np.uint8)
         residual = np.zeros((self.batch, NUM_SIDES, CHECKS), dtype=np.uint8)
         flips = np.zeros((self.batch, NUM_SIDES, NUM_OBS), dtype=np.uint8)
+        processed = np.zeros((self.batch, NUM_SIDES), dtype=bool)
+        unsolved = np.zeros((self.batch, NUM_SIDES), dtype=bool)
+        owed = np.zeros((self.batch, NUM_SIDES, VARS), dtype=np.int32)
         for side in range(NUM_SIDES):
             read = np.repeat(self.block_state[side, slot] != FRESH, CIRC)
             fault = ((self.post[side, slot] < 0) & read).astype(np.int32)
-            faults[:, side] = fault
-            residual[:, side] = self.syn[side, slot] ^ ((fault @ self.h[side, 0].T) % 2).astype(np.uint8)
+            side_residual = self.syn[side, slot] ^ ((fault @ self.h[side, 0].T) % 2).astype(np.uint8)
             for coupling in range(1, common.COUPLINGS):
                 target = WINDOW - 1 - coupling
                 receiver = self.window[target]
                 if receiver is None or not receiver["valid"] or self.first_between(target, WINDOW - 1):
                     continue
                 self.syn[side, receiver["slot"]] ^= ((fault @ self.h[side, coupling].T) % 2).astype(np.uint8)
+
+            # Post-process the residual; the correction's folds wait for the next slot
+            if self.post_enable:
+                owed[:, side], processed[:, side], unsolved[:, side] = self.post_process(
+                    side, slot, retiring["final"], fault, side_residual, read)
+            faults[:, side] = fault
+            residual[:, side] = side_residual
             flips[:, side] = (fault[:, :DATA_VARS] @ self.obs[side].T) % 2
+        if owed.any():
+            self.owed = owed
         if retiring["first"]:
             self.frame[:] = 0
         self.frame ^= flips
@@ -297,13 +331,87 @@ class WindowModel:
             "residual": residual,
             "flips": flips,
             "frame": self.frame.copy(),
+            "post_processed": processed,
+            "unsolved": unsolved,
         }
 
     def slot(self, entry, events=None, bins=None):
         self.shift(entry, events, bins)
         self.run_phase(0)
+        self.fold_correction()
         self.run_phase(1)
         return self.commit()
+
+    # Fold the correction of the round that left at this shift, one position older than at its commit
+    def fold_correction(self):
+        if self.owed is None:
+            return
+        owed = self.owed
+        self.owed = None
+        for coupling in range(1, common.COUPLINGS):
+            target = WINDOW - coupling
+            receiver = self.window[target]
+            if receiver is None or not receiver["valid"] or self.first_between(target, WINDOW):
+                continue
+            for side in range(NUM_SIDES):
+                self.syn[side, receiver["slot"]] ^= ((owed[:, side] @ self.h[side, coupling].T) % 2).astype(np.uint8)
+
+    def order_keys(self, posterior):
+        """Sort keys of one side's variables before the index: level in fixed mode, |P| in float mode."""
+        magnitude = np.abs(posterior)
+        if not self.fixed:
+            return magnitude
+        return sum((magnitude >= threshold).astype(np.int32) for threshold in self.thresholds)
+
+    def solve(self, side, residual, keys, variables):
+        """Ordered elimination of one residual; the correction as a variable list, or None if unsolved."""
+        columns = self.columns[side]
+        target = int(common.to_hex(residual, 20), 16)
+        candidates = [v for v in range(variables) if columns[v] & target]
+        candidates.sort(key=lambda v: (keys[v], v))
+        basis = {}
+        reduced = target
+        members = 0
+        for variable in candidates[:POST_CANDIDATES]:
+            vector = columns[variable]
+            combined = 1 << variable
+            for pivot, (row, row_members) in basis.items():
+                if vector >> pivot & 1:
+                    vector ^= row
+                    combined ^= row_members
+            if vector == 0:
+                continue
+            pivot = (vector & -vector).bit_length() - 1
+            for other, (row, row_members) in list(basis.items()):
+                if row >> pivot & 1:
+                    basis[other] = (row ^ vector, row_members ^ combined)
+            if reduced >> pivot & 1:
+                reduced ^= vector
+                members ^= combined
+            basis[pivot] = (vector, combined)
+            if reduced == 0:
+                return [v for v in range(VARS) if members >> v & 1]
+        return None
+
+    def post_process(self, side, slot, final, fault, residual, read):
+        """Post-process the nonzero residuals of one side in place and return the corrections."""
+        correction = np.zeros_like(fault)
+        processed = np.zeros(self.batch, dtype=bool)
+        unsolved = np.zeros(self.batch, dtype=bool)
+        variables = DATA_VARS if final else VARS
+        for stream in np.flatnonzero(residual.any(axis=1)):
+            processed[stream] = True
+            posterior = np.where(read, self.post[side, slot][stream], 0)
+            chosen = self.solve(side, residual[stream], self.order_keys(posterior), variables)
+            if chosen is None:
+                unsolved[stream] = True
+                continue
+            correction[stream, chosen] = 1
+        fault ^= correction
+        residual[processed & ~unsolved] = 0
+        self.post_processed += int(processed.sum())
+        self.unsolved += int(unsolved.sum())
+        return correction, processed, unsolved
 
     def window_busy(self):
         return any(position is not None and position["valid"] for position in self.window)
@@ -431,6 +539,9 @@ def main():
         len(rounds), soft_rounds, args.stim, code.name, args.mode))
     records = decode_stream(code, args.mode, rounds)
     print("  {} rounds committed".format(len(records)))
+    if code.post_enable:
+        print("  post-processor on: {} sides post-processed, {} of them unsolved".format(
+            sum(int(r["post_processed"].sum()) for r in records), sum(int(r["unsolved"].sum()) for r in records)))
 
     # Check the residual invariant per experiment
     failures = 0
