@@ -1658,7 +1658,7 @@ module tb_model;
     end else begin
       names = '{"small_b2b", "pheno_p", "largest_zero", "largest_p", "largest_soft", "largest_mixed",
                  "meas_shift_soft", "largest_m3_zero", "largest_m3_p", "largest_m3_soft",
-                 "h3_meas_soft"};
+                 "h3_meas_soft", "largest_post_p", "largest_post_mixed", "largest_m3_post_p"};
     end
 
     run_register_checks(case_dir);

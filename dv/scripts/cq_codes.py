@@ -102,6 +102,12 @@ reduced_m3 keeps only its two data entries, in H1 and H3. Raising that row by
 check row before the retired round's late X capture. Neither change touches
 the static code, so the observables stay as they are.
 
+With --post the script writes only largest_post, largest_m3_post and
+reduced_post (.json and .apb): the codes largest, largest_m3 and reduced, as
+their .json files hold them, with the post-processor enabled at thresholds
+4, 8 and 16. Their .apb files end with the POST_CFG write (0x10080401). Run
+it after the codes that it copies.
+
 With --random-memory3 the script writes random_m3_01 to random_m3_20 (.apb
 only) from seeds 301 to 320, drawn like the random codes with couplings 0 to
 3 for A and B and two couplings per row for the measurement entries. A draw
@@ -125,7 +131,7 @@ the project.
                    which puts the bound at 321 cycles
 
 Usage: cq_codes.py [--output DIR] [--reduced | --random | --meas-shift | --memory3 | --no-h0-row
-                    | --random-memory3 | --worst | --slot-accepted | --slot-refused]
+                    | --random-memory3 | --post | --worst | --slot-accepted | --slot-refused]
 """
 
 import argparse
@@ -136,8 +142,8 @@ import galois
 import numpy as np
 
 import cq_common as common
-from cq_common import (CIRC, DATA_VARS, REG_CIRC_BASE, REG_CODE_DIM, REG_NORM, REG_OBS_BASE, REG_PRIOR_CLASS,
-                       REG_PRIOR_X, REG_PRIOR_Z, REG_SOFT_BASE, REG_STRENGTH_HI, REG_STRENGTH_LO)
+from cq_common import (CIRC, DATA_VARS, REG_CIRC_BASE, REG_CODE_DIM, REG_NORM, REG_OBS_BASE, REG_POST_CFG,
+                       REG_PRIOR_CLASS, REG_PRIOR_X, REG_PRIOR_Z, REG_SOFT_BASE, REG_STRENGTH_HI, REG_STRENGTH_LO)
 
 DESIGN_RATE = 0.003
 NORM = 6
@@ -478,6 +484,12 @@ def register_writes(code):
                 data = (value >> (32 * word)) & 0xFFFFFFFF
                 writes.append((REG_OBS_BASE + 4 * word_index, data,
                                "{} observable {}".format(common.SIDE_NAMES[side], obs)))
+    if "post" in code:
+        post = code["post"]
+        word = int(post["enable"])
+        for index, threshold in enumerate(post["thresholds"]):
+            word |= threshold << (8 + 8 * index)
+        writes.append((REG_POST_CFG, word, "post-processor enable and thresholds {}".format(post["thresholds"])))
     return writes
 
 
@@ -712,6 +724,26 @@ def memory3_codes(output):
         write_files(code, output, command)
     write_reduced(output, memory3=True)
     print("all memory-3 codes pass")
+
+
+POST_SETTINGS = {"enable": 1, "thresholds": [4, 8, 16]}
+
+
+def post_codes(output):
+    """Write largest_post, largest_m3_post and reduced_post from the .json files of their codes."""
+    command = "python3 dv/scripts/cq_codes.py --post"
+    for base in ("largest", "largest_m3", "reduced"):
+        with open(output / "{}.json".format(base)) as handle:
+            code = json.load(handle)
+        code["name"] = "{}_post".format(base)
+        code["title"] = "{}, post-processor on at thresholds {}".format(code["title"], POST_SETTINGS["thresholds"])
+        code["generated_by"] = "dv/scripts/cq_codes.py --post, do not edit"
+        code["post"] = dict(POST_SETTINGS)
+        print("code {}: {} with the post-processor on".format(code["name"], base))
+        if base == "reduced":
+            write_reduced_files(code, output)
+        else:
+            write_files(code, output, command)
 
 
 NO_H0_LIFT = 2
@@ -1127,8 +1159,11 @@ def reduced_code(memory3=False, no_h0=False):
 
 
 def write_reduced(output, memory3=False, no_h0=False):
+    return write_reduced_files(reduced_code(memory3, no_h0), output)
+
+
+def write_reduced_files(code, output):
     """Write the .json and .apb of a reduced-build code, which load only the rows and words of that build."""
-    code = reduced_code(memory3, no_h0)
     writes = []
     for address, data, group in register_writes(code):
         word = (address - REG_CIRC_BASE) // 4
@@ -1176,6 +1211,7 @@ def main():
     parser.add_argument("--memory3", action="store_true", help="write the memory-3 reference codes")
     parser.add_argument("--random-memory3", action="store_true", help="write the random memory-3 codes")
     parser.add_argument("--no-h0-row", action="store_true", help="write the memory-3 tables without H0 in X row 0")
+    parser.add_argument("--post", action="store_true", help="write the codes with the post-processor on")
     args = parser.parse_args()
     output = common.Path(args.output)
     output.mkdir(parents=True, exist_ok=True)
@@ -1199,6 +1235,9 @@ def main():
         return
     if args.no_h0_row:
         no_h0_codes(output)
+        return
+    if args.post:
+        post_codes(output)
         return
     for name, (option, _, _) in SLOT_TABLES.items():
         if getattr(args, option.replace("-", "_")):

@@ -37,7 +37,8 @@ Comment lines start with #. A comment "# experiment N flips x XXXX z ZZZZ"
 after an experiment's last round gives its true flips.
 
 Without arguments the script writes the committed hard stimulus set, with
---soft the committed soft set, and with --memory3 the memory-3 set. With
+--soft the committed soft set, with --memory3 the memory-3 set, and with
+--post the set for the codes with the post-processor on. With
 --code it writes one file of its own, for longer runs in the build folder
 (with --circuit under the circuit-level fault model).
 """
@@ -56,6 +57,7 @@ from cq_common import CHECKS, COUPLINGS, DATA_VARS, NUM_SIDES, VARS
 REGENERATE = "python3 dv/scripts/cq_errors.py"
 REGENERATE_SOFT = "python3 dv/scripts/cq_errors.py --soft"
 REGENERATE_M3 = "python3 dv/scripts/cq_errors.py --memory3"
+REGENERATE_POST = "python3 dv/scripts/cq_errors.py --post"
 BIN_DIGITS = common.MEAS_VARS
 
 
@@ -361,11 +363,37 @@ def memory3_set(output):
                soft=pattern, notes=model, circuit=True)
 
 
+def post_set(output):
+    largest = common.Code(output / "largest_post.json")
+    memory3 = common.Code(output / "largest_m3_post.json")
+    rng = np.random.default_rng(901)
+
+    # The rate is high so that many sides are post-processed. Each seed gives a stream whose
+    # results change when the corrections fold before phase A instead of after it.
+    timing = ["seed picked so that folding the corrections before phase A changes the results"]
+
+    # Write hard rounds on both codes under their own fault models
+    write_stim(output / "largest_post_p.stim", largest, 0.03, 804, [16, 16, 16],
+               title="Three experiments on the largest code with the post-processor on", regenerate=REGENERATE_POST,
+               notes=timing)
+    write_stim(output / "largest_m3_post_p.stim", memory3, 0.03, 820, [16, 16, 16],
+               title="Three experiments on the largest memory-3 code with the post-processor on",
+               regenerate=REGENERATE_POST, notes=["circuit-level fault model"] + timing, circuit=True)
+
+    # Mix hard and soft rounds, back to back from near the sequence wrap
+    lengths = [16, 16, 8, 1, 12]
+    pattern = [list(rng.random(length) < 0.5) for length in lengths]
+    write_stim(output / "largest_post_mixed.stim", largest, 0.03, 804, lengths, first_seq=0xFFF6,
+               title="Hard and soft rounds mixed on the largest code with the post-processor on",
+               regenerate=REGENERATE_POST, soft=pattern, notes=["each round soft with probability 0.5"] + timing)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--code", help="code file; without it the committed set is written")
     parser.add_argument("--soft", action="store_true", help="write the committed soft set, or soft rounds only")
     parser.add_argument("--memory3", action="store_true", help="write the committed memory-3 set")
+    parser.add_argument("--post", action="store_true", help="write the committed set with the post-processor on")
     parser.add_argument("--circuit", action="store_true", help="draw under the circuit-level fault model")
     parser.add_argument("--rate", type=float)
     parser.add_argument("--rounds", type=int, default=16)
@@ -377,6 +405,8 @@ def main():
     if args.code is None:
         if args.memory3:
             memory3_set(Path(args.output) if args.output else common.CASES)
+        elif args.post:
+            post_set(Path(args.output) if args.output else common.CASES)
         elif args.soft:
             soft_set(Path(args.output) if args.output else common.CASES)
         else:
