@@ -1179,7 +1179,7 @@ class cq_ref_model;
     end
   endfunction
 
-  // One slot: shift, phase A, phase B, commit of the oldest position
+  // One slot: shift, phase A, folds of the owed correction, phase B, commit of the oldest position
   function void run_slot(cq_round_entry_t entry, cq_round_bins_t entry_bins, bit is_entry);
     shift_window(entry, entry_bins, is_entry);
     for (int proc = 0; proc < NUM_PROC; proc++) begin

@@ -1547,7 +1547,7 @@ module tb_model;
         model.post[SIDE_Z][WINDOW-1][3*CIRC+lane] = 20;
         model.post[SIDE_Z][WINDOW-1][DATA_VARS+lane] = 5;
       end
-      if (extra) begin
+      if (extra == 1) begin
         model.post[SIDE_Z][WINDOW-1][3*CIRC] = 2;
         expect_post("33rd candidate not examined", SIDE_Z, '0, CHECKS'(8'hFF), 1, 1);
       end else begin
