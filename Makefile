@@ -140,7 +140,7 @@ help:
 	@echo "make gate          the synthesized reduced build in one test, started from unknown flops"
 	@echo "make lint-verible  style lint of rtl/"
 	@echo "make test-long     the long regression of dv/tests_long.list, run in CI as well"
-	@echo "make accuracy      fixed-point against floating-point failure rates, hard, soft and memory 3, 2,000 experiments"
+	@echo "make accuracy      fixed-point against floating-point failure rates, hard, post-processor, soft and memory 3, 2,000 experiments"
 	@echo "make mutants       every row of dv/mutants/mutants.tsv against its test"
 	@echo "make mutants-ci    the rows of the units in MUTANT_UNITS (store, window_proc and result_dma)"
 	@echo "make formal        the chain and processor proofs on the reduced build, summary in build/formal/summary.txt"
@@ -216,7 +216,7 @@ mutants-ci:
 formal:
 	@FORMAL_BUILD=$(BUILD)/formal dv/formal/run_formal.sh
 
-# Decoding accuracy of use case 3, hard and soft
+# Decoding accuracy of use case 3, hard, with the post-processor, soft and memory 3
 accuracy:
 	$(call step,accuracy,$(BUILD)/accuracy/accuracy.log,\
 	  $(or $(PYTHON),python3) dv/scripts/cq_accuracy.py)

@@ -17,20 +17,32 @@ same experiments at p = 0.003. Both fixed-point models load the priors and the
 soft prior table that the error rate gives (Code.at_rate), and the float model
 uses the exact log-likelihood ratios.
 
+The post-processor is then checked on the hard sample of the first
+comparison: the fixed-point failure rate with the post-processor on (levels
+at thresholds 4, 8 and 16) must be at most 1.25 times the float rate with it
+on (candidates by exact |P|), and with it on the fixed-point failure rate and
+the share of committed rounds left with unsatisfied detectors must both be
+lower than with it off. Because the post-processor leaves few failures at
+p = 0.003, both models with it on are also compared at POST_RATE, where the
+float model with the post-processor fails 1% to 10%, against the same limit.
+
 Last, the memory-3 code largest_m3 is decoded on a sample of its circuit-level
 fault model (cq_errors.sample_circuit) at MEMORY3_RATE, where the fixed-point
 failure rate must be at most 1.25 times the float rate and the float rate
 must lie between 1% and 10%. The fixed-point model loads the priors of that
 rate.
 
-With --scan, --scan-soft or --scan-memory3 the script decodes a smaller sample
-at several rates and prints the float failure rate of each, which is how the
-rates were chosen. With --hard-only it stops after the hard comparison, and
-with --memory3-only it makes the memory-3 comparison alone.
+With --scan, --scan-soft, --scan-memory3 or --scan-post the script decodes a
+smaller sample at several rates and prints the float failure rate of each
+(with the post-processor on for --scan-post), which is how the rates were
+chosen. With --hard-only it stops after the hard comparison, with
+--post-only it makes the hard and post-processor comparisons alone, and with
+--memory3-only it makes the memory-3 comparison alone.
 
 Usage: cq_accuracy.py [--code CODE.json] [--rate P] [--soft-rate P] [--experiments N] [--seed S]
-                      [--memory3-code CODE.json] [--memory3-rate P]
-                      [--scan | --scan-soft | --scan-memory3 | --hard-only | --memory3-only]
+                      [--memory3-code CODE.json] [--memory3-rate P] [--post-rate P]
+                      [--scan | --scan-soft | --scan-memory3 | --scan-post | --hard-only | --post-only
+                       | --memory3-only]
 """
 
 import argparse
@@ -51,18 +63,19 @@ SEED = 2024
 RATE = 0.003
 SOFT_RATE = 0.008
 MEMORY3_RATE = 0.005
+POST_RATE = 0.008
 RATIO_LIMIT = 1.25
 FLOAT_RANGE = (0.01, 0.10)
 CHUNK = 1000
 
 
-def decode_batch(code, mode, events, rate, bins=None):
+def decode_batch(code, mode, events, rate, bins=None, post=False):
     """Decode aligned experiments [E, R, side, 80] and return faults, residuals and frames.
 
-    With bins [E, R, side, 80] every round is soft.
+    With bins [E, R, side, 80] every round is soft. With post set the post-processor is on.
     """
     batch, rounds = events.shape[:2]
-    model = decoder.WindowModel(code, mode, batch, rate)
+    model = decoder.WindowModel(code, mode, batch, rate, post=post)
     faults = np.zeros((batch, rounds, NUM_SIDES, common.VARS), dtype=np.uint8)
     residual = np.zeros((batch, rounds, NUM_SIDES, common.CHECKS), dtype=np.uint8)
     committed = 0
@@ -82,19 +95,25 @@ def decode_batch(code, mode, events, rate, bins=None):
     return faults, residual, model.frame.copy()
 
 
-def failure_count(code, mode, drawn, rate, soft=False):
-    """Failed experiments of one mode, with the residual invariant checked."""
+def failure_count(code, mode, drawn, rate, soft=False, post=False, unsatisfied=None):
+    """Failed experiments of one mode, with the residual invariant checked.
+
+    unsatisfied, a list if given, receives per experiment the rounds committed with a
+    nonzero residual on either side.
+    """
     events = drawn["events"]
     failed = np.zeros(events.shape[0], dtype=bool)
     for start in range(0, events.shape[0], CHUNK):
         chunk = slice(start, start + CHUNK)
         bins = drawn["bins"][chunk] if soft else None
-        faults, residual, frame = decode_batch(code, mode, events[chunk], rate, bins)
+        faults, residual, frame = decode_batch(code, mode, events[chunk], rate, bins, post)
         mismatches = decoder.check_invariant(code, events[chunk], faults, residual)
         if mismatches:
             sys.exit("{} mode: residual invariant fails in {} bits".format(mode, mismatches))
         wrong = frame[:, :, : code.num_obs] != drawn["flips"][chunk][:, :, : code.num_obs]
         failed[chunk] = wrong.any(axis=(1, 2))
+        if unsatisfied is not None:
+            unsatisfied.extend(residual.any(axis=(2, 3)).sum(axis=1).tolist())
     return failed
 
 
@@ -104,17 +123,18 @@ def interval(count, total):
     return low, high
 
 
-def run(code, rate, experiments, seed):
+def run(code, rate, experiments, seed, post=False, unsatisfied=None):
     started = time.time()
     drawn = errors.sample(code, rate, ROUNDS, experiments, seed)
     results = {}
     for mode in ("float", "fixed"):
         mode_start = time.time()
-        results[mode] = failure_count(code, mode, drawn, rate)
+        results[mode] = failure_count(code, mode, drawn, rate, post=post,
+                                      unsatisfied=unsatisfied if mode == "fixed" else None)
         report(mode, results[mode], experiments, time.time() - mode_start)
     both = int((results["float"] & results["fixed"]).sum())
     print("  failing in both models: {}".format(both))
-    return results["float"].mean(), results["fixed"].mean(), time.time() - started
+    return results, time.time() - started
 
 
 def report(label, failed, experiments, elapsed):
@@ -161,7 +181,10 @@ def main():
     parser.add_argument("--soft-rate", type=float, default=SOFT_RATE)
     parser.add_argument("--scan", action="store_true")
     parser.add_argument("--scan-soft", action="store_true")
+    parser.add_argument("--scan-post", action="store_true")
     parser.add_argument("--hard-only", action="store_true")
+    parser.add_argument("--post-only", action="store_true")
+    parser.add_argument("--post-rate", type=float, default=POST_RATE)
     parser.add_argument("--memory3-code", default=str(common.CASES / "largest_m3.json"))
     parser.add_argument("--memory3-rate", type=float, default=MEMORY3_RATE)
     parser.add_argument("--scan-memory3", action="store_true")
@@ -182,6 +205,14 @@ def main():
             print("memory-3 rate {}".format(rate))
             run_memory3(memory3, rate, min(args.experiments, 400), args.seed, ("float",))
         return
+    if args.scan_post:
+        for rate in (0.004, 0.006, 0.008, 0.01, 0.015):
+            print("post-processor rate {}".format(rate))
+            drawn = errors.sample(code, rate, ROUNDS, min(args.experiments, 400), args.seed)
+            mode_start = time.time()
+            failed = failure_count(code, "float", drawn, rate, post=True)
+            report("float, post-processor on", failed, len(failed), time.time() - mode_start)
+        return
     if args.scan_soft:
         for rate in (0.003, 0.004, 0.005, 0.006, 0.008, 0.01):
             print("soft rate {}".format(rate))
@@ -198,11 +229,20 @@ def main():
     # Compare both models at the chosen rate
     print("accuracy of code {} at p = {}: {} experiments of {} rounds, seed {}".format(
         code.name, args.rate, args.experiments, ROUNDS, args.seed))
-    float_rate, fixed_rate, elapsed = run(code, args.rate, args.experiments, args.seed)
+    unsatisfied_off = []
+    hard, elapsed = run(code, args.rate, args.experiments, args.seed, unsatisfied=unsatisfied_off)
+    float_rate, fixed_rate = hard["float"].mean(), hard["fixed"].mean()
     ratio = judge("hard", "", args.rate, fixed_rate, float_rate, summary, problems)
     print("float failure rate {:.4f}, fixed-point failure rate {:.4f}, ratio {:.3f} (limit {})".format(
         float_rate, fixed_rate, ratio, RATIO_LIMIT))
     print("run time {:.0f} s".format(elapsed))
+
+    # Compare both models with the post-processor on, and on against off
+    if not args.hard_only:
+        compare_post(code, args, hard["fixed"], unsatisfied_off, summary, problems)
+    if args.post_only:
+        finish(summary, problems, started)
+        return
 
     # Compare the soft models at their own rate
     if not args.hard_only:
@@ -232,6 +272,50 @@ def main():
     finish(summary, problems, started)
 
 
+def compare_post(code, args, fixed_off, unsatisfied_off, summary, problems):
+    """Both models with the post-processor on, and the fixed-point model on against off."""
+    print("post-processor accuracy of code {} at p = {}: {} experiments of {} rounds, seed {}, thresholds {}".format(
+        code.name, args.rate, args.experiments, ROUNDS, args.seed, list(code.post_thresholds)))
+    unsatisfied_on = []
+    results, elapsed = run(code, args.rate, args.experiments, args.seed, post=True, unsatisfied=unsatisfied_on)
+    judge("post-processor on", "post-processor ", args.rate, results["fixed"].mean(), results["float"].mean(),
+          summary, problems, own_rate=False)
+    print("run time {:.0f} s".format(elapsed))
+
+    # Hold the post-processor against the same sample decoded without it
+    rounds = len(unsatisfied_off) * ROUNDS
+    share_off = sum(unsatisfied_off) / rounds
+    share_on = sum(unsatisfied_on) / rounds
+    fixed_on = results["fixed"]
+    print("  fixed point, post-processor off: {} of {} experiments fail, {} of {} rounds left with "
+          "unsatisfied detectors".format(int(fixed_off.sum()), len(fixed_off), sum(unsatisfied_off), rounds))
+    print("  fixed point, post-processor on: {} of {} experiments fail, {} of {} rounds left with "
+          "unsatisfied detectors".format(int(fixed_on.sum()), len(fixed_on), sum(unsatisfied_on), rounds))
+    print("  failing with it off only: {}, with it on only: {}".format(
+        int((fixed_off & ~fixed_on).sum()), int((fixed_on & ~fixed_off).sum())))
+    if not fixed_on.mean() < fixed_off.mean():
+        problems.append("fixed-point failure rate with the post-processor on not below off")
+    if not share_on < share_off:
+        problems.append("rounds with unsatisfied detectors with the post-processor on not below off")
+    summary.append("post-processor on against off, p = {}: fixed failure rate {:.4f} against {:.4f}, "
+                   "rounds with unsatisfied detectors {:.4f} against {:.4f} (limit: lower)".format(
+                       args.rate, fixed_on.mean(), fixed_off.mean(), share_on, share_off))
+
+    # Compare both models with the post-processor on at its own rate
+    print("post-processor accuracy of code {} at p = {}: {} experiments of {} rounds, seed {}".format(
+        code.name, args.post_rate, args.experiments, ROUNDS, args.seed))
+    rated = code.at_rate(args.post_rate)
+    drawn = errors.sample(code, args.post_rate, ROUNDS, args.experiments, args.seed)
+    own = {}
+    for mode in ("float", "fixed"):
+        mode_start = time.time()
+        own[mode] = failure_count(rated if mode == "fixed" else code, mode, drawn, args.post_rate, post=True)
+        report(mode, own[mode], args.experiments, time.time() - mode_start)
+    print("  failing in both models: {}".format(int((own["float"] & own["fixed"]).sum())))
+    judge("post-processor on at its own rate", "post-processor own-rate ", args.post_rate, own["fixed"].mean(),
+          own["float"].mean(), summary, problems)
+
+
 def compare_memory3(args, summary, problems):
     """Fixed point against float on the memory-3 code under its circuit-level fault model."""
     code = common.Code(args.memory3_code)
@@ -243,15 +327,24 @@ def compare_memory3(args, summary, problems):
           summary, problems)
 
 
-def judge(label, kind, rate, fixed_rate, float_rate, summary, problems):
-    """Hold one fixed-point rate against its float rate and return their ratio."""
+def judge(label, kind, rate, fixed_rate, float_rate, summary, problems, own_rate=True):
+    """Hold one fixed-point rate against its float rate and return their ratio.
+
+    own_rate says that the rate was picked for this comparison, so the float rate must lie in
+    FLOAT_RANGE. A rate fixed elsewhere is taken as it is, and with no failure in either model
+    the ratio is undefined and the limit holds as 0 <= 0.
+    """
     ratio = failure_ratio(fixed_rate, float_rate)
-    if not FLOAT_RANGE[0] <= float_rate <= FLOAT_RANGE[1]:
+    if own_rate and not FLOAT_RANGE[0] <= float_rate <= FLOAT_RANGE[1]:
         problems.append("float {}failure rate outside {} to {}".format(kind, *FLOAT_RANGE))
-    if ratio > RATIO_LIMIT:
-        problems.append("{}ratio above {}".format(kind, RATIO_LIMIT))
-    summary.append("{}, p = {}: fixed {:.4f} against float {:.4f}, ratio {:.3f} (limit {})".format(
-        label, rate, fixed_rate, float_rate, ratio, RATIO_LIMIT))
+    if fixed_rate == 0 and float_rate == 0:
+        ratio_text = "ratio undefined, no failure in either model"
+    else:
+        ratio_text = "ratio {:.3f}".format(ratio)
+        if ratio > RATIO_LIMIT:
+            problems.append("{}ratio above {}".format(kind, RATIO_LIMIT))
+    summary.append("{}, p = {}: fixed {:.4f} against float {:.4f}, {} (limit {})".format(
+        label, rate, fixed_rate, float_rate, ratio_text, RATIO_LIMIT))
     return ratio
 
 
