@@ -612,6 +612,14 @@ class cq_ref_model;
       end
     end
     if (phase_b_hold > largest[0]) largest[0] = phase_b_hold;
+
+    // Hold phase B for the correction folds of a bank that enables the post-processor. In the
+    // reduced build the release also waits for the phase-A finishes and the correction walk.
+    if (shadow_reg[bank][RegPostCfg][0]) begin
+      int floor = largest[0] + (Reduced ? int'(PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES) : 0);
+      if (int'(POST_D_LIMIT) > floor) floor = int'(POST_D_LIMIT);
+      return floor + largest[1];
+    end
     return largest[0] + largest[1];
   endfunction
 
