@@ -154,8 +154,10 @@ One slot runs in this order:
 
 #. the shift,
 #. phase A of processors 0, 1, 2 and 3,
+#. the folds of the post-processor's correction of the round that left at the shift, if
+   any (Post-processor below),
 #. phase B of processors 0, 1, 2 and 3,
-#. the commit of the round at position 11, if it is valid.
+#. the commit of the round at position 11, if it is valid, with its post-processing.
 
 In phase A the even processors work on side X and the odd processors on side Z. In phase B
 they swap. Processor ``i`` owns the check rounds at positions ``3i``, ``3i+1`` and
@@ -346,6 +348,104 @@ carries its effect.
 The observable flips of a side are ``flips[o] = XOR over v < 160 of obs[o][v] & e[v]``.
 The frame of a side is the XOR of the flips of every committed round of the experiment so
 far. It restarts at each round with the first flag.
+
+Post-processor
+--------------
+
+When a committed side leaves unsatisfied detectors, the post-processor looks for a set of
+the round's own variables that explains them and commits it with the round. Only the
+round's own variables can help, because every older round has already committed. It runs
+only when the active bank sets the enable bit of ``POST_CFG``. A bank with the bit clear
+decodes exactly as described above, bit for bit and with the same timing.
+
+Levels
+~~~~~~
+
+Each variable of the committed round has a level from 0 to 3, which is the number of the
+bank's three thresholds that ``|P|`` reaches (``post_level`` in ``cq_pkg``). ``P`` is the
+posterior whose sign gave the variable's fault. A variable of a FRESH block has level 0.
+The thresholds are 6-bit unsigned fields of ``POST_CFG`` and change only with the bank.
+Tests and accuracy runs use the values below, which you load as ``POST_CFG = 0x1008_0401``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits of ``POST_CFG``
+     - Value in tests
+   * - enable
+     - 0
+     - 1
+   * - threshold 1
+     - 13:8
+     - 4
+   * - threshold 2
+     - 21:16
+     - 8
+   * - threshold 3
+     - 29:24
+     - 16
+
+Rule
+~~~~
+
+The rule is applied to each side after the residual and the folds of the commit. If the
+residual ``r`` is zero, nothing more happens. Otherwise the side is post-processed:
+
+#. The candidates are the round's variables with an H0 entry on a check where ``r`` is
+   set. The measurement variables of a final round are never candidates.
+#. The candidates are ordered by level, lowest first, and then by variable index
+   (``c * CIRC + lane``, so data variables come before measurement variables).
+#. At most the first 32 candidates (``POST_CANDIDATES``) are examined, in that order. The
+   H0 column of a candidate is the set of checks that its H0 entries reach. Each column is
+   reduced over GF(2) against a basis of the columns taken so far. A column that stays
+   nonzero joins the basis, and a column that reduces to zero is skipped.
+#. The side is solved as soon as ``r`` lies in the span of the basis. The correction ``d``
+   is then the set of basis candidates whose columns add up to ``r``. Because the basis
+   columns are independent, that set is unique, and any elimination order gives the same
+   ``d``. If the candidates run out, or the 32nd has been examined, before that happens,
+   the side is unsolved.
+
+A solved side commits ``e ^ d`` with a zero residual, and its observable flips, frame and
+fault records come from ``e ^ d``. An unsolved side commits ``e`` and keeps its residual.
+The three invariants hold with ``d`` counted among the committed faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Solved side
+     - Unsolved side
+   * - header bit 11 (X) or 12 (Z) of the round and fault records, post-processed
+     - 1
+     - 1
+   * - header bit 13 (X) or 14 (Z) of the round and fault records, unsolved
+     - 0
+     - 1
+   * - counter 11 (``0x0AC``), post-processed sides
+     - counts the side
+     - counts the side
+   * - counter 12 (``0x0B0``), unsolved sides
+     - does not count it
+     - counts the side
+
+End and error records carry 0 in bits 11 to 14. A side with a zero residual sets no flag
+and is not counted.
+
+Where the correction takes effect
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The H0 part of ``d`` only clears the residual. Its H1 to H3 parts fold into the younger
+rounds like the commit's folds, but later: after the next shift, between phase A and phase
+B of the slot that this shift starts. The target of coupling ``k`` is then at position
+``12 - k``, and the fold is made only if that round is valid and no round at positions
+``12 - k`` to 11 has the first flag. Phase A of that slot therefore sees the syndromes
+without ``d`` and phase B sees them with ``d``.
+
+A round that committed before an abort keeps its correction, and a round that the abort
+marker clears at the next shift takes no fold. A soft clear or a reset drops a correction
+whose folds are still owed. A swap happens only once the window is empty, when no fold is
+owed.
 
 Ingest
 ------
@@ -751,3 +851,98 @@ two 95 % intervals (2.47 % to 4.07 % and 2.08 % to 3.56 %) overlap widely, so th
 to the target is within sampling noise. On a shared machine the whole ``make accuracy``
 run took 974 s, 228 s of it for the memory-3 comparison, and the three earlier figures
 came out exactly as before.
+
+Post-processor test files
+-------------------------
+
+You write the codes with the post-processor on with ``python3 dv/scripts/cq_codes.py
+--post`` and their streams with ``python3 dv/scripts/cq_errors.py --post``. The codes are
+copies of ``largest``, ``largest_m3`` and ``reduced`` whose ``.apb`` files end with the
+``POST_CFG`` write of the test thresholds. Each stream has its fixed-point expected file
+``<name>_fixed.exp`` from ``cq_decoder.py``, and the reference model's self-test compares
+itself with all three.
+
+The streams use p = 0.03, well above the rate of use case 3, so that many sides are
+post-processed. Each seed was picked so that the results change when the corrections fold
+before phase A. The two streams on ``largest_post`` also change when the folds land after
+phase B, and the memory-3 stream does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Code
+     - Experiments
+     - Sides post-processed, unsolved
+   * - ``largest_post_p.stim``
+     - ``largest_post``
+     - three of 16 hard rounds
+     - 45, 0
+   * - ``largest_post_mixed.stim``
+     - ``largest_post``
+     - five of 16, 16, 8, 1 and 12 rounds from sequence number 0xFFF6, each round soft
+       with probability 0.5 (24 of 53)
+     - 34, 0
+   * - ``largest_m3_post_p.stim``
+     - ``largest_m3_post``
+     - three of 16 hard rounds under the circuit-level fault model
+     - 13, 2
+
+Post-processor accuracy
+-----------------------
+
+``make accuracy`` decodes the hard sample of use case 3 (``largest``, 2,000 experiments of
+16 rounds at p = 0.003, seed 2024) once more with the post-processor on, in both models.
+The fixed-point model orders the candidates by level at thresholds 4, 8 and 16, and the
+floating-point model by the exact ``|P|``, with ties by index in both. The fixed-point
+decoding of the same sample with the post-processor off gives the comparison of on
+against off. You can run the hard and post-processor comparisons alone with
+``cq_accuracy.py --post-only``.
+
+At p = 0.003 the post-processor leaves so few failures that the ratio of the two models
+rests on a handful of experiments. Both models with the post-processor on are therefore
+also compared at a rate of their own, p = 0.008, where the fixed-point model loads the
+class priors of that rate (7). The rate was chosen from the floating-point model alone,
+before the fixed-point model was run at it. A scan of 400 experiments
+(``cq_accuracy.py --scan-post``) gave failure rates of 0.50 % at 0.004, 2.0 % at 0.006,
+5.0 % at 0.008, 7.0 % at 0.01 and 13.0 % at 0.015. The rates 0.006 and 0.008 lie equally
+near the middle of the 1 % to 10 % range on a log scale, and 0.008 was taken because its
+larger failure count leaves less sampling noise in the ratio.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Comparison
+     - Measured
+     - Target
+     - Result
+   * - fixed-point against floating-point, post-processor on, p = 0.003
+     - 9 against 7 failed experiments (0.45 % against 0.35 %)
+     - ratio at most 1.25
+     - ratio 1.286, missed
+   * - fixed-point against floating-point, post-processor on, p = 0.008
+     - 90 against 82 failed experiments (4.50 % against 4.10 %)
+     - ratio at most 1.25
+     - ratio 1.098, met
+   * - fixed-point failure rate, post-processor on against off, p = 0.003
+     - 9 against 67 failed experiments (0.45 % against 3.35 %)
+     - lower
+     - met
+   * - committed rounds left with unsatisfied detectors on either side, fixed point,
+       post-processor on against off, p = 0.003
+     - 0 against 333 of 32,000 rounds (0 % against 1.04 %)
+     - lower
+     - met
+
+At p = 0.003 the fixed-point model fails every experiment that the floating-point model
+fails, and two more. The two 95 % intervals (0.21 % to 0.85 % and 0.14 % to 0.72 %)
+overlap almost entirely, so the miss is within sampling noise, but it is a miss of the
+stated limit, and ``make accuracy`` reports it as a failure. At p = 0.008 the two models
+share 81 failed experiments. Of the sample at p = 0.003, the fixed-point model fails 60
+experiments with the post-processor off that it decodes correctly with it on, and 2 with
+it on that it decodes correctly with it off. Every side that the post-processor
+examined in this sample was solved within its 32 candidates.
+
+The whole ``make accuracy`` run took 785 s on a shared machine, and the hard, soft,
+soft-against-hard and memory-3 figures came out exactly as before the post-processor was
+added.
