@@ -857,8 +857,8 @@ Post-processor test files
 
 You write the codes with the post-processor on with ``python3 dv/scripts/cq_codes.py
 --post`` and their streams with ``python3 dv/scripts/cq_errors.py --post``. The codes are
-copies of ``largest``, ``largest_m3`` and ``reduced`` whose ``.apb`` files end with the
-``POST_CFG`` write of the test thresholds. Each stream has its fixed-point expected file
+copies of ``largest``, ``largest_m3`` and ``reduced`` whose ``.apb`` files also write
+``POST_CFG`` with the test thresholds. Each stream has its fixed-point expected file
 ``<name>_fixed.exp`` from ``cq_decoder.py``, and the reference model's self-test compares
 itself with all three.
 

@@ -105,8 +105,8 @@ the static code, so the observables stay as they are.
 With --post the script writes only largest_post, largest_m3_post and
 reduced_post (.json and .apb): the codes largest, largest_m3 and reduced, as
 their .json files hold them, with the post-processor enabled at thresholds
-4, 8 and 16. Their .apb files end with the POST_CFG write (0x10080401). Run
-it after the codes that it copies.
+4, 8 and 16. Their .apb files add the POST_CFG write (0x10080401) after the
+observables. Run it after the codes that it copies.
 
 With --random-memory3 the script writes random_m3_01 to random_m3_20 (.apb
 only) from seeds 301 to 320, drawn like the random codes with couplings 0 to
