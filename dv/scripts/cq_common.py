@@ -150,6 +150,9 @@ class Code:
         for side, key in enumerate(("obs_x", "obs_z")):
             for index, text in enumerate(raw[key]):
                 self.obs[side, index] = from_hex(text, DATA_VARS)
+        post = raw.get("post", {})
+        self.post_enable = bool(post.get("enable", 0))
+        self.post_thresholds = tuple(post.get("thresholds", (4, 8, 16)))
         self.h = np.zeros((NUM_SIDES, COUPLINGS, CHECKS, VARS), dtype=np.uint8)
         for side in range(NUM_SIDES):
             for row, entries in enumerate(self.rows[side]):
