@@ -137,6 +137,17 @@ package cq_pkg;
   localparam int unsigned CLEAR_FLUSH_LIMIT = 442;
 `endif
 
+  // Post-processor correction walk. POST_D_WALK_CYCLES runs from a side's walk request to its
+  // last fold, behind a walk of the other side. POST_D_LIMIT runs from a shift until the last
+  // correction fold of the round that the shift retired has landed on both sides, through the
+  // last drain, the captures, the walks, the job and both correction walks.
+  localparam int unsigned POST_D_WALK_CYCLES = 2 * BLOCK_ROWS + 4;
+`ifdef CQ_REDUCED
+  localparam int unsigned POST_D_LIMIT = 80;
+`else
+  localparam int unsigned POST_D_LIMIT = 100;
+`endif
+
   // Bus widths
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
