@@ -11,6 +11,9 @@ module cq_store
     input cq_clear_t seq_store_clear,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Level thresholds of the active bank
+    input logic [LEVEL_THRESHOLDS-1:0][LEVEL_THRESHOLD_W-1:0] cfg_store_threshold,
+
     // Banks each processor reads in the current phase
     input logic [NUM_PROC-1:0][NUM_BANKS-1:0] proc_store_read_banks,
 
@@ -41,6 +44,7 @@ module cq_store
     // Commit capture, syndrome copy and fold
     input  cq_bank_t                                  commit_store_capture_bank,
     output logic          [     VARS-1:0]             store_commit_capture_faults,
+    output cq_side_levels_t                           store_commit_capture_levels,
     input  logic          [   SLOT_W-1:0]             commit_store_syn_slot,
     output logic          [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
     input  cq_syn_folds_t                             commit_store_fold,
@@ -65,6 +69,7 @@ module cq_store
   cq_chan_word_t   [ NUM_BANKS-1:0]                                              bank_chan_word;
   cq_cmsg_word_t   [ NUM_BANKS-1:0]                                              bank_cmsg_word;
   logic            [ NUM_BANKS-1:0][COL_BLOCKS-1:0][      CIRC-1:0]              bank_signs;
+  cq_post_word_t   [ NUM_BANKS-1:0][COL_BLOCKS-1:0]                              bank_posts;
 
   // Scoreboard and states
   logic            [ NUM_BANKS-1:0][COL_BLOCKS-1:0]                              read_block_set;
@@ -80,6 +85,8 @@ module cq_store
   cq_chan_word_t   [ NUM_SIDES-1:0][ SLOT_SPAN-1:0]                              chan_table;
   cq_cmsg_word_t   [ NUM_SIDES-1:0][ SLOT_SPAN-1:0]                              cmsg_table;
   logic            [ NUM_SIDES-1:0][ SLOT_SPAN-1:0][COL_BLOCKS-1:0][   CIRC-1:0] signs_table;
+  cq_post_word_t   [ NUM_SIDES-1:0][ SLOT_SPAN-1:0][COL_BLOCKS-1:0]              posts_table;
+  cq_post_word_t   [COL_BLOCKS-1:0]                                              capture_posts;
   logic            [ NUM_SIDES-1:0][ SLOT_SPAN-1:0][BLOCK_SPAN-1:0]              pending_table;
   logic            [ NUM_SIDES-1:0][ SLOT_SPAN-1:0][BLOCK_SPAN-1:0][STATE_W-1:0] state_table;
   logic            [ NUM_SIDES-1:0][ SLOT_SPAN-1:0][  ROW_SPAN-1:0]              fresh_table;
@@ -121,7 +128,8 @@ module cq_store
           .bank_post_word       (bank_post_word[BANK]),
           .bank_chan_word       (bank_chan_word[BANK]),
           .bank_cmsg_word       (bank_cmsg_word[BANK]),
-          .bank_signs           (bank_signs[BANK])
+          .bank_signs           (bank_signs[BANK]),
+          .bank_posts           (bank_posts[BANK])
       );
 
       // Decode block and row events
@@ -198,6 +206,7 @@ module cq_store
         assign chan_table[side][slot]  = bank_chan_word[BANK];
         assign cmsg_table[side][slot]  = bank_cmsg_word[BANK];
         assign signs_table[side][slot] = bank_signs[BANK];
+        assign posts_table[side][slot] = bank_posts[BANK];
 
         for (genvar block = 0; block < BLOCK_SPAN; block++) begin : g_block
           if (block < COL_BLOCKS) begin : g_block_live
@@ -221,6 +230,7 @@ module cq_store
         assign chan_table[side][slot] = '0;
         assign cmsg_table[side][slot] = '0;
         assign signs_table[side][slot] = '0;
+        assign posts_table[side][slot] = '0;
         assign pending_table[side][slot] = '0;
         assign state_table[side][slot] = '0;
         assign fresh_table[side][slot] = '0;
@@ -281,6 +291,19 @@ module cq_store
     for (int block = 0; block < COL_BLOCKS; block++) begin
       if (capture_fresh[block]) begin
         store_commit_capture_faults[block*CIRC+:CIRC] = '0;
+      end
+    end
+  end
+
+  // Quantize the captured posteriors into levels after the bank select, so that one side's
+  // comparators serve every bank. FRESH blocks give level 0 with their zero fault.
+  assign capture_posts = posts_table[commit_store_capture_bank.side][commit_store_capture_bank.slot];
+
+  always_comb begin
+    for (int block = 0; block < COL_BLOCKS; block++) begin
+      for (int lane = 0; lane < CIRC; lane++) begin
+        store_commit_capture_levels[block*CIRC+lane] = capture_fresh[block] ? '0 :
+            post_level(cq_post_t'(capture_posts[block][lane]), cfg_store_threshold);
       end
     end
   end

@@ -20,7 +20,8 @@ module cq_store_bank
     output cq_post_word_t                            bank_post_word,
     output cq_chan_word_t                            bank_chan_word,
     output cq_cmsg_word_t                            bank_cmsg_word,
-    output logic          [COL_BLOCKS-1:0][CIRC-1:0] bank_signs
+    output logic          [COL_BLOCKS-1:0][CIRC-1:0] bank_signs,
+    output cq_post_word_t [COL_BLOCKS-1:0]           bank_posts
 );
 
   localparam int unsigned POST_WORD_W = $bits(cq_post_word_t);
@@ -136,7 +137,9 @@ module cq_store_bank
       .rdata(bank_cmsg_word)
   );
 
-  // Take the sign of every posterior for the commit capture
+  // Take every posterior and its sign for the commit capture
+  assign bank_posts = post_words;
+
   for (genvar block = 0; block < COL_BLOCKS; block++) begin : g_block
     for (genvar lane = 0; lane < CIRC; lane++) begin : g_lane
       assign bank_signs[block][lane] = post_words[block][lane][POST_W-1];

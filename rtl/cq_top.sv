@@ -110,6 +110,7 @@ module cq_top
 
   cq_bank_t commit_store_capture_bank;
   logic [VARS-1:0] store_commit_capture_faults;
+  cq_side_levels_t store_commit_capture_levels;
   logic [SLOT_W-1:0] commit_store_syn_slot;
   logic [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn;
   cq_syn_folds_t commit_store_fold;
@@ -254,6 +255,7 @@ module cq_top
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
       .seq_store_clear            (seq_core_clear),
+      .cfg_store_threshold        (cfg_core_active.post.threshold),
       .proc_store_read_banks      (proc_store_read_banks),
       .proc_store_var_req         (proc_store_var_req),
       .store_proc_var_ready       (store_proc_var_ready),
@@ -268,6 +270,7 @@ module cq_top
       .seq_store_shift            (seq_store_shift),
       .commit_store_capture_bank  (commit_store_capture_bank),
       .store_commit_capture_faults(store_commit_capture_faults),
+      .store_commit_capture_levels(store_commit_capture_levels),
       .commit_store_syn_slot      (commit_store_syn_slot),
       .store_commit_syn           (store_commit_syn),
       .commit_store_fold          (commit_store_fold),
