@@ -21,12 +21,13 @@ module cq_chain_seq
 
     output cq_store_shift_t seq_store_shift,
 
-    output logic       seq_commit_retire_push,
-    output cq_retire_t seq_commit_retire,
-    output logic       seq_commit_drain_z,
-    output logic       seq_commit_drain_x,
-    input  logic       commit_seq_shift_ready,
-    input  logic       commit_seq_idle,
+    output logic                       seq_commit_retire_push,
+    output cq_retire_t                 seq_commit_retire,
+    output logic                       seq_commit_drain_z,
+    output logic                       seq_commit_drain_x,
+    output logic       [NUM_SIDES-1:0] seq_commit_post_release,
+    input  logic                       commit_seq_shift_ready,
+    input  logic                       commit_seq_idle,
 
     input logic obs_seq_ff_taken,
     input logic obs_seq_records_taken,
@@ -347,25 +348,26 @@ module cq_chain_seq
 
   // Phases and barriers
   cq_seq_phase u_seq_phase (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .seq_phase_shift        (shift_fire),
-      .seq_phase_hold         (clear_hold),
-      .seq_phase_clear        (clear_flush),
-      .seq_phase_retire_valid (window_d[WINDOW-1].valid),
-      .seq_phase_memory3      (cfg_seq_memory3),
-      .seq_phase_timer        (timer_q),
-      .proc_seq_status        (proc_seq_status),
-      .commit_seq_shift_ready (commit_seq_shift_ready),
-      .phase_seq_shift_allowed(shift_allowed),
-      .phase_seq_idle         (phase_idle),
-      .phase_seq_settled      (phase_settled),
-      .phase_proc_start_q     (phase_start),
-      .phase_proc_phase_q     (phase_current),
-      .seq_commit_drain_z_q   (seq_commit_drain_z),
-      .seq_commit_drain_x_q   (seq_commit_drain_x),
-      .seq_regs_slot_done_q   (seq_regs_slot_done),
-      .seq_regs_slot_cycles_q (seq_regs_slot_cycles)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .seq_phase_shift          (shift_fire),
+      .seq_phase_hold           (clear_hold),
+      .seq_phase_clear          (clear_flush),
+      .seq_phase_retire_valid   (window_d[WINDOW-1].valid),
+      .seq_phase_memory3        (cfg_seq_memory3),
+      .seq_phase_timer          (timer_q),
+      .proc_seq_status          (proc_seq_status),
+      .commit_seq_shift_ready   (commit_seq_shift_ready),
+      .phase_seq_shift_allowed  (shift_allowed),
+      .phase_seq_idle           (phase_idle),
+      .phase_seq_settled        (phase_settled),
+      .phase_proc_start_q       (phase_start),
+      .phase_proc_phase_q       (phase_current),
+      .seq_commit_post_release_q(seq_commit_post_release),
+      .seq_commit_drain_z_q     (seq_commit_drain_z),
+      .seq_commit_drain_x_q     (seq_commit_drain_x),
+      .seq_regs_slot_done_q     (seq_regs_slot_done),
+      .seq_regs_slot_cycles_q   (seq_regs_slot_cycles)
   );
 
   // Window flags seen by the processors

@@ -21,13 +21,31 @@ module cq_seq_phase
     output logic      phase_proc_start_q,
     output cq_phase_e phase_proc_phase_q,
 
-    output logic               seq_commit_drain_z_q,
-    output logic               seq_commit_drain_x_q,
-    output logic               seq_regs_slot_done_q,
-    output logic [TIMER_W-1:0] seq_regs_slot_cycles_q
+    output logic [NUM_SIDES-1:0] seq_commit_post_release_q,
+    output logic                 seq_commit_drain_z_q,
+    output logic                 seq_commit_drain_x_q,
+    output logic                 seq_regs_slot_done_q,
+    output logic [  TIMER_W-1:0] seq_regs_slot_cycles_q
 );
 
   localparam logic [NUM_PROC-1:0] CAPTURE_PROCS = '1 << CAPTURE_PROC_FIRST;
+
+  // Processors whose phase-A layers of a side read the check rows that a retired round's
+  // correction folds into (positions WINDOW - COUPLING to WINDOW - 1 after the shift)
+  function automatic logic [NUM_SIDES-1:0][NUM_PROC-1:0] release_procs();
+    logic [NUM_SIDES-1:0][NUM_PROC-1:0] procs;
+    procs = '0;
+    for (int unsigned proc = 0; proc < NUM_PROC; proc++) begin
+      for (int unsigned offset = 0; offset < SPAN; offset++) begin
+        if (SPAN * proc + offset >= WINDOW - COUPLING) begin
+          procs[proc_side(proc, PHASE_A)][proc] = 1'b1;
+        end
+      end
+    end
+    return procs;
+  endfunction
+
+  localparam logic [NUM_SIDES-1:0][NUM_PROC-1:0] RELEASE_PROCS = release_procs();
 
   typedef enum logic {
     STAGE_A = 1'b0,
@@ -196,6 +214,30 @@ module cq_seq_phase
       z_due_q <= 1'b1;
     end else if (commit_seq_shift_ready) begin
       z_due_q <= 1'b0;
+    end
+  end
+
+  // Release a side's correction folds once every processor that reads their rows in phase A has
+  // passed the phase-A issue barrier. A processor's finishes hold its barrier, so by then every
+  // such layer has read its syndrome. Sides that no phase-A layer reads stay released.
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_release
+    if (RELEASE_PROCS[side] == '0) begin : g_free
+      assign seq_commit_post_release_q[side] = 1'b1;
+    end else begin : g_held
+      logic release_now;
+
+      assign release_now = (stage_q == STAGE_A) &&
+          ((issue_wait_q & ~issued_now & RELEASE_PROCS[side]) == '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seq_commit_post_release_q[side] <= 1'b0;
+        end else if (seq_phase_clear || seq_phase_shift) begin
+          seq_commit_post_release_q[side] <= 1'b0;
+        end else if (release_now) begin
+          seq_commit_post_release_q[side] <= 1'b1;
+        end
+      end
     end
   end
 
