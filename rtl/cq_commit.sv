@@ -16,15 +16,18 @@ module cq_commit
     output logic       commit_seq_shift_ready,
     output logic       commit_seq_idle,
 
+    input  logic [NUM_SIDES-1:0]             seq_commit_post_release,
     output logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
+    output logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_post_hold,
 
-    output cq_bank_t                                  commit_store_capture_bank,
-    input  logic          [     VARS-1:0]             store_commit_capture_faults,
-    output logic          [   SLOT_W-1:0]             commit_store_syn_slot,
-    input  logic          [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
-    output cq_syn_folds_t                             commit_store_fold,
-    output logic          [NUM_SIDES-1:0]             commit_store_block_valid,
-    output logic          [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot,
+    output cq_bank_t                                    commit_store_capture_bank,
+    input  logic            [     VARS-1:0]             store_commit_capture_faults,
+    input  cq_side_levels_t                             store_commit_capture_levels,
+    output logic            [   SLOT_W-1:0]             commit_store_syn_slot,
+    input  logic            [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
+    output cq_syn_folds_t                               commit_store_fold,
+    output logic            [NUM_SIDES-1:0]             commit_store_block_valid,
+    output logic            [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot,
 
     output logic       commit_obs_valid,
     input  logic       obs_commit_ready,
@@ -86,6 +89,30 @@ module cq_commit
   logic [ROW_W-1:0] walk_residual_row;
   logic [CIRC-1:0] walk_residual_mask;
   logic [COUPLING-1:0] head_live;
+  logic [NUM_SIDES-1:0][CHECKS-1:0] residual_d;
+
+  // Post-processing of the head round
+  cq_side_levels_t [NUM_SIDES-1:0] levels_q;
+  logic [NUM_SIDES-1:0][VARS-1:0] correction_q;
+  logic [NUM_SIDES-1:0] post_due_q;
+  logic [NUM_SIDES-1:0] post_busy_q;
+  logic [NUM_SIDES-1:0] post_processed_q;
+  logic [NUM_SIDES-1:0] unsolved_q;
+  logic [NUM_SIDES-1:0] correction_due_q;
+  logic [NUM_SIDES-1:0] correction_walking_q;
+  logic post_enable;
+  logic [NUM_SIDES-1:0] post_start;
+  logic [NUM_SIDES-1:0] post_result;
+  logic [NUM_SIDES-1:0] post_pending;
+  logic [NUM_SIDES-1:0] correction_start;
+  logic [NUM_SIDES-1:0] correction_done;
+  logic [NUM_SIDES-1:0] correction_owed;
+  logic head_retired;
+  logic head_late;
+  logic [WINDOW-1:0] head_targets;
+  cq_post_job_t [NUM_SIDES-1:0] commit_post_job;
+  logic [NUM_SIDES-1:0] post_commit_busy;
+  cq_post_result_t [NUM_SIDES-1:0] post_commit_result;
 
   // Fold-owed bits
   logic [NUM_SIDES-1:0] owed_q;
@@ -110,6 +137,7 @@ module cq_commit
   assign newest_slot = desc_q[newest].slot;
   assign queue_empty = (count_q == '0);
   assign memory3 = cfg_commit_active.memory3;
+  assign post_enable = cfg_commit_active.post.enable;
 
   // A soft clear empties the queue, the engine, the walk and the owed bits in its flush cycle
   assign clear_flush = seq_commit_clear.flush;
@@ -213,7 +241,7 @@ module cq_commit
   assign walk_start[SIDE_Z] = capture_z;
   assign walk_start[SIDE_X] = capture_x;
   assign desc_pop = (state_q == ENG_RELEASE) && desc_z_drained_q[head_q] &&
-      desc_x_drained_q[head_q];
+      desc_x_drained_q[head_q] && (correction_due_q == '0) && (correction_walking_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +266,7 @@ module cq_commit
         end
         ENG_SYN: state_q <= ENG_WALK;
         ENG_WALK: begin
-          if (head_walked == '1) begin
+          if ((head_walked == '1) && (post_pending == '0)) begin
             state_q <= ENG_EMIT;
             commit_obs_valid_q <= 1'b1;
           end
@@ -277,24 +305,43 @@ module cq_commit
   assign commit_store_syn_slot = syn_slot_q;
   assign commit_store_capture_bank = capture_bank_q;
 
-  // Capture sign bits and accumulate the residual
-  always_ff @(posedge clk) begin
-    if (capture_z) begin
-      faults_q[SIDE_Z] <= store_commit_capture_faults;
-    end
-    if (capture_x) begin
-      faults_q[SIDE_X] <= store_commit_capture_faults;
-    end
+  // Accumulate the residual, which a solved side clears
+  always_comb begin
+    residual_d = residual_q;
     if (syn_copy) begin
-      residual_q <= store_commit_syn;
+      residual_d = store_commit_syn;
     end else if (walk_residual_valid) begin
       for (int row = 0; row < BLOCK_ROWS; row++) begin
         if (walk_residual_row == ROW_W'(row)) begin
-          residual_q[walk_residual_side][row*CIRC+:CIRC] <=
+          residual_d[walk_residual_side][row*CIRC+:CIRC] =
               residual_q[walk_residual_side][row*CIRC+:CIRC] ^ walk_residual_mask;
         end
       end
     end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (post_result[side] && post_commit_result[side].solved) begin
+        residual_d[side] = '0;
+      end
+    end
+  end
+
+  // Capture sign bits and levels, and add a solved side's correction to its faults
+  always_ff @(posedge clk) begin
+    if (capture_z) begin
+      faults_q[SIDE_Z] <= store_commit_capture_faults;
+      levels_q[SIDE_Z] <= store_commit_capture_levels;
+    end
+    if (capture_x) begin
+      faults_q[SIDE_X] <= store_commit_capture_faults;
+      levels_q[SIDE_X] <= store_commit_capture_levels;
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (post_result[side] && post_commit_result[side].solved) begin
+        faults_q[side] <= faults_q[side] ^ post_commit_result[side].correction;
+        correction_q[side] <= post_commit_result[side].correction;
+      end
+    end
+    residual_q <= residual_d;
   end
 
   // Row walk for the residual and the folds, with H3 folds only from a memory-3 bank
@@ -303,21 +350,132 @@ module cq_commit
   };
 
   cq_commit_walk u_commit_walk (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .cfg_commit_active         (cfg_commit_active),
-      .engine_walk_clear         (clear_flush),
-      .engine_walk_start         (walk_start),
-      .engine_walk_slot          (head_desc.slot),
-      .engine_walk_live          (head_live),
-      .engine_walk_faults        (faults_q),
-      .walk_engine_done          (walk_done),
-      .walk_engine_residual_valid(walk_residual_valid),
-      .walk_engine_residual_side (walk_residual_side),
-      .walk_engine_residual_row  (walk_residual_row),
-      .walk_engine_residual_mask (walk_residual_mask),
-      .commit_store_fold         (commit_store_fold)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .cfg_commit_active           (cfg_commit_active),
+      .engine_walk_clear           (clear_flush),
+      .engine_walk_start           (walk_start),
+      .engine_walk_slot            (head_desc.slot),
+      .engine_walk_live            (head_live),
+      .engine_walk_faults          (faults_q),
+      .engine_walk_correction_start(correction_start),
+      .engine_walk_corrections     (correction_q),
+      .walk_engine_done            (walk_done),
+      .walk_engine_correction_done (correction_done),
+      .walk_engine_residual_valid  (walk_residual_valid),
+      .walk_engine_residual_side   (walk_residual_side),
+      .walk_engine_residual_row    (walk_residual_row),
+      .walk_engine_residual_mask   (walk_residual_mask),
+      .commit_store_fold           (commit_store_fold)
   );
+
+  // Start a job once a side's walk leaves a residual, and take its result. A side whose residual
+  // is zero adds no cycle, which keeps a bank with the post-processor off on its old timing.
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      post_start[side] = post_due_q[side] && !post_commit_busy[side];
+      post_result[side] = post_busy_q[side] && post_commit_result[side].valid;
+      post_pending[side] = post_due_q[side] || (post_busy_q[side] && !post_result[side]) ||
+          (walk_done[side] && post_enable && (residual_d[side] != '0));
+      commit_post_job[side].valid = post_start[side];
+      commit_post_job[side].final_round = head_desc.final_round;
+      commit_post_job[side].residual = residual_q[side];
+      commit_post_job[side].level = levels_q[side];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_due_q <= '0;
+      post_busy_q <= '0;
+      post_processed_q <= '0;
+      unsolved_q <= '0;
+      correction_due_q <= '0;
+      correction_walking_q <= '0;
+    end else if (clear_flush || syn_copy) begin
+      post_due_q <= '0;
+      post_busy_q <= '0;
+      post_processed_q <= '0;
+      unsolved_q <= '0;
+      correction_due_q <= '0;
+      correction_walking_q <= '0;
+    end else begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (walk_done[side] && post_enable && (residual_d[side] != '0)) begin
+          post_due_q[side] <= 1'b1;
+          post_processed_q[side] <= 1'b1;
+        end else if (post_start[side]) begin
+          post_due_q[side] <= 1'b0;
+        end
+        if (post_start[side]) begin
+          post_busy_q[side] <= 1'b1;
+        end else if (post_result[side]) begin
+          post_busy_q[side] <= 1'b0;
+        end
+        if (post_result[side] && !post_commit_result[side].solved) begin
+          unsolved_q[side] <= 1'b1;
+        end
+        if (post_result[side] && post_commit_result[side].solved && (head_live != '0)) begin
+          correction_due_q[side] <= 1'b1;
+        end else if (correction_start[side]) begin
+          correction_due_q[side] <= 1'b0;
+        end
+        if (correction_start[side]) begin
+          correction_walking_q[side] <= 1'b1;
+        end else if (correction_done[side]) begin
+          correction_walking_q[side] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  cq_post u_post (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_post_row      (cfg_commit_active.row),
+      .commit_post_flush (clear_flush),
+      .commit_post_job   (commit_post_job),
+      .post_commit_busy  (post_commit_busy),
+      .post_commit_result(post_commit_result)
+  );
+
+  // Walk the correction's folds once the head round has retired, and on a side whose phase-A
+  // layers read the targets only once the sequencer releases it. A round still owing them at a
+  // later shift walks at once, because the phase-A layers of that slot must see them.
+  assign head_retired = head_desc.valid && (count_q > DESC_COUNT_W'(1));
+  assign head_late = head_desc.valid && (count_q > DESC_COUNT_W'(2));
+
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      correction_start[side] = correction_due_q[side] && head_retired &&
+          (seq_commit_post_release[side] || head_late);
+    end
+  end
+
+  // Owe the correction's folds from the shift that retires the head round until its side has
+  // found no correction or walked it. The hold spares the phase-A layers of the slot that this
+  // shift starts, which finish before the release.
+  always_comb begin
+    head_targets = '0;
+    for (int k = 1; k <= COUPLING; k++) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        if (head_live[k-1] && (slot_add(head_desc.slot, k) == SLOT_W'(slot))) begin
+          head_targets[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      correction_owed[side] = post_enable && head_retired && (head_live != '0) &&
+          (!desc_walked_q[side][head_q] || post_due_q[side] || post_busy_q[side] ||
+           correction_due_q[side] || correction_walking_q[side]);
+      commit_proc_post_hold[side] =
+          (correction_owed[side] && (seq_commit_post_release[side] || head_late)) ?
+          head_targets : '0;
+    end
+  end
 
   // Owe a fold at the shift that retires a round whose walk of that side is still to finish.
   // The walk's own end in the push cycle wins over the set.
@@ -391,7 +549,7 @@ module cq_commit
   assign shift_ready_memory3 = !newest_owes_copy && (owed_q == '0);
   assign commit_seq_shift_ready = (count_q < DESC_COUNT_W'(DESC_DEPTH)) &&
       !seq_commit_retire_push && (memory3 ? shift_ready_memory3 : shift_ready_memory2);
-  assign commit_seq_idle = (job_count_q == '0) && !commit_obs_valid_q;
+  assign commit_seq_idle = (job_count_q == '0) && !commit_obs_valid_q && (post_commit_busy == '0);
 
   // Hold the retired round's banks until their captures
   always_comb begin
@@ -415,6 +573,8 @@ module cq_commit
     commit_obs_data.seq = head_desc.seq;
     commit_obs_data.faults = head_desc.valid ? faults_q : '0;
     commit_obs_data.residual = head_desc.valid ? residual_q : '0;
+    commit_obs_data.post_processed = head_desc.valid ? post_processed_q : '0;
+    commit_obs_data.unsolved = head_desc.valid ? unsolved_q : '0;
   end
 
   assign commit_obs_valid = commit_obs_valid_q;

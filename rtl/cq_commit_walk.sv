@@ -13,8 +13,11 @@ module cq_commit_walk
     input logic [   SLOT_W-1:0]           engine_walk_slot,
     input logic [ COUPLING-1:0]           engine_walk_live,
     input logic [NUM_SIDES-1:0][VARS-1:0] engine_walk_faults,
+    input logic [NUM_SIDES-1:0]           engine_walk_correction_start,
+    input logic [NUM_SIDES-1:0][VARS-1:0] engine_walk_corrections,
 
     output logic [NUM_SIDES-1:0] walk_engine_done,
+    output logic [NUM_SIDES-1:0] walk_engine_correction_done,
 
     output logic             walk_engine_residual_valid,
     output logic             walk_engine_residual_side,
@@ -29,8 +32,12 @@ module cq_commit_walk
   // Row counter
   logic           [   NUM_SIDES-1:0]                 request_q;
   logic           [   NUM_SIDES-1:0]                 request;
+  logic           [   NUM_SIDES-1:0]                 correct_request_q;
+  logic           [   NUM_SIDES-1:0]                 correct_request;
+  logic                                              launch_correct;
   logic                                              issue_valid_q;
   logic                                              issue_side_q;
+  logic                                              issue_correct_q;
   logic           [       ROW_W-1:0]                 issue_row_q;
   logic                                              issue_last;
   logic                                              issue_free;
@@ -42,6 +49,7 @@ module cq_commit_walk
   // Row entries
   logic                                              select_valid_q;
   logic                                              select_side_q;
+  logic                                              select_correct_q;
   logic                                              select_last_q;
   logic           [       ROW_W-1:0]                 select_row_q;
   cq_circ_entry_t [   LAYER_MAX-1:0]                 select_entry_q;
@@ -51,6 +59,7 @@ module cq_commit_walk
   // Rotated entries
   logic                                              rotate_valid_q;
   logic                                              rotate_side_q;
+  logic                                              rotate_correct_q;
   logic                                              rotate_last_q;
   logic           [       ROW_W-1:0]                 rotate_row_q;
   logic           [   LAYER_MAX-1:0]                 rotate_entry_valid_q;
@@ -62,6 +71,7 @@ module cq_commit_walk
   // Row sums per coupling
   logic                                              out_valid_q;
   logic                                              out_side_q;
+  logic                                              out_correct_q;
   logic                                              out_last_q;
   logic           [       ROW_W-1:0]                 out_row_q;
   logic           [NUM_MATRICES-1:0]                 out_present_q;
@@ -81,34 +91,46 @@ module cq_commit_walk
     cfg_commit_active.norm,
     cfg_commit_active.code_dim,
     cfg_commit_active.soft_prior,
-    cfg_commit_active.memory3
+    cfg_commit_active.memory3,
+    cfg_commit_active.post
   };
 
-  // Queue side requests, Z ahead of X
+  // Queue side requests, fault walks ahead of correction walks and Z ahead of X
   assign issue_last = (issue_row_q == ROW_LAST);
   assign issue_free = !issue_valid_q || issue_last;
   assign request = request_q | engine_walk_start;
-  assign launch = issue_free && (request != '0);
-  assign launch_side = request[SIDE_Z] ? 1'(SIDE_Z) : 1'(SIDE_X);
+  assign correct_request = correct_request_q | engine_walk_correction_start;
+  assign launch = issue_free && ((request != '0) || (correct_request != '0));
+  assign launch_correct = (request == '0);
+  assign launch_side = launch_correct ?
+      (correct_request[SIDE_Z] ? 1'(SIDE_Z) : 1'(SIDE_X)) :
+      (request[SIDE_Z] ? 1'(SIDE_Z) : 1'(SIDE_X));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= '0;
+      correct_request_q <= '0;
       issue_valid_q <= 1'b0;
       issue_side_q <= 1'b0;
+      issue_correct_q <= 1'b0;
       issue_row_q <= '0;
     end else if (engine_walk_clear) begin
       request_q <= '0;
+      correct_request_q <= '0;
       issue_valid_q <= 1'b0;
       issue_row_q <= '0;
     end else begin
       for (int side = 0; side < NUM_SIDES; side++) begin
-        request_q[side] <= request[side] && !(launch && (launch_side == 1'(side)));
+        request_q[side] <= request[side] &&
+            !(launch && !launch_correct && (launch_side == 1'(side)));
+        correct_request_q[side] <= correct_request[side] &&
+            !(launch && launch_correct && (launch_side == 1'(side)));
       end
       if (launch) begin
-        issue_valid_q <= 1'b1;
-        issue_side_q  <= launch_side;
-        issue_row_q   <= '0;
+        issue_valid_q   <= 1'b1;
+        issue_side_q    <= launch_side;
+        issue_correct_q <= launch_correct;
+        issue_row_q     <= '0;
       end else if (issue_valid_q) begin
         issue_valid_q <= !issue_last;
         issue_row_q   <= issue_row_q + 1'b1;
@@ -118,7 +140,7 @@ module cq_commit_walk
 
   // Latch the fold targets of the walked round
   always_ff @(posedge clk) begin
-    if (engine_walk_start != '0) begin
+    if ((engine_walk_start != '0) || (engine_walk_correction_start != '0)) begin
       live_q <= engine_walk_live;
       for (int k = 1; k <= COUPLING; k++) begin
         target_slot_q[k-1] <= slot_add(engine_walk_slot, k);
@@ -153,9 +175,10 @@ module cq_commit_walk
 
   always_ff @(posedge clk) begin
     if (issue_valid_q) begin
-      select_side_q  <= issue_side_q;
-      select_last_q  <= issue_last;
-      select_row_q   <= issue_row_q;
+      select_side_q <= issue_side_q;
+      select_correct_q <= issue_correct_q;
+      select_last_q <= issue_last;
+      select_row_q <= issue_row_q;
       select_entry_q <= issue_entry;
     end
   end
@@ -168,7 +191,9 @@ module cq_commit_walk
         for (int column = 0; column < COL_BLOCKS; column++) begin
           if ((select_side_q == 1'(side)) &&
               (select_entry_q[entry].col_block == CB_W'(column))) begin
-            select_block[entry] = engine_walk_faults[side][column*CIRC+:CIRC];
+            select_block[entry] = select_correct_q ?
+                engine_walk_corrections[side][column*CIRC+:CIRC] :
+                engine_walk_faults[side][column*CIRC+:CIRC];
           end
         end
       end
@@ -190,8 +215,9 @@ module cq_commit_walk
   always_ff @(posedge clk) begin
     if (select_valid_q) begin
       rotate_side_q <= select_side_q;
+      rotate_correct_q <= select_correct_q;
       rotate_last_q <= select_last_q;
-      rotate_row_q  <= select_row_q;
+      rotate_row_q <= select_row_q;
       rotate_mask_q <= select_rotated;
       for (int entry = 0; entry < LAYER_MAX; entry++) begin
         rotate_entry_valid_q[entry] <= select_entry_q[entry].valid;
@@ -225,6 +251,7 @@ module cq_commit_walk
   always_ff @(posedge clk) begin
     if (rotate_valid_q) begin
       out_side_q <= rotate_side_q;
+      out_correct_q <= rotate_correct_q;
       out_last_q <= rotate_last_q;
       out_row_q <= rotate_row_q;
       out_present_q <= rotate_present;
@@ -232,8 +259,9 @@ module cq_commit_walk
     end
   end
 
-  // Send H0 to the residual and H1 to H3 to the later rounds
-  assign walk_engine_residual_valid = out_valid_q && out_present_q[0];
+  // Send H0 to the residual and H1 to H3 to the later rounds. A correction's H0 part is dropped,
+  // because the post-processor has already cleared the residual that it explains.
+  assign walk_engine_residual_valid = out_valid_q && out_present_q[0] && !out_correct_q;
   assign walk_engine_residual_side  = out_side_q;
   assign walk_engine_residual_row   = out_row_q;
   assign walk_engine_residual_mask  = out_mask_q[0];
@@ -251,7 +279,10 @@ module cq_commit_walk
   // A side is done as its last row leaves, so its folds land at the end of this cycle
   always_comb begin
     for (int side = 0; side < NUM_SIDES; side++) begin
-      walk_engine_done[side] = out_valid_q && out_last_q && (out_side_q == 1'(side));
+      walk_engine_done[side] = out_valid_q && out_last_q && (out_side_q == 1'(side)) &&
+          !out_correct_q;
+      walk_engine_correction_done[side] = out_valid_q && out_last_q && (out_side_q == 1'(side)) &&
+          out_correct_q;
     end
   end
 

@@ -42,14 +42,14 @@ module cq_store
     // verilator lint_on UNUSEDSIGNAL
 
     // Commit capture, syndrome copy and fold
-    input  cq_bank_t                                  commit_store_capture_bank,
-    output logic          [     VARS-1:0]             store_commit_capture_faults,
-    output cq_side_levels_t                           store_commit_capture_levels,
-    input  logic          [   SLOT_W-1:0]             commit_store_syn_slot,
-    output logic          [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
-    input  cq_syn_folds_t                             commit_store_fold,
-    input  logic          [NUM_SIDES-1:0]             commit_store_block_valid,
-    input  logic          [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot
+    input  cq_bank_t                                    commit_store_capture_bank,
+    output logic            [     VARS-1:0]             store_commit_capture_faults,
+    output cq_side_levels_t                             store_commit_capture_levels,
+    input  logic            [   SLOT_W-1:0]             commit_store_syn_slot,
+    output logic            [NUM_SIDES-1:0][CHECKS-1:0] store_commit_syn,
+    input  cq_syn_folds_t                               commit_store_fold,
+    input  logic            [NUM_SIDES-1:0]             commit_store_block_valid,
+    input  logic            [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot
 );
 
   localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
@@ -297,7 +297,8 @@ module cq_store
 
   // Quantize the captured posteriors into levels after the bank select, so that one side's
   // comparators serve every bank. FRESH blocks give level 0 with their zero fault.
-  assign capture_posts = posts_table[commit_store_capture_bank.side][commit_store_capture_bank.slot];
+  assign capture_posts =
+      posts_table[commit_store_capture_bank.side][commit_store_capture_bank.slot];
 
   always_comb begin
     for (int block = 0; block < COL_BLOCKS; block++) begin

@@ -107,6 +107,8 @@ module cq_top
   cq_row_req_t [NUM_PROC-1:0] proc_store_syn_req;
   logic [NUM_PROC-1:0][CIRC-1:0] store_proc_syn_data;
   logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold;
+  logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_post_hold;
+  logic [NUM_SIDES-1:0] seq_commit_post_release;
 
   cq_bank_t commit_store_capture_bank;
   logic [VARS-1:0] store_commit_capture_faults;
@@ -201,33 +203,34 @@ module cq_top
 
   // Chain and termination sequencer
   cq_chain_seq u_chain_seq (
-      .clk                   (clk),
-      .rst_n                 (rst_n_sync),
-      .regs_seq_ctrl         (regs_core_ctrl),
-      .cfg_seq_memory3       (cfg_core_active.memory3),
-      .ingest_seq_head_valid (ingest_seq_head_valid),
-      .ingest_seq_head       (ingest_seq_head),
-      .seq_ingest_pop        (seq_ingest_pop),
-      .cfg_seq_swap_pending  (cfg_seq_swap_pending),
-      .seq_cfg_swap          (seq_cfg_swap),
-      .seq_proc_ctrl         (seq_proc_ctrl),
-      .proc_seq_status       (proc_seq_status),
-      .seq_store_shift       (seq_store_shift),
-      .seq_commit_retire_push(seq_commit_retire_push),
-      .seq_commit_retire     (seq_commit_retire),
-      .seq_commit_drain_z    (seq_commit_drain_z),
-      .seq_commit_drain_x    (seq_commit_drain_x),
-      .commit_seq_shift_ready(commit_seq_shift_ready),
-      .commit_seq_idle       (commit_seq_idle),
-      .obs_seq_ff_taken      (obs_seq_ff_taken),
-      .obs_seq_records_taken (obs_seq_records_taken),
-      .obs_seq_idle          (obs_seq_idle),
-      .obs_seq_ff_valid      (ff_valid),
-      .seq_core_clear        (seq_core_clear),
-      .dma_seq_busy          (dma_seq_busy),
-      .seq_regs_window_empty (seq_regs_window_empty),
-      .seq_regs_slot_done    (seq_regs_slot_done),
-      .seq_regs_slot_cycles  (seq_regs_slot_cycles)
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .regs_seq_ctrl          (regs_core_ctrl),
+      .cfg_seq_memory3        (cfg_core_active.memory3),
+      .ingest_seq_head_valid  (ingest_seq_head_valid),
+      .ingest_seq_head        (ingest_seq_head),
+      .seq_ingest_pop         (seq_ingest_pop),
+      .cfg_seq_swap_pending   (cfg_seq_swap_pending),
+      .seq_cfg_swap           (seq_cfg_swap),
+      .seq_proc_ctrl          (seq_proc_ctrl),
+      .proc_seq_status        (proc_seq_status),
+      .seq_store_shift        (seq_store_shift),
+      .seq_commit_retire_push (seq_commit_retire_push),
+      .seq_commit_retire      (seq_commit_retire),
+      .seq_commit_drain_z     (seq_commit_drain_z),
+      .seq_commit_drain_x     (seq_commit_drain_x),
+      .seq_commit_post_release(seq_commit_post_release),
+      .commit_seq_shift_ready (commit_seq_shift_ready),
+      .commit_seq_idle        (commit_seq_idle),
+      .obs_seq_ff_taken       (obs_seq_ff_taken),
+      .obs_seq_records_taken  (obs_seq_records_taken),
+      .obs_seq_idle           (obs_seq_idle),
+      .obs_seq_ff_valid       (ff_valid),
+      .seq_core_clear         (seq_core_clear),
+      .dma_seq_busy           (dma_seq_busy),
+      .seq_regs_window_empty  (seq_regs_window_empty),
+      .seq_regs_slot_done     (seq_regs_slot_done),
+      .seq_regs_slot_cycles   (seq_regs_slot_cycles)
   );
 
   // Prior lookup
@@ -289,6 +292,7 @@ module cq_top
         .seq_proc_ctrl        (seq_proc_ctrl),
         .proc_seq_status      (proc_seq_status[proc]),
         .commit_proc_fold_hold(commit_proc_fold_hold),
+        .commit_proc_post_hold(commit_proc_post_hold),
         .proc_store_read_banks(proc_store_read_banks[proc]),
         .proc_store_var_req   (proc_store_var_req[proc]),
         .store_proc_var_ready (store_proc_var_ready[proc]),
@@ -317,9 +321,12 @@ module cq_top
       .seq_commit_drain_x         (seq_commit_drain_x),
       .commit_seq_shift_ready     (commit_seq_shift_ready),
       .commit_seq_idle            (commit_seq_idle),
+      .seq_commit_post_release    (seq_commit_post_release),
       .commit_proc_fold_hold      (commit_proc_fold_hold),
+      .commit_proc_post_hold      (commit_proc_post_hold),
       .commit_store_capture_bank  (commit_store_capture_bank),
       .store_commit_capture_faults(store_commit_capture_faults),
+      .store_commit_capture_levels(store_commit_capture_levels),
       .commit_store_syn_slot      (commit_store_syn_slot),
       .store_commit_syn           (store_commit_syn),
       .commit_store_fold          (commit_store_fold),

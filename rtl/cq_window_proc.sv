@@ -17,6 +17,7 @@ module cq_window_proc
     output cq_proc_status_t proc_seq_status,
 
     input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
+    input logic [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_post_hold,
 
     output logic              [NUM_BANKS-1:0] proc_store_read_banks,
     output cq_var_read_req_t                  proc_store_var_req,
@@ -179,7 +180,7 @@ module cq_window_proc
   ) u_read (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .commit_read_fold_hold(commit_proc_fold_hold),
+      .commit_read_fold_hold(commit_proc_fold_hold | commit_proc_post_hold),
       .issue_read_request   (proc_store_var_req.valid),
       .issue_read_accept    (issue_read_accept),
       .issue_read_tag       (issue_read_tag),

@@ -75,6 +75,7 @@ module tb_window_proc;
         .seq_proc_ctrl        (ctrl),
         .proc_seq_status      (status[i]),
         .commit_proc_fold_hold(fold_hold),
+        .commit_proc_post_hold('0),
         .proc_store_read_banks(read_banks[i]),
         .proc_store_var_req   (var_req[i]),
         .store_proc_var_ready (var_ready[i]),
