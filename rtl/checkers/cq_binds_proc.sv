@@ -6,6 +6,8 @@ bind cq_window_proc cq_window_proc_checker u_window_proc_checker (
     .seq_proc_ctrl        (seq_proc_ctrl),
     .proc_seq_status      (proc_seq_status),
     .commit_proc_fold_hold(commit_proc_fold_hold),
+    .commit_proc_post_hold(commit_proc_post_hold),
+    .post_enable          (cfg_proc_active.post.enable),
     .proc_store_read_banks(proc_store_read_banks),
     .proc_store_var_req   (proc_store_var_req),
     .store_proc_var_ready (store_proc_var_ready),

@@ -35,6 +35,9 @@ module cq_chain_props_checker
     input logic            [     NUM_SIDES-1:0]             commit_store_block_valid,
     input logic            [     NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot,
     input logic            [     NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
+    input logic            [     NUM_SIDES-1:0][WINDOW-1:0] commit_proc_post_hold,
+    input logic                                             fold_correction,
+    input logic                                             post_enable,
     input logic                                             memory3,
     input cq_proc_status_t [      NUM_PROC-1:0]             proc_seq_status,
     input logic                                             record_push,
@@ -56,7 +59,7 @@ module cq_chain_props_checker
   localparam logic [2:0] ENGINE_IDLE = 3'd0;
   localparam logic [2:0] ENGINE_SYN = 3'd1;
   localparam logic [1:0] FRAME_IDLE = 2'd0;
-  localparam int unsigned CLEAR_WAIT_W = $clog2(CLEAR_FLUSH_LIMIT + 2);
+  localparam int unsigned CLEAR_WAIT_W = $clog2(CLEAR_FLUSH_LIMIT + POST_D_LIMIT + 2);
   localparam int unsigned SINCE_W = 4;
   localparam int unsigned WALK_PIPELINE = 4;
   localparam int unsigned FOLD_WALK_LIMIT = 2 * (BLOCK_ROWS + WALK_PIPELINE);
@@ -95,6 +98,7 @@ module cq_chain_props_checker
   logic           [      EXPECT_W:0]                 ff_pending;
   logic                                              expect_push;
   cq_track_pos_t                                     commit_entry;
+  cq_track_pos_t                                     commit_last_entry;
   cq_track_pos_t                                     record_entry;
   cq_track_pos_t                                     record_last_entry;
   cq_track_pos_t                                     ff_entry;
@@ -172,6 +176,7 @@ module cq_chain_props_checker
   logic                                              unused_fields;
 
   assign unused_fields = ^{ingest_seq_head.events, commit_obs_data.faults,
+                           commit_obs_data.post_processed, commit_obs_data.unsolved,
                            commit_obs_data.residual, commit_obs_data.cause,
                            commit_obs_data.first_round, record_push_data.body, ff_payload.frame,
                            ff_payload.flips, commit_store_fold, seq_proc_ctrl.phase};
@@ -225,6 +230,7 @@ module cq_chain_props_checker
   assign record_end = record_push && (record_push_data.header.record_type == RECORD_END);
 
   assign commit_entry = expect_q[commit_count_q[EXPECT_W-1:0]];
+  assign commit_last_entry = expect_q[commit_count_q[EXPECT_W-1:0]-1'b1];
   assign record_entry = expect_q[record_count_q[EXPECT_W-1:0]];
   assign record_last_entry = expect_q[record_count_q[EXPECT_W-1:0]-1'b1];
   assign ff_entry = expect_q[ff_count_q[EXPECT_W-1:0]];
@@ -362,18 +368,26 @@ module cq_chain_props_checker
   end
 
   // Folds, syndrome copies and captures stay with the committing round. Element k - 1 of
-  // the fold lands in the round k younger.
+  // the fold lands in the round k younger. A correction's folds may follow the round's result,
+  // so they may also come from the round committed last.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the round's validity, slot and numbers are compared
+  function automatic logic fold_of(input cq_track_pos_t entry, input int unsigned k,
+                                   input logic [SLOT_W-1:0] target);
+    return entry.valid && (target == SLOT_W'((int'(entry.slot) + k) % WINDOW)) &&
+        slot_tag_q[target].round && (slot_tag_q[target].experiment == entry.experiment) &&
+        (slot_tag_q[target].seq == entry.seq + SEQ_W'(k));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   always_comb begin
     fold_isolated = 1'b1;
     for (int k = 1; k <= COUPLING; k++) begin
       logic [SLOT_W-1:0] target;
       target = commit_store_fold[k-1].bank.slot;
       if (commit_store_fold[k-1].valid) begin
-        fold_isolated &= (commit_count_q != push_count_q) && commit_entry.valid &&
-            (target == SLOT_W'((int'(commit_entry.slot) + k) % WINDOW)) &&
-            slot_tag_q[target].round &&
-            (slot_tag_q[target].experiment == commit_entry.experiment) &&
-            (slot_tag_q[target].seq == commit_entry.seq + SEQ_W'(k));
+        fold_isolated &= ((commit_count_q != push_count_q) && fold_of(commit_entry, k, target)) ||
+            (fold_correction && fold_of(commit_last_entry, k, target));
       end
     end
   end
@@ -460,11 +474,15 @@ module cq_chain_props_checker
   end
 
   // A fold of the round that left lands only while its target is held, from the cycle after
-  // the first phase start of the new slot. No layer of that slot can finish before then.
+  // the first phase start of the new slot. No layer of that slot can finish before then. A
+  // correction of a retired round is always held by the post-processor's hold.
   always_comb begin
     fold_owed_covers = 1'b1;
     for (int k = 1; k <= COUPLING; k++) begin
-      if (commit_store_fold[k-1].valid && owing_q && (starts_q != '0) &&
+      if (commit_store_fold[k-1].valid && fold_correction) begin
+        fold_owed_covers &= commit_proc_post_hold[commit_store_fold[k-1].bank.side][
+            commit_store_fold[k-1].bank.slot];
+      end else if (commit_store_fold[k-1].valid && owing_q && (starts_q != '0) &&
           (commit_count_q != push_count_q) && (commit_count_q == owing_index_q)) begin
         fold_owed_covers &= commit_proc_fold_hold[commit_store_fold[k-1].bank.side][
             commit_store_fold[k-1].bank.slot];
@@ -643,7 +661,9 @@ module cq_chain_props_checker
     end
   end
 
-  assign clear_in_time = (32'(clear_wait_q) <= CLEAR_FLUSH_LIMIT);
+  // A started phase B may wait for a correction, which lands within POST_D_LIMIT of its shift
+  assign clear_in_time = (32'(clear_wait_q) <=
+      (post_enable ? CLEAR_FLUSH_LIMIT + POST_D_LIMIT : CLEAR_FLUSH_LIMIT));
 
   // Every unit that holds a round is empty in the cycle after the flush, apart from a
   // feed-forward transfer that was on offer and not taken

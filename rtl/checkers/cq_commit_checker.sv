@@ -3,31 +3,41 @@
 module cq_commit_checker
   import cq_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input cq_clear_t                                   seq_core_clear,
-    input logic                                        cfg_memory3,
-    input logic                                        seq_proc_start,
-    input cq_phase_e                                   seq_proc_phase,
-    input cq_proc_status_t [ NUM_PROC-1:0]             proc_seq_status,
-    input logic                                        seq_commit_retire_push,
-    input cq_retire_t                                  seq_commit_retire,
-    input logic                                        seq_commit_drain_z,
-    input logic                                        seq_commit_drain_x,
-    input logic                                        commit_seq_shift_ready,
-    input logic            [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
-    input cq_bank_t                                    commit_store_capture_bank,
-    input cq_syn_folds_t                               commit_store_fold,
-    input logic            [NUM_SIDES-1:0]             commit_store_block_valid,
-    input logic            [NUM_SIDES-1:0][SLOT_W-1:0] commit_store_block_slot,
-    input logic                                        commit_obs_valid,
-    input logic                                        obs_commit_ready,
-    input cq_commit_t                                  commit_obs_data,
-    input cq_row_req_t     [ NUM_PROC-1:0]             proc_store_syn_req,
-    input logic                                        syn_copy,
-    input logic                                        capture_z,
-    input logic                                        capture_x,
-    input logic            [NUM_SIDES-1:0]             walk_done
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input cq_clear_t                                       seq_core_clear,
+    input logic                                            cfg_memory3,
+    input logic                                            seq_proc_start,
+    input cq_phase_e                                       seq_proc_phase,
+    input cq_proc_status_t [ NUM_PROC-1:0]                 proc_seq_status,
+    input logic                                            seq_commit_retire_push,
+    input cq_retire_t                                      seq_commit_retire,
+    input logic                                            seq_commit_drain_z,
+    input logic                                            seq_commit_drain_x,
+    input logic                                            commit_seq_shift_ready,
+    input logic            [NUM_SIDES-1:0][    WINDOW-1:0] commit_proc_fold_hold,
+    input logic            [NUM_SIDES-1:0][    WINDOW-1:0] commit_proc_post_hold,
+    input logic            [NUM_SIDES-1:0]                 seq_commit_post_release,
+    input logic                                            post_enable,
+    input cq_row_table_t   [NUM_SIDES-1:0][BLOCK_ROWS-1:0] cfg_row,
+    input cq_window_t                                      seq_proc_window,
+    input cq_post_job_t    [NUM_SIDES-1:0]                 commit_post_job,
+    input cq_post_result_t [NUM_SIDES-1:0]                 post_commit_result,
+    input logic            [NUM_SIDES-1:0]                 correction_owed,
+    input logic            [NUM_SIDES-1:0]                 correction_pending,
+    input logic                                            fold_correction,
+    input cq_bank_t                                        commit_store_capture_bank,
+    input cq_syn_folds_t                                   commit_store_fold,
+    input logic            [NUM_SIDES-1:0]                 commit_store_block_valid,
+    input logic            [NUM_SIDES-1:0][    SLOT_W-1:0] commit_store_block_slot,
+    input logic                                            commit_obs_valid,
+    input logic                                            obs_commit_ready,
+    input cq_commit_t                                      commit_obs_data,
+    input cq_row_req_t     [ NUM_PROC-1:0]                 proc_store_syn_req,
+    input logic                                            syn_copy,
+    input logic                                            capture_z,
+    input logic                                            capture_x,
+    input logic            [NUM_SIDES-1:0]                 walk_done
 );
 
   localparam int unsigned HISTORY = 16;
@@ -100,6 +110,39 @@ module cq_commit_checker
   // Phase starts and processor drains since the last reset or flush
   int unsigned                             start_count_q;
   int unsigned                             drained_count_q      [ NUM_PROC];
+
+  // Post-processing: the round a side last walked and the round whose correction it walks,
+  // the phase-A barrier of each processor in the slot, and the ages of the owed bits and of
+  // the result
+  int unsigned                             last_walked_q        [NUM_SIDES];
+  int unsigned                             correction_index_q   [NUM_SIDES];
+  logic        [ NUM_PROC-1:0]             phase_b_open_q;
+  logic        [ NUM_PROC-1:0]             phase_a_issued_q;
+  int unsigned                             owed_post_age_q      [NUM_SIDES];
+  int unsigned                             release_age_q        [NUM_SIDES];
+  logic        [NUM_SIDES-1:0]             correction_owed_q;
+  int unsigned                             since_walk_q;
+  logic                                    commit_obs_valid_q;
+  logic        [NUM_SIDES-1:0][CHECKS-1:0] correction_h0;
+
+  // H0 part of a correction, with check k of a row seeing lane k + shift of its column block
+  function automatic logic [CHECKS-1:0] h0_syndrome(input cq_row_table_t [BLOCK_ROWS-1:0] rows,
+                                                    input logic [VARS-1:0] faults);
+    logic [CHECKS-1:0] syndrome;
+    syndrome = '0;
+    for (int row = 0; row < BLOCK_ROWS; row++) begin
+      for (int entry = 0; entry < LAYER_MAX; entry++) begin
+        if (rows[row].entry[entry].valid && (COUNT_W'(entry) < rows[row].count) &&
+            (rows[row].entry[entry].coupling == '0)) begin
+          for (int lane = 0; lane < CIRC; lane++) begin
+            syndrome[row*CIRC+lane] ^= faults[int'(rows[row].entry[entry].col_block) * CIRC +
+                (lane + int'(rows[row].entry[entry].shift)) % CIRC];
+          end
+        end
+      end
+    end
+    return syndrome;
+  endfunction
 
   function automatic logic [SLOT_W-1:0] slot_after(input logic [SLOT_W-1:0] slot,
                                                    input int unsigned steps);
@@ -302,6 +345,54 @@ module cq_commit_checker
     end
   end
 
+  // Track the corrected rounds, the phase-A barriers and the ages
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      correction_h0[side] = h0_syndrome(cfg_row[side], post_commit_result[side].correction);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || seq_core_clear.flush) begin
+      phase_b_open_q <= '0;
+      phase_a_issued_q <= '0;
+      since_walk_q <= 0;
+      commit_obs_valid_q <= 1'b0;
+      correction_owed_q <= '0;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        last_walked_q[side] <= 0;
+        correction_index_q[side] <= 0;
+        owed_post_age_q[side] <= 0;
+        release_age_q[side] <= 0;
+      end
+    end else begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (walk_done[side] && walk_found[side]) begin
+          last_walked_q[side] <= walk_index[side];
+        end
+        if (post_commit_result[side].valid) begin
+          correction_index_q[side] <= last_walked_q[side];
+        end
+        correction_owed_q[side] <= correction_owed[side];
+        owed_post_age_q[side] <= (correction_owed[side] && correction_owed_q[side]) ?
+            owed_post_age_q[side] + 1 : 1;
+        release_age_q[side] <= seq_commit_post_release[side] ? release_age_q[side] + 1 : 0;
+      end
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        if (seq_proc_start) begin
+          phase_b_open_q[proc] <= (seq_proc_phase == PHASE_B);
+          if (seq_proc_phase == PHASE_A) begin
+            phase_a_issued_q[proc] <= 1'b0;
+          end
+        end else if (proc_seq_status[proc].issued && !phase_b_open_q[proc]) begin
+          phase_a_issued_q[proc] <= 1'b1;
+        end
+      end
+      since_walk_q <= (walk_done != '0) ? 0 : since_walk_q + 1;
+      commit_obs_valid_q <= commit_obs_valid;
+    end
+  end
+
   // Fold of a walk after a soft clear's flush, before any new capture
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -436,20 +527,89 @@ module cq_commit_checker
   assert property (@(posedge clk) disable iff (!checking) commit_proc_fold_hold == hold_expected)
   else $error("commit: fold hold differs from the fold-owed bits and the owing round's targets");
 
+  // Post-processing
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_post_side
+    a_post_solved_explains :
+    assert property (@(posedge clk) disable iff (!checking)
+        post_commit_result[side].valid && post_commit_result[side].solved |->
+        (correction_h0[side] == commit_post_job[side].residual))
+    else $error("commit: side %0d correction does not explain the residual through H0", side);
+
+    a_post_job_enabled :
+    assert property (@(posedge clk) disable iff (!checking)
+        commit_post_job[side].valid |-> post_enable && (commit_post_job[side].residual != '0))
+    else $error("commit: side %0d job with the post-processor off or a zero residual", side);
+
+    // The owed bit clears within POST_D_LIMIT of its shift, or within the correction walk of
+    // the release that a side read in phase A waits for
+    a_post_owed_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+        correction_owed[side] |->
+        (owed_post_age_q[side] + 2 <= POST_D_LIMIT) ||
+        (seq_commit_post_release[side] && (release_age_q[side] <= POST_D_WALK_CYCLES + 1)))
+    else $error("commit: side %0d correction owed past its bound", side);
+
+    a_capture_after_correction :
+    assert property (@(posedge clk) disable iff (!checking)
+        ((side == SIDE_Z) ? capture_z : capture_x) |-> !correction_pending[side])
+    else
+      $error("commit: side %0d captured while the round before still walks its correction", side);
+  end
+
+  a_post_added_latency :
+  assert property (@(posedge clk) disable iff (!checking)
+      commit_obs_valid && !commit_obs_valid_q && commit_obs_data.round_valid |->
+      (since_walk_q < POST_ADDED_LIMIT))
+  else $error("commit: result leaves more than %0d cycles after its last walk", POST_ADDED_LIMIT);
+
+  a_post_off_flags :
+  assert property (@(posedge clk) disable iff (!checking)
+      commit_obs_valid && !post_enable |->
+      (commit_obs_data.post_processed == '0) && (commit_obs_data.unsolved == '0))
+  else $error("commit: post-processor flags set with the post-processor off");
+
   // Folds
   for (genvar k = 1; k <= COUPLING; k++) begin : g_fold
     cq_syn_fold_t fold;
     int unsigned walker;
     logic unused_mask;
+    logic [SLOT_W-1:0] fold_position;
+    logic position_found;
+    logic phase_a_done;
 
     assign fold = commit_store_fold[k-1];
-    assign walker = walk_index[fold.bank.side];
+    assign walker = fold_correction ? correction_index_q[fold.bank.side] :
+        walk_index[fold.bank.side];
     assign unused_mask = ^{fold.mask, fold.row};
+
+    // Find the owner of the target's check round and whether it has passed its phase-A
+    // barrier, which every correction fold of a side read in phase A must wait for
+    always_comb begin
+      fold_position  = '0;
+      position_found = 1'b0;
+      for (int pos = 0; pos < WINDOW; pos++) begin
+        if (seq_proc_window[pos].valid && (seq_proc_window[pos].slot == fold.bank.slot)) begin
+          fold_position  = SLOT_W'(pos);
+          position_found = 1'b1;
+        end
+      end
+      phase_a_done = !position_found ||
+          (proc_side(int'(fold_position) / SPAN, PHASE_A) != fold.bank.side) ||
+          phase_a_issued_q[int'(fold_position)/SPAN] || (push_count_q > walker + 2);
+    end
+
+    a_correction_after_phase_a :
+    assert property (@(posedge clk) disable iff (!checking)
+        fold.valid && fold_correction |-> (push_count_q > walker + 1) && phase_a_done)
+    else
+      $error(
+          "commit: H%0d correction fold before its round retired or its row's phase-A finishes", k
+      );
 
     a_fold_from_walk :
     assert property (@(posedge clk) disable iff (!checking)
         fold.valid |->
-        walk_found[fold.bank.side] && history_z_done_q[walker%HISTORY] &&
+        (walk_found[fold.bank.side] || fold_correction) && history_z_done_q[walker%HISTORY] &&
         ((fold.bank.side == 1'(SIDE_Z)) || history_x_done_q[walker%HISTORY]) &&
         history_live[walker%HISTORY][k] &&
         (fold.bank.slot == slot_after(
@@ -466,7 +626,8 @@ module cq_commit_checker
     a_fold_held_after_shift :
     assert property (@(posedge clk) disable iff (!checking)
         fold.valid && (push_count_q > walker + 1) |->
-        commit_proc_fold_hold[fold.bank.side][fold.bank.slot])
+        (fold_correction ? commit_proc_post_hold[fold.bank.side][fold.bank.slot] :
+                           commit_proc_fold_hold[fold.bank.side][fold.bank.slot]))
     else $error("commit: H%0d fold after its round retired into a target that is not held", k);
 
     for (genvar other = k + 1; other <= COUPLING; other++) begin : g_pair
@@ -511,7 +672,8 @@ module cq_commit_checker
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!checking)
       seq_core_clear.flush |=>
-      (commit_proc_fold_hold == '0) && (commit_store_block_valid == '0) && !commit_obs_valid)
+      (commit_proc_fold_hold == '0) && (commit_proc_post_hold == '0) &&
+      (commit_store_block_valid == '0) && !commit_obs_valid)
   else $error("commit: fold hold, held bank or result left after a soft clear's flush");
 
   a_no_fold_after_flush :

@@ -16,6 +16,8 @@ module cq_window_proc_checker
     input cq_seq_proc_t                                seq_proc_ctrl,
     input cq_proc_status_t                             proc_seq_status,
     input logic            [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_fold_hold,
+    input logic            [NUM_SIDES-1:0][WINDOW-1:0] commit_proc_post_hold,
+    input logic                                        post_enable,
 
     input logic             [NUM_BANKS-1:0] proc_store_read_banks,
     input cq_var_read_req_t                 proc_store_var_req,
@@ -89,6 +91,7 @@ module cq_window_proc_checker
   int unsigned                                        drain_wait_q;
   logic        [    NUM_SIDES-1:0][       WINDOW-1:0] fold_hold_q;
   logic                                               syn_held;
+  int unsigned                                        issue_limit;
 
   // Look up a fold hold by bank tag, a slot past the window reading as clear
   function automatic logic held(input logic [NUM_SIDES-1:0][WINDOW-1:0] hold, input cq_bank_t bank);
@@ -128,12 +131,12 @@ module cq_window_proc_checker
     if (!rst_n) begin
       fold_hold_q <= '0;
     end else begin
-      fold_hold_q <= commit_proc_fold_hold;
+      fold_hold_q <= commit_proc_fold_hold | commit_proc_post_hold;
     end
   end
 
   assign syn_held = held(
-      commit_proc_fold_hold, proc_store_syn_req.bank
+      commit_proc_fold_hold | commit_proc_post_hold, proc_store_syn_req.bank
   ) || held(
       fold_hold_q, proc_store_syn_req.bank
   );
@@ -277,11 +280,14 @@ module cq_window_proc_checker
       proc_seq_status.drained |-> (drained_q < issued_q))
   else $error("window_proc: drained pulse before the phase issued");
 
-  // Phase latency, which the chain proofs assume
+  // Phase latency, which the chain proofs assume. A bank with the post-processor on can hold a
+  // phase-B finish until the correction of the round retired at the shift has landed.
+  assign issue_limit = post_enable ? PROC_ISSUE_LIMIT + POST_D_LIMIT : PROC_ISSUE_LIMIT;
+
   a_issue_latency :
   assert property (@(posedge clk) disable iff (!checking)
-      issue_owed_q && !proc_seq_status.issued |-> (issue_wait_q + 1 < PROC_ISSUE_LIMIT))
-  else $error("window_proc: issued more than %0d cycles after the start pulse", PROC_ISSUE_LIMIT);
+      issue_owed_q && !proc_seq_status.issued |-> (issue_wait_q + 1 < issue_limit))
+  else $error("window_proc: issued more than %0d cycles after the start pulse", issue_limit);
   a_drain_latency :
   assert property (@(posedge clk) disable iff (!checking)
       (drain_owed_q != '0) && !proc_seq_status.drained |-> (drain_wait_q + 1 < PROC_DRAIN_LIMIT))
