@@ -110,6 +110,13 @@ package cq_pkg;
   localparam int unsigned VAR_W = $clog2(VARS);
   localparam int unsigned POST_ADDED_LIMIT = 64;
 
+  // Cycles from a post-processor job to its result at most, with every candidate examined
+`ifdef CQ_REDUCED
+  localparam int unsigned POST_RESULT_LIMIT = 19;
+`else
+  localparam int unsigned POST_RESULT_LIMIT = 41;
+`endif
+
   // Chain timing
   localparam int unsigned FLUSH_INTERVAL = 320;
   localparam int unsigned TIMER_W = 16;
