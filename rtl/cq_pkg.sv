@@ -146,14 +146,11 @@ package cq_pkg;
 
   // Post-processor correction walk. POST_D_WALK_CYCLES runs from a side's walk request to its
   // last fold, behind a walk of the other side. POST_D_LIMIT runs from a shift until the last
-  // correction fold of the round that the shift retired has landed on both sides, through the
-  // last drain, the captures, the walks, the job and both correction walks.
+  // correction fold of the round that the shift retired has landed on both sides: the last
+  // drain, two cycles to the Z capture, both fault walks, the job and both correction walks.
   localparam int unsigned POST_D_WALK_CYCLES = 2 * BLOCK_ROWS + 4;
-`ifdef CQ_REDUCED
-  localparam int unsigned POST_D_LIMIT = 80;
-`else
-  localparam int unsigned POST_D_LIMIT = 100;
-`endif
+  localparam int unsigned POST_D_LIMIT = PROC_DRAIN_LIMIT + 2 + (2 * BLOCK_ROWS + 3) + 2 +
+      POST_RESULT_LIMIT + (POST_D_WALK_CYCLES - 1);
 
   // Bus widths
   localparam int unsigned APB_ADDR_W = 16;
