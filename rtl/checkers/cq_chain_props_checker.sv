@@ -176,7 +176,6 @@ module cq_chain_props_checker
   logic                                              unused_fields;
 
   assign unused_fields = ^{ingest_seq_head.events, commit_obs_data.faults,
-                           commit_obs_data.post_processed, commit_obs_data.unsolved,
                            commit_obs_data.residual, commit_obs_data.cause,
                            commit_obs_data.post_processed, commit_obs_data.unsolved,
                            commit_obs_data.first_round, record_push_data.body, ff_payload.frame,
