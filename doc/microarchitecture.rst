@@ -1943,6 +1943,233 @@ well. Bus staging registers that carry a table
 word only in passing, the syndromes, the faults, the residuals and the records (the record
 queue and the DMA's 4,096-bit record buffer) are not counted.
 
+Post-processor
+--------------
+
+The post-processor (``cq_post``) sits inside the commit unit and takes the active bank's
+rows. The commit unit hands it a side's residual after that side's walk, applies the
+correction that it returns, and walks the correction's folds into the later rounds. A bank
+whose ``POST_CFG`` enable is clear never starts a job, so it decodes with the same results
+and the same cycles as a bank without the feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cfg_store_threshold``
+     - top, store
+     - thresholds 1 to 3 of the active bank
+   * - ``store_commit_capture_levels``
+     - store, commit unit
+     - levels of the captured bank, 2 bits a variable, valid with
+       ``store_commit_capture_faults``
+   * - ``commit_post_job``
+     - commit unit, ``cq_post``
+     - one job per side, valid for one cycle, its fields held until the result or a flush
+   * - ``post_commit_busy``, ``post_commit_result``
+     - ``cq_post``, commit unit
+     - a side's job is running; its result, valid for one cycle
+   * - ``commit_post_flush``
+     - commit unit, ``cq_post``
+     - the soft clear's flush, which cancels both jobs
+   * - ``seq_commit_post_release``
+     - sequencer, commit unit
+     - per side, the phase-A layers that read the correction targets of that side have
+       finished in this slot. Constant 1 for a side that no phase-A layer reads
+   * - ``commit_proc_post_hold``
+     - commit unit, processors
+     - per side and slot, a finish on that check bank must wait for a correction
+
+Level capture
+~~~~~~~~~~~~~
+
+The store captures the levels of a side with its signs, from the same bank select. It
+quantizes the 240 selected posteriors with ``post_level`` of ``cq_pkg`` against the active
+thresholds, so one set of 480 comparators serves every bank. A FRESH block reads level 0,
+as it reads no fault. The commit unit keeps the levels of both sides (2 x 240 x 2 = 960
+bits, counted as posterior storage) until the round's result has left.
+
+Jobs and results
+~~~~~~~~~~~~~~~~
+
+The commit unit keeps the post-processing state of the head round only, per side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Set and cleared
+   * - ``post_due_q``
+     - Set when the side's walk ends with a nonzero residual and the active bank enables the
+       post-processor, cleared when the job starts
+   * - ``post_busy_q``
+     - Set when the job starts, cleared by its result
+   * - ``post_processed_q``, ``unsolved_q``
+     - The result's flags, 0 unless a job ran
+   * - ``correction_due_q``
+     - Set by a solved result when the round has a live fold, cleared when the correction
+       walk starts
+   * - ``correction_walking_q``
+     - Set when the correction walk starts, cleared when it ends
+
+All of them are cleared when the engine copies the next round's syndromes, by the soft
+clear's flush and by reset. A job starts in the cycle after its side's walk ends, once
+``post_commit_busy`` of that side is low. It carries the residual, the levels and the
+round's final flag, which stay in the unit's registers until the result. A solved result
+XORs the correction into the side's faults, clears its residual and keeps the correction for
+the walk. An unsolved result leaves both unchanged.
+
+``ENG_WALK`` leaves for ``ENG_EMIT`` once both walks have ended and no job is due or busy.
+A walk that ends with a zero residual adds no cycle, so the state sequence of a bank with the
+enable clear is unchanged. With the walk's last cycle at ``t``, the job starts at ``t + 1``
+and its result comes by ``t + 1 + POST_RESULT_LIMIT``, and the result is offered in the next
+cycle. The added latency is therefore at most ``POST_RESULT_LIMIT + 2`` cycles (43 in the
+shipped build and 21 in the reduced build), against the specification's limit of 64.
+
+Correction walk
+~~~~~~~~~~~~~~~
+
+The row walk serves correction walks beside the fault walks. Each request carries its kind
+through the four stages. A correction walk reads the kept correction in place of the faults
+and drops its H0 sums, because the post-processor has already cleared the residual that they
+explain. Its H1 to H3 sums leave as folds under the round's ``fold_live_k``, exactly as the
+fault walk's do. Fault walks go first, then Z ahead of X. A side's correction walk starts
+only when all of the following hold:
+
+* the side's result was solved and the round has a live fold;
+* the round has retired, which means that a newer descriptor is queued behind it;
+* ``seq_commit_post_release`` of the side is set, or a second newer descriptor is queued.
+
+The sequencer raises the release of a side once every processor that reads a correction
+target's check rows of that side in phase A has passed the phase-A issue barrier of the
+slot. A processor's waiting finishes hold its barrier, so by then every such layer has read
+its syndrome. The targets are the check rounds at positions ``WINDOW - 3`` to ``WINDOW - 1``.
+In the shipped build only processor 3 reads them, on side Z in phase A, so side X is always
+released. In the reduced build processor 0 reads side X and processor 1 side Z, so both
+sides wait. The release clears at every shift and at the soft clear's flush.
+
+The head round stays at the head of the descriptor queue until both correction walks have
+ended, because ``ENG_RELEASE`` pops only then. This is what orders the correction against
+the next round. That round's syndrome copy sees the correction's H1 fold, and neither of its
+captures can start before the correction walk of the round before it has ended. With a
+memory-2 bank in the shipped build the Z correction walk therefore goes ahead of the next
+round's Z capture, which follows processor 3's phase-A drain.
+
+Owed bits and the finish hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The owed bit of a side (``correction_owed``) is set while the active bank enables the
+post-processor, the head round is valid, retired and has a live fold, and that side has not
+yet walked, has a job due or busy, or has its correction walk due or running. It therefore
+rises at the shift that retires the round, stays set across later shifts until the side is
+settled, and falls once the side's residual was zero, its result was unsolved or its
+correction walk has ended. The flush and reset clear it with the state above.
+
+``commit_proc_post_hold`` shows the round's live targets on a side while its owed bit is set
+and the side is released (or a second newer descriptor is queued). Each processor ORs it with
+``commit_proc_fold_hold``, so a finish on a target waits until the correction has landed. The
+release spares the phase-A layers of the slot that the retiring shift starts, which must
+finish without the correction, and whose finish the correction walk itself waits for. The
+fold-owed bit keeps its memory-3 meaning and never counts the correction.
+
+Timing constants
+~~~~~~~~~~~~~~~~
+
+``cq_pkg`` gives two figures that the table check's slot bound uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Term, in cycles
+     - Formula
+     - Shipped
+     - Reduced
+   * - Correction walk, from its start to its last fold behind a walk of the other side
+       (``POST_D_WALK_CYCLES``)
+     - ``2 x BLOCK_ROWS + 4``
+     - 14
+     - 8
+   * - Last phase-B drain after the shift
+     - ``PROC_DRAIN_LIMIT``
+     - 14
+     - 8
+   * - Drain pulse and drained flag to the Z capture
+     - 2
+     - 2
+     - 2
+   * - Z and X fault walks, X behind Z
+     - ``2 x BLOCK_ROWS + 3``
+     - 13
+     - 7
+   * - Job start and correction walk start
+     - 2
+     - 2
+     - 2
+   * - Job
+     - ``POST_RESULT_LIMIT``
+     - 41
+     - 19
+   * - Correction walks to the last fold
+     - ``POST_D_WALK_CYCLES - 1``
+     - 13
+     - 7
+   * - Shift to the last correction fold (``POST_D_LIMIT``)
+     - sum of the five terms above
+     - 85
+     - 45
+
+``POST_D_LIMIT`` holds for a side that needs no release. A released side's walk ends at most
+``POST_D_WALK_CYCLES`` cycles after the later of its release and ``POST_D_LIMIT`` less that
+walk.
+
+The table check bounds a bank that enables the post-processor by ``max(A + R, POST_D_LIMIT) +
+B``. In the reduced build ``R`` is ``PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES``. A phase-B
+finish there waits at most for a correction walk that starts in the cycle after its release,
+and the release comes no later than the end of phase A, so the wait stays within ``A + R``.
+In the shipped build ``R`` is 0, because the only finishes that wait are processor 3's phase-B
+X layers, whose release is immediate and whose walk ends by ``POST_D_LIMIT``. The Z correction
+walk holds no finish of its slot, but the next shift waits for it, because the next round's
+capture (memory-2) or syndrome copy (memory-3) follows the pop. That wait ends at most
+``POST_D_WALK_CYCLES + 5`` cycles after processor 3's phase-A barrier, which is within ``B``
+for any bank whose phase-B figure is at least 19 cycles. A bank with a shorter phase B, which
+the table check does not single out, can exceed its bound by the difference while staying far
+inside the 320-cycle budget.
+
+Soft clear, reset and swaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The soft clear's flush drives ``commit_post_flush``, which cancels both jobs, and clears the
+post-processing state, the correction walk's requests and the owed bits with the rest of the
+unit. No correction fold leaves the walk after the flush. ``commit_seq_idle`` stays low while
+a descriptor is queued, a result is offered or either side of the post-processor is busy.
+Because a round stays queued until its correction walks end, a swap waits for every
+correction fold. A round that retired before an abort still walks its correction, and the
+live flags that it took on entering position 11 keep its folds out of rounds of other
+experiments.
+
+Checks
+~~~~~~
+
+The commit checker asserts that a solved correction's H0 syndrome equals the job's residual,
+that a job starts only with the enable set and a nonzero residual, that the owed bit clears
+within ``POST_D_LIMIT`` of its shift or within ``POST_D_WALK_CYCLES + 1`` cycles of its
+release, that a capture never starts while the round before still owes its correction walk
+on that side, and that a result leaves at most ``POST_ADDED_LIMIT`` cycles after its last
+walk. It checks every correction fold against its round's live targets and slots, requires
+it after the round's retirement and after the phase-A barrier of the target's owner when
+that owner reads the side in phase A, and requires the post-processor hold on its target.
+The chain property checker accepts a correction fold from the round committed last and
+extends its soft clear bound by ``POST_D_LIMIT`` when the enable is set. The processor
+checker treats the post-processor hold like the fold hold and extends the issue limit by
+``POST_D_LIMIT`` when the enable is set. The chain property checker's changes apply to its
+immediate form for the proof tool as well. The commit and processor checkers have no such
+form.
+
 Checkers
 --------
 
