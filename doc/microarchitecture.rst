@@ -2156,9 +2156,9 @@ Checks
 ~~~~~~
 
 The commit checker asserts that a solved correction's H0 syndrome equals the job's residual,
-that a job starts only with the enable set and a nonzero residual, that the owed bit clears
-within ``POST_D_LIMIT`` of its shift or within ``POST_D_WALK_CYCLES + 1`` cycles of its
-release, that a capture never starts while the round before still owes its correction walk
+that a job starts only with the enable set and a nonzero residual, that the owed bit of a
+released side clears within ``POST_D_LIMIT`` of its shift or within ``POST_D_WALK_CYCLES + 1``
+cycles of its release, that a capture never starts while the round before still owes its correction walk
 on that side, and that a result leaves at most ``POST_ADDED_LIMIT`` cycles after its last
 walk. It checks every correction fold against its round's live targets and slots, requires
 it after the round's retirement and after the phase-A barrier of the target's owner when

@@ -540,13 +540,14 @@ module cq_commit_checker
         commit_post_job[side].valid |-> post_enable && (commit_post_job[side].residual != '0))
     else $error("commit: side %0d job with the post-processor off or a zero residual", side);
 
-    // The owed bit clears within POST_D_LIMIT of its shift, or within the correction walk of
-    // the release that a side read in phase A waits for
+    // A released side's owed bit clears within POST_D_LIMIT of its shift, or within the
+    // correction walk after its release. A side still waiting for its release has no bound
+    // here, because the release follows the phase-A barrier.
     a_post_owed_bound :
     assert property (@(posedge clk) disable iff (!checking)
-        correction_owed[side] |->
+        correction_owed[side] && seq_commit_post_release[side] |->
         (owed_post_age_q[side] + 2 <= POST_D_LIMIT) ||
-        (seq_commit_post_release[side] && (release_age_q[side] <= POST_D_WALK_CYCLES + 1)))
+        (release_age_q[side] <= POST_D_WALK_CYCLES + 1))
     else $error("commit: side %0d correction owed past its bound", side);
 
     a_capture_after_correction :
