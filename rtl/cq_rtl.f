@@ -40,6 +40,9 @@ cq_window_proc.sv
 // Chain, commit and observables
 cq_seq_phase.sv
 cq_chain_seq.sv
+cq_post_basis.sv
+cq_post_engine.sv
+cq_post.sv
 cq_commit_walk.sv
 cq_commit.sv
 cq_obs_flips.sv
