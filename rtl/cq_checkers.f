@@ -14,6 +14,7 @@ checkers/cq_fifo_checker.sv
 checkers/cq_axi_master_checker.sv
 checkers/cq_chain_props_checker.sv
 checkers/cq_boundary_props_checker.sv
+checkers/cq_post_checker.sv
 
 // Binds
 checkers/cq_binds_common.sv
@@ -25,3 +26,4 @@ checkers/cq_binds_dma.sv
 checkers/cq_binds_axi.sv
 checkers/cq_binds_props.sv
 checkers/cq_binds_boundary.sv
+checkers/cq_binds_post.sv
