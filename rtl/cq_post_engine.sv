@@ -54,13 +54,12 @@ module cq_post_engine
   logic                                             pick;
   logic                                             pick_valid_q;
   logic           [        CB_W-1:0]                pick_block_q;
-  logic           [     SHIFT_W-1:0]                pick_lane_q;
+  logic           [        CIRC-1:0]                pick_lane_mask_q;
   logic           [ LIST_SLOT_W-1:0]                pick_slot_q;
   logic           [        LIST-1:0][    VAR_W-1:0] list_q;
 
   // Column stage
   logic           [      CHECKS-1:0]                column;
-  logic           [     SHIFT_W-1:0]                column_check;
   logic                                             column_valid_q;
   logic           [      CHECKS-1:0]                column_q;
   logic           [ LIST_SLOT_W-1:0]                column_slot_q;
@@ -90,9 +89,30 @@ module cq_post_engine
     return value & ~below;
   endfunction
 
-  function automatic logic [SHIFT_W-1:0] lane_less_shift(input logic [SHIFT_W-1:0] lane,
-                                                         input logic [SHIFT_W-1:0] shift);
-    return lane - shift;
+  // Lane l of the result takes lane (l - shift) mod CIRC, through one mux level per shift bit
+  function automatic logic [CIRC-1:0] rotate_up(input logic [CIRC-1:0] value,
+                                                input logic [SHIFT_W-1:0] shift);
+    logic [CIRC-1:0] rotated;
+    rotated = value;
+    for (int unsigned level = 0; level < SHIFT_W; level++) begin
+      if (shift[level]) begin
+        rotated = (rotated << (1 << level)) | (rotated >> (CIRC - (1 << level)));
+      end
+    end
+    return rotated;
+  endfunction
+
+  // Lane c of the result takes lane (c + shift) mod CIRC
+  function automatic logic [CIRC-1:0] rotate_down(input logic [CIRC-1:0] value,
+                                                  input logic [SHIFT_W-1:0] shift);
+    logic [CIRC-1:0] rotated;
+    rotated = value;
+    for (int unsigned level = 0; level < SHIFT_W; level++) begin
+      if (shift[level]) begin
+        rotated = (rotated >> (1 << level)) | (rotated << (CIRC - (1 << level)));
+      end
+    end
+    return rotated;
   endfunction
 
   // Mark the H0 entries that the walk counts
@@ -116,10 +136,8 @@ module cq_post_engine
         for (int block = 0; block < COL_BLOCKS; block++) begin
           if (entry_h0[row][entry] &&
               (cfg_engine_row[row].entry[entry].col_block == CB_W'(block))) begin
-            for (int lane = 0; lane < CIRC; lane++) begin
-              candidate[block*CIRC+lane] |= commit_engine_job.residual[row*CIRC+int'(
-                  lane_less_shift(SHIFT_W'(lane), cfg_engine_row[row].entry[entry].shift))];
-            end
+            candidate[block*CIRC+:CIRC] |= rotate_up(commit_engine_job.residual[row*CIRC+:CIRC],
+                                                     cfg_engine_row[row].entry[entry].shift);
           end
         end
       end
@@ -172,13 +190,12 @@ module cq_post_engine
   // Form the H0 column of the picked variable
   always_comb begin
     column = '0;
-    column_check = '0;
     for (int row = 0; row < BLOCK_ROWS; row++) begin
       for (int entry = 0; entry < LAYER_MAX; entry++) begin
         if (entry_h0[row][entry] &&
             (cfg_engine_row[row].entry[entry].col_block == pick_block_q)) begin
-          column_check = lane_less_shift(pick_lane_q, cfg_engine_row[row].entry[entry].shift);
-          column[row*CIRC+int'(column_check)] ^= 1'b1;
+          column[row*CIRC+:CIRC] ^=
+              rotate_down(pick_lane_mask_q, cfg_engine_row[row].entry[entry].shift);
         end
       end
     end
@@ -255,7 +272,7 @@ module cq_post_engine
   always_ff @(posedge clk) begin
     if (pick) begin
       pick_block_q <= pick_block;
-      pick_lane_q <= pick_lane;
+      pick_lane_mask_q <= lane_first;
       pick_slot_q <= LIST_SLOT_W'(pick_count_q);
       list_q[LIST_SLOT_W'(pick_count_q)] <= VAR_W'({pick_block, pick_lane});
     end
