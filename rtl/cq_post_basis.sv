@@ -27,42 +27,43 @@ module cq_post_basis
   localparam int unsigned RANK_W = $clog2(BASIS + 1);
 
   // Basis in reduced row echelon form, each vector with its candidate combination
-  logic [  BASIS-1:0]              slot_valid_q;
-  logic [ RANK_W-1:0]              rank_q;
-  logic [  BASIS-1:0][ CHECKS-1:0] vector_q;
-  logic [  BASIS-1:0][PIVOT_W-1:0] pivot_q;
-  logic [  BASIS-1:0][   LIST-1:0] comb_q;
+  logic [         BASIS-1:0]              slot_valid_q;
+  logic [        RANK_W-1:0]              rank_q;
+  logic [         BASIS-1:0][ CHECKS-1:0] vector_q;
+  logic [         BASIS-1:0][PIVOT_W-1:0] pivot_q;
+  logic [         BASIS-1:0][   LIST-1:0] comb_q;
 
   // Reduced residual
-  logic [ CHECKS-1:0]              residual_q;
-  logic [   LIST-1:0]              residual_comb_q;
+  logic [        CHECKS-1:0]              residual_q;
+  logic [          LIST-1:0]              residual_comb_q;
 
   // Reduce stage
-  logic [  BASIS-1:0]              reduce_hit;
-  logic [ CHECKS-1:0]              reduce_vector;
-  logic [   LIST-1:0]              reduce_comb;
-  logic                            reduce_valid_q;
-  logic [ CHECKS-1:0]              reduce_vector_q;
-  logic [   LIST-1:0]              reduce_comb_q;
+  logic [(1 << PIVOT_W)-1:0]              column_padded;
+  logic [         BASIS-1:0]              reduce_hit;
+  logic [        CHECKS-1:0]              reduce_vector;
+  logic [          LIST-1:0]              reduce_comb;
+  logic                                   reduce_valid_q;
+  logic [        CHECKS-1:0]              reduce_vector_q;
+  logic [          LIST-1:0]              reduce_comb_q;
 
   // Vector inserted in the cycle before
-  logic                            last_valid_q;
-  logic [ CHECKS-1:0]              last_vector_q;
-  logic [ CHECKS-1:0]              last_pivot_mask_q;
-  logic [   LIST-1:0]              last_comb_q;
+  logic                                   last_valid_q;
+  logic [        CHECKS-1:0]              last_vector_q;
+  logic [        CHECKS-1:0]              last_pivot_mask_q;
+  logic [          LIST-1:0]              last_comb_q;
 
   // Insert stage
-  logic                            forward;
-  logic [ CHECKS-1:0]              insert_vector;
-  logic [   LIST-1:0]              insert_comb;
-  logic [ CHECKS-1:0]              forward_vector;
-  logic [ CHECKS-1:0]              plain_mask;
-  logic [ CHECKS-1:0]              forward_mask;
-  logic [ CHECKS-1:0]              insert_mask;
-  logic [PIVOT_W-1:0]              insert_pivot;
-  logic                            insert;
-  logic [  BASIS-1:0]              clear_hit;
-  logic                            residual_hit;
+  logic                                   forward;
+  logic [        CHECKS-1:0]              insert_vector;
+  logic [          LIST-1:0]              insert_comb;
+  logic [        CHECKS-1:0]              forward_vector;
+  logic [        CHECKS-1:0]              plain_mask;
+  logic [        CHECKS-1:0]              forward_mask;
+  logic [        CHECKS-1:0]              insert_mask;
+  logic [       PIVOT_W-1:0]              insert_pivot;
+  logic                                   insert;
+  logic [         BASIS-1:0]              clear_hit;
+  logic                                   residual_hit;
 
   // Lowest set bit of a vector as a one-hot mask, through a log-depth prefix OR
   function automatic logic [CHECKS-1:0] lowest_mask(input logic [CHECKS-1:0] value);
@@ -86,12 +87,15 @@ module cq_post_basis
   endfunction
 
   // Reduce the new column against the basis as it stands
+  // Read pivot bits from a copy padded to a power of two, so that no index passes its end
+  assign column_padded = (1 << PIVOT_W)'(engine_basis_column);
+
   always_comb begin
     reduce_vector = engine_basis_column;
     reduce_comb = '0;
     reduce_comb[engine_basis_column_slot] = 1'b1;
     for (int slot = 0; slot < BASIS; slot++) begin
-      reduce_hit[slot] = slot_valid_q[slot] && engine_basis_column[pivot_q[slot]];
+      reduce_hit[slot] = slot_valid_q[slot] && column_padded[pivot_q[slot]];
       if (reduce_hit[slot]) begin
         reduce_vector = reduce_vector ^ vector_q[slot];
         reduce_comb   = reduce_comb ^ comb_q[slot];
