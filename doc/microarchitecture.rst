@@ -1910,6 +1910,170 @@ well. Bus staging registers that carry a table
 word only in passing, the syndromes, the faults, the residuals and the records (the record
 queue and the DMA's 4,096-bit record buffer) are not counted.
 
+Post-processor
+--------------
+
+Post-processor engine
+~~~~~~~~~~~~~~~~~~~~~
+
+``cq_post`` holds one engine per side (``cq_post_engine``), each with its own elimination
+basis (``cq_post_basis``), so the two sides of a round are post-processed at the same time
+and independently of each other. An engine takes one job, examines its candidates at one a
+cycle, and returns whether the residual was solved together with the correction ``d``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - Meaning and timing
+   * - ``cfg_post_row``
+     - Rows of both sides of the active bank. The entries of coupling 0 are H0. The rows
+       must not change while an engine is busy, which holds because they change only at a
+       swap
+   * - ``commit_post_job[side]``
+     - ``cq_post_job_t``, valid for one cycle and only while the side's busy is low. The
+       residual is never zero. You must hold the residual, the levels and the final flag
+       until the result or a flush
+   * - ``post_commit_busy[side]``
+     - High from the cycle after a job to the cycle before its result. It is low in the
+       result cycle, so the next job can start there
+   * - ``post_commit_result[side]``
+     - ``cq_post_result_t``, valid for one cycle per job that no flush or reset cancelled.
+       The correction is zero unless the side is solved, and it is held until the next job
+   * - ``commit_post_flush``
+     - Flush of the soft clear, which cancels the jobs of both sides in its cycle
+
+An H0 entry counts as the commit walk counts it: valid, below its row's count and of
+coupling 0. Check ``t`` of a row meets lane ``(t + s) mod CIRC`` of the entry's column block,
+where ``s`` is the entry's shift, so lane ``l`` meets check ``(l - s) mod CIRC``. In the job's
+cycle each engine rotates every row of the residual back through the shift of each H0 entry
+of that row and ORs the result onto the entry's column block. This gives the candidate mask,
+from which the measurement blocks are cleared for a final round. The H0 column of a picked
+variable is formed the other way round. The lane's one-hot vector is rotated down by the
+shift of every H0 entry of the variable's block and XORed into that entry's row, which is
+the map of the commit walk, so H0 times a correction equals the walk's residual update.
+Both rotations use one mux level per shift bit.
+
+The engine works in five registered stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Action
+   * - Pick
+     - Takes the lowest level that has a candidate left, then the lowest column block and
+       lane of that level, through find-first logic on 4, 15 and 16 bits. Clears the pick
+       from the remaining candidates and writes its index into slot ``j`` of the candidate
+       list, where ``j`` counts the picks of the job
+   * - Column
+     - Forms the H0 column of the pick
+   * - Reduce
+     - XORs into the column every basis vector whose pivot bit is set in it, and their
+       combinations into the one-hot combination of slot ``j``
+   * - Insert
+     - Adds the vector inserted in the cycle before if its pivot bit is set in the reduced
+       column. A column that stays nonzero joins the basis with its pivot at its lowest set
+       bit and is XORed into every other vector and into the residual that have that bit
+       set, combinations included. A zero column is skipped
+   * - Build
+     - Turns the residual's combination into variables through the candidate list, eight
+       list slots a cycle
+
+The basis is kept in reduced row echelon form, so each pivot bit is set in its own vector
+only and a column is reduced in one step. A column that the reduce stage took before the
+previous insert landed needs only that one vector more, which the insert stage adds when
+the new pivot bit is set. The two stages therefore take one candidate a cycle without a
+stall. Each vector and the residual carry a combination with one bit per list slot (32 bits in
+the shipped build).
+The residual enters unreduced at the job, because the basis is empty then.
+
+The engine stops picking once the reduced residual is zero, once ``POST_CANDIDATES`` (32)
+candidates have been picked, or when none remain. It decides in the first cycle in which
+the residual reads zero (solved) or, when picking has stopped and the pipeline is empty, in
+which it does not (unsolved). The candidates picked after the one that solved the side, at
+most three, pass through without effect, because a zero residual has no pivot bit set. The
+build stage then covers the list slots up to the highest bit of the residual's combination,
+which is the slot of the solving candidate.
+
+The cycle count runs from the job's cycle, counted as 0, to the result's cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outcome
+     - Cycles
+   * - Solved by the ``k``-th candidate examined
+     - ``k + 6 + floor((k - 1) / 8)``
+   * - Unsolved after ``n`` candidates, ``n`` at least 1
+     - ``n + 5``
+   * - Unsolved with no candidate
+     - 2
+
+``POST_RESULT_LIMIT`` in ``cq_pkg`` is the first row with ``k`` as large as it can be. It is
+41 cycles in the shipped build, with ``k = 32``, and 19 in the reduced build, which has 12
+variables, so ``k = 12`` there. The unit testbench checks the cycle count of every job
+against this table (``make test TESTS=post,post_reduced``).
+
+A flush clears the engines' state and the valid flags of every stage in its cycle, and the
+basis forgets its vectors. A result that would leave in the flush cycle is suppressed, and
+a job given in the flush cycle is dropped. A job in the cycle after the flush is served as
+usual. rst_n does the same asynchronously. Reset clears the state, the stage valid flags,
+the pick count, the basis slot flags and rank, and the result flag. The data registers
+have no reset and are read only under a valid flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Storage per engine, shipped build
+     - Size
+     - Bits
+   * - Basis vectors
+     - 32 x 80
+     - 2,560
+   * - Pivot indices
+     - 32 x 7
+     - 224
+   * - Combinations of the vectors
+     - 32 x 32
+     - 1,024
+   * - Residual and its combination
+     - 80 + 32
+     - 112
+   * - Previous insert (vector, pivot mask, combination)
+     - 80 + 80 + 32
+     - 192
+   * - Reduce stage
+     - 80 + 32
+     - 112
+   * - Candidate list
+     - 32 x 8
+     - 256
+   * - Remaining candidates and correction
+     - 240 + 240
+     - 480
+   * - Pick and column stages
+     - 25 + 85
+     - 110
+
+These registers hold parity-check columns, indices and combinations, not messages,
+posteriors or priors, so they are not counted in the storage limit. The levels that the
+jobs carry are held in the commit unit.
+
+The unit testbench (``dv/unit/post``) compares every result with an elimination written in
+the testbench from the rules above. That model keeps an echelon basis keyed by each
+vector's highest bit and tracks combinations as variable sets. It runs random legal tables,
+residuals and levels on both sides with jobs back to back and apart, flushes and resets at
+three points of a job, each followed by a job in the first cycle after, and directed cases
+for a single detector explained by a data and by a measurement variable, equal levels, a
+lower level at a higher index, a dependent candidate, a final round whose detector only a
+measurement variable meets, and, in the shipped build, a case that the candidate limit
+leaves unsolved.
+
 Checkers
 --------
 
@@ -2078,6 +2242,15 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        old round's Z capture. The scoreboard equals the reads owed a write-back. A FRESH
        read of a soft measurement block is processor 0's, from a layer at position 0, and
        finds its own round's bins.
+   * - ``cq_post_checker``
+     - ``cq_post``
+     - Jobs only on an idle side and with a nonzero residual, their fields held while busy,
+       busy after a job and only with one. One result per job within
+       ``POST_RESULT_LIMIT`` cycles. A correction only on candidates, and a solved one that
+       gives the job's residual through H0 (the checker's own product). An unsolved result
+       with no correction, and only after 32 candidates or all of them. No result in a flush
+       cycle and no busy side after it. Its ``FORMAL`` branch gives the same rules as
+       immediate assertions, which no proof task reads yet.
    * - ``cq_axi_master_checker``
      - ``cq_result_dma``
      - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
@@ -2090,6 +2263,6 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
 
 The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
 ``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv``,
-``cq_binds_axi.sv``, ``cq_binds_props.sv`` and ``cq_binds_boundary.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
+``cq_binds_axi.sv``, ``cq_binds_props.sv``, ``cq_binds_boundary.sv`` and ``cq_binds_post.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
 their own.
 
