@@ -7,6 +7,8 @@ class cq_code_table;
   bit [31:0] obs_word[NUM_SIDES][NUM_OBS][5];
   bit [31:0] soft_word[NUM_SIDES][SOFT_BINS];
   bit has_soft = 0;
+  bit [31:0] post_word = 0;
+  bit has_post = 0;
 
   localparam bit [15:0] ScalarAddr[7] = '{
       REG_CODE_DIM,
@@ -30,6 +32,8 @@ class cq_code_table;
     foreach (obs_word[s, o, w]) obs_word[s][o][w] = 0;
     foreach (soft_word[s, n]) soft_word[s][n] = 0;
     has_soft = 0;
+    post_word = 0;
+    has_post = 0;
   endfunction
 
   function cq_code_table copy(string new_name);
@@ -39,6 +43,8 @@ class cq_code_table;
     result.obs_word = obs_word;
     result.soft_word = soft_word;
     result.has_soft = has_soft;
+    result.post_word = post_word;
+    result.has_post = has_post;
     return result;
   endfunction
 
@@ -50,6 +56,10 @@ class cq_code_table;
         scalar[i] = data;
         return 1;
       end
+    end
+    if (addr == REG_POST_CFG) begin
+      set_post(data);
+      return 1;
     end
     if (addr >= REG_CIRC_BASE && addr < REG_OBS_BASE) begin
       int unsigned side, row, position;
@@ -130,13 +140,75 @@ class cq_code_table;
       datas.push_back(obs_word[s][o][w]);
     end
 
-    // Leave the soft prior window alone in a table that never set it
+    // Leave POST_CFG and the soft prior window alone in a table that never set them
+    if (has_post) begin
+      addrs.push_back(REG_POST_CFG);
+      datas.push_back(post_word);
+    end
     if (has_soft) begin
       foreach (soft_word[s, n]) begin
         addrs.push_back(soft_addr(s, n));
         datas.push_back(soft_word[s][n]);
       end
     end
+  endfunction
+
+  // POST_CFG as the register holds it, reserved bits cleared
+  function void set_post(bit [31:0] value);
+    post_word = value & 32'h3F3F_3F01;
+    has_post = 1;
+  endfunction
+
+  function bit post_enabled();
+    return has_post && post_word[0];
+  endfunction
+
+  // H0 column of one variable
+  function bit [CHECKS-1:0] h0_column(int side, int unsigned variable);
+    bit [VARS-1:0] one = '0;
+    one[variable] = 1'b1;
+    return apply(side, 0, one);
+  endfunction
+
+  // Drop the H0 data entries of one row, so that only measurement variables explain its checks
+  function void drop_h0_data(int side, int row);
+    bit drop[LAYER_MAX];
+    for (int e = 0; e < LAYER_MAX; e++) begin
+      drop[e] = entry_valid(side, row, e) && entry_coupling(side, row, e) == 0 && entry_block(side, row, e) < DATA_BLOCKS;
+    end
+    drop_entries(side, row, drop);
+  endfunction
+
+  // Move one side's H1 entries to H3, or to H2 where the row already has that H3 entry
+  function void h1_to_late(int side);
+    for (int b = 0; b < BLOCK_ROWS; b++) begin
+      bit drop[LAYER_MAX];
+      for (int e = 0; e < LAYER_MAX; e++) begin
+        drop[e] = 0;
+        if (!entry_valid(side, b, e) || entry_coupling(side, b, e) != 1) continue;
+        if (!row_has(side, b, 3, entry_block(side, b, e))) circ_word[side][b][e][9:8] = 2'd3;
+        else if (!row_has(side, b, 2, entry_block(side, b, e))) circ_word[side][b][e][9:8] = 2'd2;
+        else drop[e] = 1;
+      end
+      drop_entries(side, b, drop);
+    end
+  endfunction
+
+  function bit row_has(int side, int row, int unsigned coupling, int unsigned block);
+    for (int e = 0; e < LAYER_MAX; e++) begin
+      if (entry_valid(side, row, e) && entry_coupling(side, row, e) == coupling && entry_block(side, row, e) == block) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function int unsigned count_coupling(int side, int unsigned coupling);
+    int unsigned total = 0;
+    for (int b = 0; b < BLOCK_ROWS; b++) begin
+      for (int e = 0; e < LAYER_MAX; e++) total += entry_valid(side, b, e) && entry_coupling(side, b, e) == coupling;
+    end
+    return total;
   endfunction
 
   static function bit [15:0] soft_addr(int side, int bin);

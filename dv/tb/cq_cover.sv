@@ -2,6 +2,7 @@
 
 module cq_cover
   import cq_pkg::*;
+  import cq_post_check_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -68,7 +69,13 @@ module cq_cover
     input cq_syn_folds_t                            commit_store_fold,
     input cq_store_shift_t                          seq_store_shift,
     input cq_var_read_data_t [ NUM_PROC-1:0]        store_proc_var_data,
-    input logic                                     bin_proc_hit
+    input logic                                     bin_proc_hit,
+
+    // Post-processor jobs and results, and the active bank's rows
+    input cq_row_table_t   [NUM_SIDES-1:0][BLOCK_ROWS-1:0] active_row,
+    input cq_post_job_t    [NUM_SIDES-1:0]                 commit_post_job,
+    input cq_post_result_t [NUM_SIDES-1:0]                 post_commit_result,
+    input logic            [NUM_SIDES-1:0]                 post_commit_busy
 );
 
   logic entry_round;
@@ -508,10 +515,100 @@ module cq_cover
   cov_m3_swap_to_memory2 :
   cover property (@(posedge clk) disable iff (!rst_n) !active_memory3 && memory3_q);
 
+  // Classify each post-processor result by the elimination of its job
+  cq_post_job_t [NUM_SIDES-1:0] post_job_q;
+  logic post_solved_q;
+  logic post_solved_measurement_q;
+  logic post_unsolved_q;
+  logic post_unsolved_final_q;
+  logic post_limit_q;
+  logic post_limit_changes_q;
+  logic post_dependent_q;
+  logic post_tie_q;
+  logic post_mixed_levels_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_job_q <= '0;
+      post_solved_q <= 1'b0;
+      post_solved_measurement_q <= 1'b0;
+      post_unsolved_q <= 1'b0;
+      post_unsolved_final_q <= 1'b0;
+      post_limit_q <= 1'b0;
+      post_limit_changes_q <= 1'b0;
+      post_dependent_q <= 1'b0;
+      post_tie_q <= 1'b0;
+      post_mixed_levels_q <= 1'b0;
+    end else begin
+      post_solved_q <= 1'b0;
+      post_solved_measurement_q <= 1'b0;
+      post_unsolved_q <= 1'b0;
+      post_unsolved_final_q <= 1'b0;
+      post_limit_q <= 1'b0;
+      post_limit_changes_q <= 1'b0;
+      post_dependent_q <= 1'b0;
+      post_tie_q <= 1'b0;
+      post_mixed_levels_q <= 1'b0;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (commit_post_job[side].valid) post_job_q[side] <= commit_post_job[side];
+        if (post_commit_result[side].valid) begin
+          cq_post_outcome_t outcome;
+          outcome = eliminate(columns_of_rows(active_row[side]), post_job_q[side].residual, post_job_q[side].level,
+                              post_job_q[side].final_round);
+          post_solved_q <= post_commit_result[side].solved;
+          post_solved_measurement_q <= post_commit_result[side].solved &&
+              (post_commit_result[side].correction[VARS-1:DATA_VARS] != '0);
+          post_unsolved_q <= !post_commit_result[side].solved;
+          post_unsolved_final_q <= !post_commit_result[side].solved && post_job_q[side].final_round;
+          post_limit_q <= outcome.limit_reached;
+          post_limit_changes_q <= outcome.limit_changes;
+          post_dependent_q <= outcome.skipped != 0;
+          post_tie_q <= outcome.tie;
+          post_mixed_levels_q <= outcome.mixed_levels;
+        end
+      end
+    end
+  end
+
+  cov_post_solved :
+  cover property (@(posedge clk) disable iff (!rst_n) post_solved_q);
+
+  cov_post_solved_measurement :
+  cover property (@(posedge clk) disable iff (!rst_n) post_solved_measurement_q);
+
+  cov_post_unsolved :
+  cover property (@(posedge clk) disable iff (!rst_n) post_unsolved_q);
+
+  cov_post_unsolved_final :
+  cover property (@(posedge clk) disable iff (!rst_n) post_unsolved_final_q);
+
+  cov_post_dependent :
+  cover property (@(posedge clk) disable iff (!rst_n) post_dependent_q);
+
+  cov_post_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) post_tie_q);
+
+  cov_post_mixed_levels :
+  cover property (@(posedge clk) disable iff (!rst_n) post_mixed_levels_q);
+
+  cov_post_both_sides :
+  cover property (@(posedge clk) disable iff (!rst_n) &post_commit_busy);
+
+  cov_post_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) post_limit_q);
+
+  cov_post_limit_changes :
+  cover property (@(posedge clk) disable iff (!rst_n) post_limit_changes_q);
+
 endmodule
 
 // Leave the block untouched in the port-level mode
 `ifndef CQ_TB_PORT_LEVEL
+
+// Post-processor instance, seen from the top
+`ifndef CQ_POST_SCOPE
+`define CQ_POST_SCOPE u_commit.u_post
+`endif
 
 // Watch the top from inside, with the chain and store internals taken by name
 bind cq_top cq_cover u_cover (
@@ -566,6 +663,10 @@ bind cq_top cq_cover u_cover (
     .commit_store_fold   (commit_store_fold),
     .seq_store_shift     (seq_store_shift),
     .store_proc_var_data (store_proc_var_data),
-    .bin_proc_hit        (bin_proc_hit)
+    .bin_proc_hit        (bin_proc_hit),
+    .active_row          (cfg_core_active.row),
+    .commit_post_job     (`CQ_POST_SCOPE.commit_post_job),
+    .post_commit_result  (`CQ_POST_SCOPE.post_commit_result),
+    .post_commit_busy    (`CQ_POST_SCOPE.post_commit_busy)
 );
 `endif

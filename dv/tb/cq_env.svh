@@ -106,6 +106,24 @@ class cq_env;
   bit enforce_latency = 1;
   bit enforce_slot = 1;
 
+  // Post-processor jobs, their outcomes and the sides that the model expects it to count
+  cq_stat post_added;
+  cq_stat post_engine;
+  cq_stat plain_delay[2];
+  int unsigned post_cases[string];
+  cq_post_job_t post_job_held[NUM_SIDES];
+  longint post_job_cycle[NUM_SIDES];
+  bit post_job_open[NUM_SIDES];
+  cq_post_outcome_t post_outcomes[NUM_SIDES][$];
+  longint post_outcome_job[NUM_SIDES][$];
+  int unsigned expected_post_sides = 0;
+  int unsigned expected_unsolved_sides = 0;
+  int unsigned post_rounds = 0;
+  int unsigned post_rounds_both = 0;
+  int unsigned final_rounds = 0;
+  int unsigned final_rounds_post = 0;
+  int unsigned post_added_skipped = 0;
+
   function new(cq_tb_config cfg, virtual cq_probe_if probe, virtual cq_axis_if axis_vif,
                virtual cq_apb_if apb_vif, virtual cq_ff_if ff_vif, virtual cq_axi_if axi_vif);
     this.cfg = cfg;
@@ -130,6 +148,10 @@ class cq_env;
     acceptance = new("round acceptance", 480);
     latency = new("last beat to feed-forward", 12 * 480 + 320);
     final_latency = new("final round with idle input, last beat to feed-forward", 0);
+    post_added = new("post-processor, last job of a round to its commit", POST_ADDED_LIMIT);
+    post_engine = new("post-processor, job to result", POST_ADDED_LIMIT);
+    plain_delay[0] = new("round without post-processing on a bank with it off, last capture to commit", 0);
+    plain_delay[1] = new("round without post-processing on a bank with it on, last capture to commit", 0);
   endfunction
 
   // Report a failure
@@ -164,6 +186,7 @@ class cq_env;
         result.watch();
         watch_clear();
         watch_shift();
+        watch_post();
       join_none
     end
   endtask
@@ -236,6 +259,9 @@ class cq_env;
     last_swap_applied = -100000;
     enable = 0;
     fault_records = 0;
+    drop_post_jobs();
+    expected_post_sides = 0;
+    expected_unsolved_sides = 0;
   endfunction
 
   // Stream callbacks
@@ -691,6 +717,8 @@ class cq_env;
     record.header.final_round = c.final_round;
     record.header.experiment = c.experiment;
     record.header.seq = c.seq;
+    record.header.post_processed = c.post_processed;
+    record.header.unsolved = c.unsolved;
     record.body[79:0] = c.residual[SIDE_X];
     record.body[159:80] = c.residual[SIDE_Z];
     record.body[175:160] = flips_and_frame.flips[SIDE_X];
@@ -756,6 +784,8 @@ class cq_env;
     while (rtl_commit.size() != 0 && model.commit_expected.size() != 0) begin
       cq_commit_t seen = rtl_commit.pop_front();
       cq_commit_t expected = model.commit_expected.pop_front();
+      expected_post_sides += $countones(expected.post_processed);
+      expected_unsolved_sides += $countones(expected.unsolved);
       if (seen !== expected) begin
         mismatches++;
         fail($sformatf("commit %0d differs from the model:\n%s", commit_matched, commit_diff(seen, expected)));
@@ -804,19 +834,21 @@ class cq_env;
   endfunction
 
   static function string record_text(cq_record_t r);
-    return $sformatf("{type %0d part %0d exp %0d seq %0d cause %0d flags %b body %h}", r.header.record_type,
-                     r.header.part, r.header.experiment, r.header.seq, r.header.cause,
-                     {r.header.first_round, r.header.final_round, r.header.aborted}, r.body);
+    return $sformatf("{type %0d part %0d exp %0d seq %0d cause %0d flags %b post %b unsolved %b body %h}",
+                     r.header.record_type, r.header.part, r.header.experiment, r.header.seq, r.header.cause,
+                     {r.header.first_round, r.header.final_round, r.header.aborted}, r.header.post_processed,
+                     r.header.unsolved, r.body);
   endfunction
 
   static function string commit_diff(cq_commit_t seen, cq_commit_t expected);
     string text;
-    text = $sformatf("  seen     exp %0d seq %0d valid %0d marker %0d cause %0d first %0d final %0d\n",
+    text = $sformatf("  seen     exp %0d seq %0d valid %0d marker %0d cause %0d first %0d final %0d post %b unsolved %b\n",
                      seen.experiment, seen.seq, seen.round_valid, seen.abort_marker, seen.cause, seen.first_round,
-                     seen.final_round);
-    text = {text, $sformatf("  expected exp %0d seq %0d valid %0d marker %0d cause %0d first %0d final %0d",
+                     seen.final_round, seen.post_processed, seen.unsolved);
+    text = {text, $sformatf("  expected exp %0d seq %0d valid %0d marker %0d cause %0d first %0d final %0d post %b unsolved %b",
                             expected.experiment, expected.seq, expected.round_valid, expected.abort_marker,
-                            expected.cause, expected.first_round, expected.final_round)};
+                            expected.cause, expected.first_round, expected.final_round, expected.post_processed,
+                            expected.unsolved)};
     for (int s = 0; s < NUM_SIDES; s++) begin
       if (seen.faults[s] !== expected.faults[s]) begin
         text = {text, $sformatf("\n  side %0d faults seen %h\n  side %0d faults exp  %h", s, seen.faults[s], s,
@@ -838,6 +870,188 @@ class cq_env;
              axis.busy, axis_vif.tready, ff_vif.valid, probe.commit_valid);
     $display("[tb] rounds accepted %0d and dropped %0d by the stream's rules, %0d and %0d by the model",
              rounds_accepted_sent, rounds_dropped_sent, model.rounds_accepted, model.rounds_dropped);
+  endfunction
+
+  // Post-processor
+
+  function void drop_post_jobs();
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      post_job_open[s] = 0;
+      post_outcomes[s].delete();
+      post_outcome_job[s].delete();
+    end
+  endfunction
+
+  function void count_case(string name);
+    if (!post_cases.exists(name)) post_cases[name] = 0;
+    post_cases[name]++;
+  endfunction
+
+  function int unsigned case_count(string name);
+    return post_cases.exists(name) ? post_cases[name] : 0;
+  endfunction
+
+  // Follow the engine's jobs and results, and the commits that carry them
+  task watch_post();
+    longint last_drain = -1;
+    longint offer_cycle = -1;
+    longint last_handshake = -1;
+    bit offered = 0;
+    forever begin
+      @(posedge probe.clk);
+      if (probe.rst_n !== 1'b1 || probe.clear_flush === 1'b1) begin
+        drop_post_jobs();
+        offered = 0;
+        continue;
+      end
+      if (probe.drain_z === 1'b1 || probe.drain_x === 1'b1) last_drain = cycle;
+      if (probe.commit_valid === 1'b1 && !offered) begin
+        offered = 1;
+        offer_cycle = cycle;
+      end
+
+      // Check each result against the elimination of its job
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (probe.post_result[s].valid === 1'b1) on_post_result(s);
+        if (probe.post_job[s].valid === 1'b1) begin
+          if (post_job_open[s]) fail($sformatf("post-processor job on side %0d while its last one runs", s));
+          post_job_held[s] = probe.post_job[s];
+          post_job_cycle[s] = cycle;
+          post_job_open[s] = 1;
+        end
+      end
+      if (probe.post_job[SIDE_X].valid === 1'b1 && probe.post_job[SIDE_Z].valid === 1'b1) count_case("both_sides");
+
+      if (probe.commit_valid === 1'b1 && probe.commit_ready === 1'b1) begin
+        on_post_commit(probe.commit_data, offer_cycle, last_drain, last_handshake);
+        offered = 0;
+        last_handshake = cycle;
+      end
+    end
+  endtask
+
+  function void on_post_result(int side);
+    cq_post_result_t seen = probe.post_result[side];
+    cq_post_job_t job = post_job_held[side];
+    cq_post_outcome_t outcome;
+    if (!post_job_open[side]) begin
+      fail($sformatf("post-processor result on side %0d with no job", side));
+      return;
+    end
+    post_job_open[side] = 0;
+    post_engine.add(cycle - post_job_cycle[side]);
+    if (cycle - post_job_cycle[side] > POST_ADDED_LIMIT) begin
+      fail($sformatf("post-processor result on side %0d came %0d cycles after its job", side,
+                     cycle - post_job_cycle[side]));
+    end
+    outcome = eliminate(columns_of_rows(probe.active_row[side]), job.residual, job.level, job.final_round);
+    if (seen.solved !== outcome.solved || seen.correction !== outcome.correction) begin
+      mismatches++;
+      fail($sformatf("post-processor side %0d: residual %h final %0d gives %s, the engine %s correction %h", side,
+                     job.residual, job.final_round, outcome_text(outcome), seen.solved ? "solved" : "unsolved",
+                     seen.correction));
+    end
+    if (cfg.verbose > 1) $display("[tb] %0d: post-processor side %0d %s", cycle, side, outcome_text(outcome));
+
+    // Count the cases that the test plan names
+    count_case(outcome.solved ? "solved" : "unsolved");
+    if (outcome.solved && outcome.correction[VARS-1:DATA_VARS] != '0) count_case("solved_measurement");
+    if (outcome.solved && outcome.correction[VARS-1:DATA_VARS] == '0) count_case("solved_data");
+    if (outcome.skipped != 0) count_case("dependent");
+    if (outcome.tie) count_case("tie");
+    if (outcome.mixed_levels) count_case("mixed_levels");
+    if (outcome.limit_reached) count_case("limit");
+    if (outcome.limit_changes) count_case("limit_changes");
+    if (!outcome.solved && job.final_round) count_case("unsolved_final");
+    if (outcome.candidates == 0) count_case("no_candidate");
+    post_outcomes[side].push_back(outcome);
+    post_outcome_job[side].push_back(post_job_cycle[side]);
+  endfunction
+
+  // Flags, residual and added latency of a commit against the outcomes of its jobs
+  function void on_post_commit(cq_commit_t c, longint offer_cycle, longint last_drain, longint last_handshake);
+    longint latest_job = -1;
+    if (!c.round_valid) begin
+      if (c.post_processed != '0 || c.unsolved != '0) fail("post-processor flags on an abort marker");
+      return;
+    end
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      cq_post_outcome_t outcome;
+      if (c.unsolved[s] && !c.post_processed[s]) fail($sformatf("exp %0d seq %0d side %0d unsolved but not post-processed",
+                                                                 c.experiment, c.seq, s));
+      if (!c.post_processed[s]) continue;
+      if (post_outcomes[s].size() == 0) begin
+        fail($sformatf("exp %0d seq %0d side %0d post-processed with no job result", c.experiment, c.seq, s));
+        continue;
+      end
+      outcome = post_outcomes[s].pop_front();
+      if (post_outcome_job[s][0] > latest_job) latest_job = post_outcome_job[s][0];
+      void'(post_outcome_job[s].pop_front());
+      if (c.unsolved[s] !== !outcome.solved) begin
+        fail($sformatf("exp %0d seq %0d side %0d unsolved flag %0d, its job %s", c.experiment, c.seq, s, c.unsolved[s],
+                       outcome.solved ? "solved" : "unsolved"));
+      end
+      if (outcome.solved && c.residual[s] != '0) begin
+        fail($sformatf("exp %0d seq %0d side %0d solved with residual %h", c.experiment, c.seq, s, c.residual[s]));
+      end
+    end
+    if (c.post_processed != '0) begin
+      post_rounds++;
+      if (c.post_processed == '1) post_rounds_both++;
+    end
+    if (c.final_round) begin
+      final_rounds++;
+      if (c.post_processed != '0) final_rounds_post++;
+    end
+
+    // Measure the added latency from the later job, and the delay of a round without one. A
+    // commit offered only once the one before it was taken does not show its own latency.
+    if (latest_job >= 0 && last_handshake >= latest_job) begin
+      post_added_skipped++;
+    end else if (latest_job >= 0 && offer_cycle >= latest_job) begin
+      post_added.add(offer_cycle - latest_job);
+      if (offer_cycle - latest_job > POST_ADDED_LIMIT) begin
+        fail($sformatf("exp %0d seq %0d offered %0d cycles after its last post-processor job", c.experiment, c.seq,
+                       offer_cycle - latest_job));
+      end
+    end else if (c.post_processed == '0 && last_drain >= 0 && offer_cycle >= last_drain && last_handshake < last_drain) begin
+      plain_delay[probe.post_enable === 1'b1].add(offer_cycle - last_drain);
+    end
+  endfunction
+
+  task check_post_counters();
+    bit [31:0] value;
+    read(16'(REG_COUNTER_BASE + 4 * 11), value);
+    $display("[tb] counter post-processed sides = %0d (model %0d)", value, expected_post_sides);
+    if (value != expected_post_sides) fail($sformatf("counter post-processed sides = %0d, model %0d", value,
+                                                     expected_post_sides));
+    read(16'(REG_COUNTER_BASE + 4 * 12), value);
+    $display("[tb] counter unsolved sides = %0d (model %0d)", value, expected_unsolved_sides);
+    if (value != expected_unsolved_sides) fail($sformatf("counter unsolved sides = %0d, model %0d", value,
+                                                         expected_unsolved_sides));
+  endtask
+
+  // Post-processor figures, and the share of rounds that the test asked it to act on
+  function void report_post();
+    string text = "";
+    if (post_engine.count != 0 || post_rounds != 0) begin
+      foreach (post_cases[name]) text = {text, $sformatf(" %s %0d", name, post_cases[name])};
+      $display("[tb] post-processor cases:%s", text);
+      $display("[tb] post-processor: %0d of %0d rounds post-processed, %0d on both sides, %0d of %0d final rounds",
+               post_rounds, commits_valid, post_rounds_both, final_rounds_post, final_rounds);
+      $display("[tb] %s", post_engine.text());
+      $display("[tb] %s, %0d rounds offered behind an earlier commit not counted", post_added.text(),
+               post_added_skipped);
+    end
+    for (int n = 0; n < 2; n++) if (plain_delay[n].count != 0) $display("[tb] %s", plain_delay[n].text());
+    if (cfg.post_share_percent != 0 && post_rounds_both * 100 < cfg.post_share_percent * commits_valid) begin
+      fail($sformatf("%0d of %0d rounds post-processed on both sides, under the %0d %% that the test needs",
+                     post_rounds_both, commits_valid, cfg.post_share_percent));
+    end
+    if (cfg.post_final && final_rounds_post != final_rounds) begin
+      fail($sformatf("%0d of %0d final rounds post-processed, the test needs every one", final_rounds_post,
+                     final_rounds));
+    end
   endfunction
 
   // Register sequences
@@ -904,7 +1118,7 @@ class cq_env;
   endtask
 
   // Unmapped addresses, read-only registers and the ID
-  localparam bit [15:0] UnmappedAddresses[4] = '{16'h0028, 16'h0058, 16'h00FC, 16'h0300};
+  localparam bit [15:0] UnmappedAddresses[4] = '{16'h002C, 16'h0058, 16'h00FC, 16'h0300};
 
   task check_register_map();
     bit [31:0] value;
@@ -1070,6 +1284,7 @@ class cq_env;
       if (value != expected[n]) fail($sformatf("counter %s = %0d, model %0d", names[n], value, expected[n]));
     end
     for (int n = 4; n < 10; n++) read(16'(REG_COUNTER_BASE + 4 * n), value);
+    check_post_counters();
     read(REG_ERR_STATUS, value);
     $display("[tb] ERR_STATUS %h", value);
     read(REG_IRQ_STATUS, value);
@@ -1122,6 +1337,7 @@ class cq_env;
     $display("[tb] %s", acceptance.text());
     $display("[tb] %s", latency.text());
     if (final_latency.count != 0) $display("[tb] %s", final_latency.text());
+    report_post();
     $display("[tb] %0d rounds sent, %0d commits (%0d rounds, %0d aborts), %0d ring records", axis.sent,
              commit_matched, commits_valid, aborts_seen, ring_matched);
     if (soft_accepted + soft_refused != 0) begin

@@ -23,4 +23,10 @@ interface cq_probe_if (
   logic       drain_z;
   logic       drain_x;
   logic [COUPLING-1:0] fold_valid;
+
+  cq_post_job_t    [NUM_SIDES-1:0] post_job;
+  cq_post_result_t [NUM_SIDES-1:0] post_result;
+  logic            [NUM_SIDES-1:0] post_busy;
+  cq_row_table_t   [NUM_SIDES-1:0][BLOCK_ROWS-1:0] active_row;
+  logic            post_enable;
 endinterface

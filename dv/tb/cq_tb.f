@@ -8,6 +8,7 @@ cq_ff_if.sv
 cq_axi_if.sv
 cq_probe_if.sv
 cq_tb_port_checker.sv
+cq_post_check_pkg.sv
 cq_cover.sv
 cq_tb_pkg.sv
 cq_tb.sv

@@ -1,5 +1,10 @@
 // Decoder top-level testbench
 
+// Post-processor instance inside the commit unit
+`ifndef CQ_POST_INST
+`define CQ_POST_INST dut.u_commit.u_post
+`endif
+
 module cq_tb;
   import cq_pkg::*;
   import cq_tb_pkg::*;
@@ -103,6 +108,11 @@ module cq_tb;
   assign probe_if.drain_z      = 1'b0;
   assign probe_if.drain_x      = 1'b0;
   assign probe_if.fold_valid   = '0;
+  assign probe_if.post_job     = '0;
+  assign probe_if.post_result  = '0;
+  assign probe_if.post_busy    = '0;
+  assign probe_if.active_row   = '0;
+  assign probe_if.post_enable  = 1'b0;
 `else
   // Internal observation points
   assign probe_if.commit_valid = dut.commit_obs_valid;
@@ -122,6 +132,11 @@ module cq_tb;
   for (genvar k = 0; k < COUPLING; k++) begin : g_fold_valid
     assign probe_if.fold_valid[k] = dut.commit_store_fold[k].valid;
   end
+  assign probe_if.post_job     = `CQ_POST_INST.commit_post_job;
+  assign probe_if.post_result  = `CQ_POST_INST.post_commit_result;
+  assign probe_if.post_busy    = `CQ_POST_INST.post_commit_busy;
+  assign probe_if.active_row   = dut.cfg_core_active.row;
+  assign probe_if.post_enable  = dut.cfg_core_active.post.enable;
 `endif
 
   // Run the selected test
@@ -131,6 +146,7 @@ module cq_tb;
     cq_tests tests;
     cq_ring_tests ring_tests;
     cq_soft_tests soft_tests;
+    cq_post_tests post_tests;
     cfg = new();
     cfg.parse();
 `ifdef CQ_TB_PORT_LEVEL
@@ -140,6 +156,9 @@ module cq_tb;
     if (cfg.test.substr(0, 4) == "ring_") begin
       ring_tests = new(env);
       ring_tests.run_ring();
+    end else if (cfg.test.substr(0, 4) == "post_") begin
+      post_tests = new(env);
+      post_tests.run_post();
     end else if (cfg.test.substr(0, 4) == "soft_") begin
       soft_tests = new(env);
       soft_tests.run_soft();

@@ -37,6 +37,12 @@ class cq_tb_config;
   string       soft_table = "";
   int          meas_shift = -1;
 
+  // Post-processor settings of the loaded tables and the share of rounds it must act on
+  bit [31:0]   post_cfg = 0;
+  bit          has_post = 0;
+  int unsigned post_share_percent = 0;
+  bit          post_final = 0;
+
   // Checks at the block's ports only, set at compile time
   bit          port_level = 0;
 
@@ -88,6 +94,11 @@ class cq_tb_config;
     bin_spare_bits = $test$plusargs("bin_spare_bits");
     void'($value$plusargs("soft_table=%s", soft_table));
     void'($value$plusargs("meas_shift=%d", meas_shift));
+
+    // Post-processor
+    has_post = $value$plusargs("post_cfg=%h", post_cfg);
+    void'($value$plusargs("post_share=%d", post_share_percent));
+    post_final = $test$plusargs("post_final");
   endfunction
 
   // Apply per-test defaults where no plusarg was given

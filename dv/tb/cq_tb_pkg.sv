@@ -3,6 +3,7 @@
 package cq_tb_pkg;
   import cq_pkg::*;
   import cq_model_pkg::*;
+  import cq_post_check_pkg::*;
 
   typedef class cq_env;
 
@@ -24,4 +25,5 @@ package cq_tb_pkg;
   `include "cq_tests_codes.svh"
   `include "cq_tests_mem3.svh"
   `include "cq_tests_review.svh"
+  `include "cq_tests_post.svh"
 endpackage

@@ -130,6 +130,10 @@ class cq_tests;
       table_image.offset_measurement_shifts(cfg.meas_shift);
       table_image.name = {table_image.name, $sformatf(" with measurement shifts moved by %0d", cfg.meas_shift)};
     end
+    if (cfg.has_post) begin
+      table_image.set_post(cfg.post_cfg);
+      $display("[tb] POST_CFG %h in %s", table_image.post_word, table_image.name);
+    end
     case (cfg.soft_table)
       "": ;
       "ramp": table_image.soft_ramp(2, 3);

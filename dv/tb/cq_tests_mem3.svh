@@ -5,7 +5,7 @@ class cq_mem3_tests extends cq_soft_tests;
   localparam int unsigned StatusActiveMemory3 = 5;
   localparam int unsigned StatusShadowMemory3 = 6;
   localparam bit [31:0] FeaturesValue = (32'd1 << FEATURE_SOFT) | (32'd1 << FEATURE_MEM3) |
-      (32'(COUPLING) << FEATURE_COUPLING_LSB);
+      (32'd1 << FEATURE_POST) | (32'(COUPLING) << FEATURE_COUPLING_LSB);
 
   // Shifts, drain pulses and folds, stamped on one clock count
   longint tick = 0;
@@ -71,8 +71,8 @@ class cq_mem3_tests extends cq_soft_tests;
     env.apb.access(1, REG_FEATURES, 32'hFFFF_FFFF, rdata, error);
     env.read(REG_FEATURES, value);
     if (value !== FeaturesValue) env.fail($sformatf("FEATURES reads %h after a write", value));
-    $display("[tb] %0d: FEATURES %h: soft rounds %0d, memory 3 %0d, coupling memory %0d", env.cycle, value,
-             value[FEATURE_SOFT], value[FEATURE_MEM3], value[FEATURE_COUPLING_LSB+:4]);
+    $display("[tb] %0d: FEATURES %h: soft rounds %0d, memory 3 %0d, post-processor %0d, coupling memory %0d", env.cycle,
+             value, value[FEATURE_SOFT], value[FEATURE_MEM3], value[FEATURE_POST], value[FEATURE_COUPLING_LSB+:4]);
   endtask
 
   // STATUS bits 5 and 6 once no swap is pending, and the active flag inside the block
