@@ -830,6 +830,119 @@ runs passed.
        before the captures, 15 in the walk and 40 after it
      - 
 
+Post-processor
+~~~~~~~~~~~~~~
+
+The post-processor tests load tables with ``POST_CFG`` set. ``+post_cfg=HHHHHHHH`` writes
+that value into every table that a test loads, and the tests use ``0x1008_0401`` (thresholds
+4, 8 and 16, enable set) unless a row below says otherwise. Most of them also override
+every class prior with 31 (``+prior=1f1f1f1f``). Min-sum then flips almost nothing, so the
+residual of a round is set by its detection events and ``+event_permille`` sets how often the
+post-processor acts. Every test compares each commit, transfer and record with the model bit
+for bit, with every checker bound and the cycle watchdog on.
+
+Beside the model, the testbench follows the engine at the ports of ``cq_post`` (the
+``cq_tb.sv`` define ``CQ_POST_INST`` and the ``cq_cover.sv`` define ``CQ_POST_SCOPE`` name
+the instance). For each job it keeps the residual, the levels and the final flag, and when
+the result comes it runs its own elimination (``dv/tb/cq_post_check_pkg.sv``) on the active
+bank's H0 rows. The engine's solved flag and correction must equal that elimination's. A
+commit must then carry a post-processed flag for every side that had a result, the unsolved
+flag of that result, and a zero residual for a solved side. Every round and fault record
+must carry the flags of its commit, and end and error records must carry zero there. At the
+end of every test, counters 11 and 12 must equal the post-processed and unsolved sides of the
+model's commits, which are 0 on a bank with the enable clear.
+
+Two figures are measured in every test. The added latency runs from the latest job of a
+round to the first cycle in which the commit unit offers that round's result, and must be at
+most 64 cycles. The job starts when the commit walk of its side has ended, so the figure
+leaves out any cycles between the walk's end and the job. A commit that is offered only when
+the commit before it is taken is not counted, because its delay comes from the frame unit.
+The commit delay of a round with no post-processed side runs from the last capture pulse to
+the offered result, and is kept apart for banks with the enable set and clear.
+
+``+post_share=N`` fails a test in which fewer than N % of the committed rounds were
+post-processed on both sides, and ``+post_final`` fails a test in which a final round was not
+post-processed. They show that the stimulus reached the case, not a property of the design.
+The last column names the finding of :doc:`design_review` (Post-processor) that a test
+covers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+     - Finding
+   * - ``top_post_registers``
+     - ``POST_CFG`` reads 0 after reset and ``0x3F3F_3F01`` after all ones are written.
+       Four swaps alternate a bank with the enable set and one with it clear and other
+       thresholds. After each, ``STATUS`` bit 7 and the active bank's enable follow the
+       bank, and ``POST_CFG`` reads the bank that was swapped out. ``FEATURES`` reads
+       ``0x0000_0037``
+     -
+   * - ``top_post_directed``, ``top_post_reduced_directed``
+     - on ``largest`` and ``reduced``, in this order: zero streams with the enable clear
+       and set, whose commit delays must be equal (a zero residual adds no cycle), rounds
+       with one event, rounds with dense events on both sides, and then a bank in which one
+       block row has its H0 data entries removed, so that an event there is solved by a
+       measurement variable and is left unsolved in a final round, which has no candidate.
+       The test fails unless some side was solved by data variables only, solved with a
+       measurement variable, examined equal levels in index order, skipped a dependent
+       candidate, was unsolved, was unsolved in a final round, had no candidate, and ran
+       beside a job of the other side. In the shipped build a side must also reach the
+       limit of 32 candidates where all the candidates would have solved it
+     -
+   * - ``top_post_every_round``, ``top_post_m3_every_round``,
+       ``top_post_reduced_every_round``, ``top_post_reduced_m3_every_round``
+     - ``largest``, ``largest_m3``, ``reduced`` and ``reduced_m3`` with events at 30 %,
+       so that at least 90 % of the rounds leave detectors on both sides. 60 rounds, the
+       first half at the nominal rate and the rest as a backlog with the feed-forward port
+       held. The largest slot time must be within 320 cycles and within the table check's
+       bound for a bank with the post-processor on, and the added latency within 64 cycles
+     - P1, P3
+   * - ``top_post_late_z``, ``top_post_reduced_late_z``
+     - ``small`` and ``reduced`` with the Z side's H1 entries moved to H3, so that Z has H2
+       and H3 entries and no H1, at the nominal rate and then as a backlog, with the slot
+       time against the bound
+     - P5
+   * - ``top_post_boundaries``
+     - back-to-back experiments whose final rounds leave detectors, so that their d folds
+       aim at the next experiment and must be dropped, at the nominal rate and as a
+       backlog. Aborts by gaps and short rounds right behind such rounds, with jobs
+       running. Four swaps requested in a cycle in which a job runs, alternating the enable
+       between experiments. Then 60 rounds with a quarter soft and 20 % of the experiments
+       ending in an input error
+     -
+   * - ``top_post_m3_clear_sweep``, ``top_post_reduced_m3_clear_sweep``
+     - a soft clear at every cycle from +30 (+10 in the reduced build) after a backlogged
+       shift to two cycles past the last fold after it, which includes the d walk. Each
+       clear is followed by a beat and an APB access in the first cycle after it
+     -
+   * - ``top_post_m3_reset_sweep``
+     - ``rst_n`` every 6 cycles over the same span, through the job and the d walk, each
+       followed by a beat and an APB write in the first cycle after the release
+     -
+   * - ``top_post_m3_flush_latency``
+     - the end record's write response after a final round with idle input within
+       12 x 320 cycles of the final round's entry, on ``largest_m3`` with fault records on,
+       ``awready`` and ``wready`` high half the time, and every final round post-processed
+     - P2
+   * - ``top_post_boundary_costs``
+     - the boundary costs of ``top_boundary_costs`` with the post-processor acting on most
+       rounds
+     -
+   * - ``top_post_random_01`` to ``top_post_random_10``, ``top_post_m3_random_11`` to
+       ``top_post_m3_random_20``
+     - 40 rounds each on ``random_01`` to ``random_10`` and ``random_m3_11`` to
+       ``random_m3_20``, with events at 20 % and the codes' own priors
+     -
+   * - ``top_post_continuous_long`` (``make test-long``)
+     - 20,000 rounds on ``largest_m3`` with the post-processor on, events at 15 %, a quarter
+       of the rounds soft, ``awready`` and ``wready`` low up to half the time and answers
+       delayed by up to 300 cycles, with the full ring check. Acceptance within 480 cycles,
+       flips within 12 x 480 + 320 cycles and every record read back and matched, with at
+       least 10 % of the rounds post-processed on both sides
+     - P1
+
 NumPy models
 ------------
 
@@ -1220,6 +1333,37 @@ lines that were not reached.
    * - ``cov_m3_swap_to_memory2``
      - a swap clears ``cfg_core_active.memory3``, which restores the release 1.0 capture points
      - ``top_m3_swaps``
+   * - ``cov_post_solved``
+     - the engine returns a solved side
+     - ``top_post_directed``
+   * - ``cov_post_solved_measurement``
+     - a solved side's correction holds a measurement variable
+     - ``top_post_directed``
+   * - ``cov_post_unsolved``
+     - the engine returns an unsolved side
+     - ``top_post_directed``
+   * - ``cov_post_unsolved_final``
+     - a side of a final round is left unsolved
+     - ``top_post_directed``
+   * - ``cov_post_dependent``
+     - an examined candidate reduces to zero and is skipped, by the testbench's elimination
+       of the job
+     - ``top_post_directed``
+   * - ``cov_post_tie``
+     - two consecutive examined candidates have the same level, so the index orders them
+     - ``top_post_directed``
+   * - ``cov_post_mixed_levels``
+     - the examined candidates have more than one level
+     - ``top_post_every_round``
+   * - ``cov_post_limit``
+     - a side has more than 32 candidates and is unsolved after the 32nd
+     - ``top_post_directed``
+   * - ``cov_post_limit_changes``
+     - as ``cov_post_limit``, where the candidates past the 32nd would have solved it
+     - ``top_post_directed``
+   * - ``cov_post_both_sides``
+     - both sides of the engine are busy in the same cycle
+     - ``top_post_directed``, ``top_post_every_round``
 
 Sign-off of the netlists
 ------------------------
@@ -1437,3 +1581,12 @@ cover point of a held layer watches the check-row reads of a layer on a marked c
 not the finish itself, which no net of ``cq_top`` shows. ``top_m3_h3_meas`` draws uniform
 bins, because the readout draw places a measurement error through H0, which that code does
 not have.
+
+The post-processor cover points classify a result by the testbench's own elimination of its
+job, so they show what the engine was given, not how it ordered its steps inside. No cover
+point watches the d-owed hold of a layer's finish, or a memory-2 Z capture that comes right
+after d's Z walk in the shipped build, because no net of ``cq_top`` that the testbench
+reads shows either. ``top_post_every_round`` and ``top_post_late_z`` run the backlog in which
+both happen, and their results are checked against the model. The engine's own result limit
+is not checked apart, so the job-to-result figure is held to 64 cycles only, like the added
+latency.
