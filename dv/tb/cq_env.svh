@@ -149,7 +149,7 @@ class cq_env;
     latency = new("last beat to feed-forward", 12 * 480 + 320);
     final_latency = new("final round with idle input, last beat to feed-forward", 0);
     post_added = new("post-processor, last job of a round to its commit", POST_ADDED_LIMIT);
-    post_engine = new("post-processor, job to result", POST_ADDED_LIMIT);
+    post_engine = new("post-processor, job to result", POST_RESULT_LIMIT);
     plain_delay[0] = new("round without post-processing on a bank with it off, last capture to commit", 0);
     plain_delay[1] = new("round without post-processing on a bank with it on, last capture to commit", 0);
   endfunction
@@ -940,7 +940,7 @@ class cq_env;
     end
     post_job_open[side] = 0;
     post_engine.add(cycle - post_job_cycle[side]);
-    if (cycle - post_job_cycle[side] > POST_ADDED_LIMIT) begin
+    if (cycle - post_job_cycle[side] > POST_RESULT_LIMIT) begin
       fail($sformatf("post-processor result on side %0d came %0d cycles after its job", side,
                      cycle - post_job_cycle[side]));
     end
