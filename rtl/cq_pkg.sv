@@ -152,6 +152,11 @@ package cq_pkg;
   localparam int unsigned POST_D_LIMIT = PROC_DRAIN_LIMIT + 2 + (2 * BLOCK_ROWS + 3) + 2 +
       POST_RESULT_LIMIT + (POST_D_WALK_CYCLES - 1);
 
+  // Cycles from the phase-A barrier that releases a side's correction walk to the next shift
+  // that the walk allows: the walk itself, the pop, the next round's syndrome copy and its Z
+  // capture. The slot bound of a bank with the post-processor never charges phase B less.
+  localparam int unsigned POST_RELEASE_SHIFT_CYCLES = POST_D_WALK_CYCLES + 5;
+
   // Bus widths
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
