@@ -9,10 +9,11 @@ package cq_cfg_slot_pkg;
   localparam int unsigned STALL_W = 6;
   localparam int unsigned REACH_W = ((OFFSET_W > COUPLING_W) ? OFFSET_W : COUPLING_W) + 1;
 
-  // A bank that enables the post-processor is bounded by max(A + R, POST_D_LIMIT) + B. Where the
-  // retired round's fold targets span two processors (the reduced build), phase A finishes on
-  // them before d is released, and phase B then waits a drain and a d walk more (R). Elsewhere
-  // R is 0.
+  // A bank that enables the post-processor is bounded by max(A + R, POST_D_LIMIT) + max(B, F),
+  // with F = POST_RELEASE_SHIFT_CYCLES, because the next shift waits for the correction walk that
+  // the phase-A barrier releases. Where the retired round's fold targets span two processors
+  // (the reduced build), phase A finishes on them before d is released, and phase B then waits a
+  // drain and a d walk more (R). Elsewhere R is 0.
   localparam int unsigned POST_PHASE_A_WAIT =
       (SPAN >= COUPLING) ? 0 : PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES;
 
@@ -66,22 +67,27 @@ package cq_cfg_slot_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Compare the bound with the budget. The post-processor's term is split into two compares with
-  // constants, max(A + R, D) + B > K being A + B > K - R or B > K - D, to keep one adder deep.
+  // Compare the bound with the budget. The post-processor's bound is split into four compares
+  // with constants to keep one adder deep: A + B > K - R, A > K - R - F, B > K - D, D + F > K.
   function automatic logic bound_over(input logic post, input logic [SLOT_SUM_W-1:0] largest_a,
                                       input logic [SLOT_SUM_W-1:0] largest_b);
     logic [SLOT_SUM_W-1:0] sum;
     logic sum_over;
+    logic phase_a_over;
     logic walk_over;
+    logic floor_over;
     sum = largest_a + largest_b;
     if (!post) begin
       return sum > SLOT_SUM_W'(SLOT_BUDGET);
     end
     sum_over = (POST_PHASE_A_WAIT > SLOT_BUDGET) ||
         (sum > SLOT_SUM_W'(SLOT_BUDGET - POST_PHASE_A_WAIT));
+    phase_a_over = (POST_PHASE_A_WAIT + POST_RELEASE_SHIFT_CYCLES > SLOT_BUDGET) ||
+        (largest_a > SLOT_SUM_W'(SLOT_BUDGET - POST_PHASE_A_WAIT - POST_RELEASE_SHIFT_CYCLES));
     walk_over = (POST_D_LIMIT > SLOT_BUDGET) ||
         (largest_b > SLOT_SUM_W'(SLOT_BUDGET - POST_D_LIMIT));
-    return sum_over || walk_over;
+    floor_over = POST_D_LIMIT + POST_RELEASE_SHIFT_CYCLES > SLOT_BUDGET;
+    return sum_over || phase_a_over || walk_over || floor_over;
   endfunction
 
 endpackage
