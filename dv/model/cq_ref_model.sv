@@ -615,10 +615,13 @@ class cq_ref_model;
 
     // Hold phase B for the correction folds of a bank that enables the post-processor. In the
     // reduced build the release also waits for the phase-A finishes and the correction walk.
+    // Phase B is charged at least the released correction walk, which the next shift waits for.
     if (shadow_reg[bank][RegPostCfg][0]) begin
       int floor = largest[0] + (Reduced ? int'(PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES) : 0);
+      int phase_b = largest[1];
       if (int'(POST_D_LIMIT) > floor) floor = int'(POST_D_LIMIT);
-      return floor + largest[1];
+      if (int'(POST_RELEASE_SHIFT_CYCLES) > phase_b) phase_b = int'(POST_RELEASE_SHIFT_CYCLES);
+      return floor + phase_b;
     end
     return largest[0] + largest[1];
   endfunction

@@ -1217,13 +1217,13 @@ module tb_model;
     model.apb_write(REG_CIRC_BASE + 16'h200 + 16'(4 * 4 * CIRC_WINDOW_ENTRIES), 32'h8000_02E0);
     expect_equal("Z rows 0 and 4 without H3: slot-time bound", model.slot_bound(!model.active_bank), 56);
 
-    // With the post-processor on, phase B waits for the correction folds: the H3 code above
-    // takes POST_D_LIMIT + 16, and the largest codes keep their figures
+    // With the post-processor on, phase B waits for the correction folds, and its 16 cycles
+    // are raised to the released correction walk's 19. The largest codes keep their figures.
     model.reset();
     load_row_code(32'h0001_0101, '{32'h8000_0300}, no_words);
     model.apb_write(REG_POST_CFG, 32'h1008_0401);
     expect_equal("X row 0 in H3 with the post-processor: slot-time bound", model.slot_bound(!model.active_bank),
-                 POST_D_LIMIT + 16);
+                 POST_D_LIMIT + POST_RELEASE_SHIFT_CYCLES);
     model.apb_write(REG_POST_CFG, 32'h1008_0400);
     expect_equal("X row 0 in H3 with the post-processor off: slot-time bound", model.slot_bound(!model.active_bank),
                  44);
