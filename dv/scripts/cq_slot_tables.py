@@ -49,9 +49,11 @@ def drain_limit():
     return read_constant("rtl/cq_pkg.sv", r"PROC_DRAIN_LIMIT\s*=\s*(\d+)\s*;")
 
 
-def post_limit():
-    """Cycles from a shift until the retired round's correction folds have landed (D)."""
-    return read_constant("rtl/cq_pkg.sv", r"POST_D_LIMIT\s*=\s*(\d+)\s*;")
+def post_limits(drain):
+    """POST_D_LIMIT (D) and POST_RELEASE_SHIFT_CYCLES (F) as cq_pkg forms them."""
+    result_limit = read_constant("rtl/cq_pkg.sv", r"POST_RESULT_LIMIT\s*=\s*(\d+)\s*;")
+    walk = 2 * BLOCK_ROWS + 4
+    return drain + 2 + (2 * BLOCK_ROWS + 3) + 2 + result_limit + walk - 1, walk + 5
 
 
 def span_offset(phase_b, step):
@@ -231,16 +233,17 @@ def walk_hold(walk, index, edge, drain):
     return hold
 
 
-def slot_bound(rows_by_side, edge, drain, post_d_limit=None):
+def slot_bound(rows_by_side, edge, drain, post=None):
     """Slot-time bound of a bank, with the memory-3 terms when an entry has coupling 3.
 
-    A bank that enables the post-processor passes post_d_limit and is bounded by
-    max(A + R, D) + B. R is 0 in the shipped build, which is the one modelled here, because
-    no phase-A layer finishes on a correction fold target before the release."""
+    A bank that enables the post-processor passes post as (D, F) and is bounded by
+    max(A + R, D) + max(B, F). R is 0 in the shipped build, which is the one modelled here,
+    because no phase-A layer finishes on a correction fold target before the release."""
     largest_a, largest_b, memory3 = phase_figures(rows_by_side, edge, drain)
-    if post_d_limit is None:
+    if post is None:
         return largest_a + largest_b, memory3
-    return max(largest_a, post_d_limit) + largest_b, memory3
+    post_d_limit, release_shift = post
+    return max(largest_a, post_d_limit) + max(largest_b, release_shift), memory3
 
 
 def phase_figures(rows_by_side, edge, drain):
@@ -421,12 +424,12 @@ def main():
     args = parser.parse_args()
     edge = edge_depth()
     drain = drain_limit()
-    limit = post_limit()
-    print("edge buffer {} words, drain limit {} cycles, correction folds within {} cycles".format(
-        edge, drain, limit))
+    post = post_limits(drain)
+    print("edge buffer {} words, drain limit {} cycles, correction folds within {} cycles, "
+          "phase B with the post-processor at least {} cycles".format(edge, drain, *post))
     for path in args.bound:
         enable = read_post(path)
-        bound, memory3 = slot_bound(read_apb(path), edge, drain, limit if enable else None)
+        bound, memory3 = slot_bound(read_apb(path), edge, drain, post if enable else None)
         print("{}: {} bank{}, bound {} cycles, {}".format(
             path, "memory-3" if memory3 else "memory-2", " with the post-processor" if enable else "",
             bound, "accepted" if bound <= BUDGET else "refused"))
