@@ -713,15 +713,39 @@ larger of the largest phase A count and that floor, plus the largest phase B cou
 bound exceeds 320 cycles, as it does a memory-2 bank. It takes about 30 cycles longer for a
 memory-3 bank.
 
-A bank that sets ``POST_CFG.enable`` adds the post-processor's term to either bound. With
+A bank that sets ``POST_CFG.enable`` adds the post-processor's terms to either bound. With
 ``A`` the phase A part and ``B`` the phase B part of the bound above (for a memory-3 bank,
 ``A`` is the larger of the largest phase A count and the floor), the bound is
-``max(A + R, D) + B``. ``D`` is the latest time after a shift at which the correction folds
-of the round that the shift retired have landed on both sides, 100 cycles (80 in the
-reduced build). ``R`` is 0, and 16 cycles in the reduced build, whose phase A layers finish
-on the correction's targets before its walk is released, so that phase B waits for a drain
-and the walk. The check still refuses a bound over 320 cycles and takes the same time as
+``max(A + R, D) + max(B, F)``, with these constants in cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 15 15
+
+   * - Term
+     - Meaning
+     - Shipped
+     - Reduced
+   * - ``D``
+     - Latest time after a shift at which the correction folds of the round that the shift
+       retired have landed on both sides
+     - 85
+     - 45
+   * - ``F``
+     - Least phase B part, because the next shift waits for a correction walk that the end
+       of phase A can release
+     - 19
+     - 13
+   * - ``R``
+     - Wait of phase B for a drain and the correction walk, where phase A layers finish on
+       the correction's targets before the walk is released
+     - 0
+     - 16
+
+For example, a bank with ``A`` = 20 and ``B`` = 18 in the shipped build has a bound of 85 +
+19 = 104 cycles. The check still refuses a bound over 320 cycles and takes the same time as
 for the bank with the enable clear.
+
 Errors
 ------
 

@@ -974,17 +974,38 @@ the result, against 125).
 Post-processor banks
 ^^^^^^^^^^^^^^^^^^^^
 
-A bank that enables the post-processor is bounded by ``max(A + R, D) + B``, with ``A`` and
-``B`` the phase figures of either bank kind, ``D`` = ``POST_D_LIMIT`` and ``R`` =
-``POST_PHASE_A_WAIT`` of ``cq_cfg_slot_pkg`` (0, and ``PROC_DRAIN_LIMIT +
-POST_D_WALK_CYCLES`` in the reduced build). ``bound_over`` compares it without another
-adder: the bound is over the budget when ``A + B > 320 - R`` or ``B > 320 - D``, two
-compares with constants beside the present sum, so a bank takes the same number of check
-cycles with the enable set or clear. The largest codes have phase A figures of 156 to 162
-cycles, above ``D`` (100 cycles), so the enable leaves their bounds unchanged
-(``dv/scripts/cq_slot_tables.py --bound`` on ``slot_accepted.apb``, ``slot_m3_accepted.apb``
-and ``largest_m3.apb`` with a ``POST_CFG`` write added). The script reads a ``POST_CFG``
-write in a bank load and applies the same term.
+A bank that enables the post-processor is bounded by ``max(A + R, D) + max(B, F)``, with
+``A`` and ``B`` the phase figures of either bank kind, ``D`` = ``POST_D_LIMIT`` (85 cycles,
+45 in the reduced build), ``F`` = ``POST_RELEASE_SHIFT_CYCLES`` (19 cycles, 13 in the
+reduced build) and ``R`` = ``POST_PHASE_A_WAIT`` of ``cq_cfg_slot_pkg`` (0, and
+``PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES`` in the reduced build). Each term comes from a wait
+on the commit unit's correction walk (Post-processor, Timing constants):
+
+* Phase B finishes on a correction target wait for its folds, which land by ``D`` after the
+  shift, or in the reduced build by ``R`` after the end of phase A.
+* The next shift waits for the pop of the retired round, which follows its correction walks,
+  and then for the next round's syndrome copy and Z capture. A released walk ends at most
+  ``POST_D_WALK_CYCLES`` cycles after the phase-A barrier or at ``D``, whichever is later,
+  and the shift can follow five cycles after it. The slot therefore takes at most
+  ``max(A, D) + F``.
+
+The previous rule, ``max(A + R, D) + B``, missed the second wait for a phase B figure under
+``F``. ``bound_over`` compares the bound without another adder. With the budget ``K`` it is
+over when ``A + B > K - R``, ``A > K - R - F``, ``B > K - D`` or ``D + F > K``, four compares
+with constants beside the present sum, so a bank takes the same number of check cycles with
+the enable set or clear. The largest codes have phase A figures of 156 to 162 cycles, above
+``D``, and phase B figures far above ``F``, so the enable leaves their bounds unchanged
+(``dv/scripts/cq_slot_tables.py --bound`` on ``slot_accepted.apb``,
+``slot_m3_accepted.apb`` and ``largest_m3.apb`` with a ``POST_CFG`` write added). The
+script reads a ``POST_CFG`` write in a bank load and applies the same terms, for the shipped
+build only.
+
+Two banks have their bound set by ``F``. ``slot_post_short.apb`` has one block row with an H0
+and an H2 entry a side, and its phase B figure of 18 cycles is raised to 19, which gives a
+bound of 104 cycles where the previous rule gave 103 (``top_post_short_phase_b``).
+``reduced_post_short.apb`` has one H0 entry a side in the reduced build, and its phase B
+figure of 12 cycles is raised to 13 (``top_post_reduced_short_phase_b``). Both tests compare
+the largest slot time with the model's bound.
 
 .. list-table::
    :header-rows: 1
@@ -2140,9 +2161,8 @@ X layers, whose release is immediate and whose walk ends by ``POST_D_LIMIT``. Th
 walk holds no finish of its slot, but the next shift waits for it, because the next round's
 capture (memory-2) or syndrome copy (memory-3) follows the pop. That wait ends at most
 ``POST_D_WALK_CYCLES + 5`` cycles after processor 3's phase-A barrier, which is within ``B``
-for any bank whose phase-B figure is at least 19 cycles. A bank with a shorter phase B, which
-the table check does not single out, can exceed its bound by the difference while staying far
-inside the 320-cycle budget.
+for any bank whose phase-B figure is at least 19 cycles. The table check raises a shorter
+phase-B figure to ``POST_RELEASE_SHIFT_CYCLES`` (``POST_D_WALK_CYCLES + 5``) to cover it.
 
 Soft clear, reset and swaps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
