@@ -113,9 +113,13 @@ class cq_env;
   int unsigned post_cases[string];
   cq_post_job_t post_job_held[NUM_SIDES];
   longint post_job_cycle[NUM_SIDES];
+  longint post_job_drain_z[NUM_SIDES];
   bit post_job_open[NUM_SIDES];
   cq_post_outcome_t post_outcomes[NUM_SIDES][$];
   longint post_outcome_job[NUM_SIDES][$];
+  longint post_outcome_drain_z[NUM_SIDES][$];
+  longint drain_z_cycles[$];
+  longint drain_x_cycles[$];
   int unsigned expected_post_sides = 0;
   int unsigned expected_unsolved_sides = 0;
   int unsigned post_rounds = 0;
@@ -148,7 +152,7 @@ class cq_env;
     acceptance = new("round acceptance", 480);
     latency = new("last beat to feed-forward", 12 * 480 + 320);
     final_latency = new("final round with idle input, last beat to feed-forward", 0);
-    post_added = new("post-processor, last job of a round to its commit", POST_ADDED_LIMIT);
+    post_added = new("post-processor, last walk of a round to its commit", POST_ADDED_LIMIT);
     post_engine = new("post-processor, job to result", POST_RESULT_LIMIT);
     plain_delay[0] = new("round without post-processing on a bank with it off, last capture to commit", 0);
     plain_delay[1] = new("round without post-processing on a bank with it on, last capture to commit", 0);
@@ -879,7 +883,43 @@ class cq_env;
       post_job_open[s] = 0;
       post_outcomes[s].delete();
       post_outcome_job[s].delete();
+      post_outcome_drain_z[s].delete();
     end
+    drain_z_cycles.delete();
+    drain_x_cycles.delete();
+  endfunction
+
+  // Keep the recent drain pulses, which the walk ends are bounded from
+  function void note_drains();
+    if (probe.drain_z === 1'b1) drain_z_cycles.push_back(cycle);
+    if (probe.drain_x === 1'b1) drain_x_cycles.push_back(cycle);
+    while (drain_z_cycles.size() > 16) void'(drain_z_cycles.pop_front());
+    while (drain_x_cycles.size() > 16) void'(drain_x_cycles.pop_front());
+  endfunction
+
+  function longint last_drain_z();
+    return (drain_z_cycles.size() == 0) ? -1 : drain_z_cycles[$];
+  endfunction
+
+  // First X drain pulse at or after a cycle, or -1
+  function longint drain_x_from(longint start);
+    foreach (drain_x_cycles[i]) if (drain_x_cycles[i] >= start) return drain_x_cycles[i];
+    return -1;
+  endfunction
+
+  // Earliest cycle in which the last fault walk of a round can have ended. A side's job starts
+  // in the cycle after its walk, and the X walk is the later one: its rows follow those of the
+  // Z walk, and its capture follows its drain pulse. Every term is a lower bound, so the added
+  // latency taken from it is never under the real one.
+  function longint last_walk_bound(longint job_cycle[NUM_SIDES], longint drain_z[NUM_SIDES]);
+    longint bound = -1;
+    longint drain_x;
+    if (job_cycle[SIDE_X] >= 0) return job_cycle[SIDE_X] - 1;
+    if (job_cycle[SIDE_Z] < 0) return -1;
+    bound = job_cycle[SIDE_Z] - 1 + BLOCK_ROWS;
+    drain_x = (drain_z[SIDE_Z] >= 0) ? drain_x_from(drain_z[SIDE_Z]) : -1;
+    if (drain_x >= 0 && drain_x + BLOCK_ROWS + 4 > bound) bound = drain_x + BLOCK_ROWS + 4;
+    return bound;
   endfunction
 
   function void count_case(string name);
@@ -905,6 +945,7 @@ class cq_env;
         continue;
       end
       if (probe.drain_z === 1'b1 || probe.drain_x === 1'b1) last_drain = cycle;
+      note_drains();
       if (probe.commit_valid === 1'b1 && !offered) begin
         offered = 1;
         offer_cycle = cycle;
@@ -917,10 +958,23 @@ class cq_env;
           if (post_job_open[s]) fail($sformatf("post-processor job on side %0d while its last one runs", s));
           post_job_held[s] = probe.post_job[s];
           post_job_cycle[s] = cycle;
+          post_job_drain_z[s] = last_drain_z();
           post_job_open[s] = 1;
         end
       end
-      if (probe.post_job[SIDE_X].valid === 1'b1 && probe.post_job[SIDE_Z].valid === 1'b1) count_case("both_sides");
+
+      // Count the correction hold, and a memory-2 Z drain behind a Z correction still owed
+      if (probe.post_hold !== '0 && probe.post_hold !== 'x) count_case("owed_hold");
+      if (MEM2_Z_AFTER_A && probe.memory3 === 1'b0 && probe.drain_z === 1'b1 &&
+          probe.correction_owed[SIDE_Z] === 1'b1) begin
+        count_case("z_capture_behind_correction");
+      end
+
+      // Count a job that starts while the other side's job runs
+      if ((probe.post_job[SIDE_X].valid === 1'b1 || probe.post_job[SIDE_Z].valid === 1'b1) &&
+          post_job_open[SIDE_X] && post_job_open[SIDE_Z]) begin
+        count_case("both_sides");
+      end
 
       if (probe.commit_valid === 1'b1 && probe.commit_ready === 1'b1) begin
         on_post_commit(probe.commit_data, offer_cycle, last_drain, last_handshake);
@@ -966,11 +1020,15 @@ class cq_env;
     if (outcome.candidates == 0) count_case("no_candidate");
     post_outcomes[side].push_back(outcome);
     post_outcome_job[side].push_back(post_job_cycle[side]);
+    post_outcome_drain_z[side].push_back(post_job_drain_z[side]);
   endfunction
 
   // Flags, residual and added latency of a commit against the outcomes of its jobs
   function void on_post_commit(cq_commit_t c, longint offer_cycle, longint last_drain, longint last_handshake);
     longint latest_job = -1;
+    longint job_cycle[NUM_SIDES] = '{-1, -1};
+    longint job_drain_z[NUM_SIDES] = '{-1, -1};
+    longint walk_end;
     if (!c.round_valid) begin
       if (c.post_processed != '0 || c.unsolved != '0) fail("post-processor flags on an abort marker");
       return;
@@ -985,8 +1043,9 @@ class cq_env;
         continue;
       end
       outcome = post_outcomes[s].pop_front();
-      if (post_outcome_job[s][0] > latest_job) latest_job = post_outcome_job[s][0];
-      void'(post_outcome_job[s].pop_front());
+      job_cycle[s] = post_outcome_job[s].pop_front();
+      job_drain_z[s] = post_outcome_drain_z[s].pop_front();
+      if (job_cycle[s] > latest_job) latest_job = job_cycle[s];
       if (c.unsolved[s] !== !outcome.solved) begin
         fail($sformatf("exp %0d seq %0d side %0d unsolved flag %0d, its job %s", c.experiment, c.seq, s, c.unsolved[s],
                        outcome.solved ? "solved" : "unsolved"));
@@ -1004,16 +1063,21 @@ class cq_env;
       if (c.post_processed != '0) final_rounds_post++;
     end
 
-    // Measure the added latency from the later job, and the delay of a round without one. A
-    // commit offered only once the one before it was taken does not show its own latency.
+    // Measure the added latency from the end of the last walk, and the delay of a round without
+    // a job. A commit offered only once the one before it was taken does not show its own latency.
+    walk_end = last_walk_bound(job_cycle, job_drain_z);
     if (latest_job >= 0 && last_handshake >= latest_job) begin
       post_added_skipped++;
-    end else if (latest_job >= 0 && offer_cycle >= latest_job) begin
-      post_added.add(offer_cycle - latest_job);
-      if (offer_cycle - latest_job > POST_ADDED_LIMIT) begin
-        fail($sformatf("exp %0d seq %0d offered %0d cycles after its last post-processor job", c.experiment, c.seq,
-                       offer_cycle - latest_job));
+    end else if (latest_job >= 0 && offer_cycle >= walk_end) begin
+      post_added.add(offer_cycle - walk_end);
+      if (offer_cycle - walk_end > POST_ADDED_LIMIT) begin
+        fail($sformatf("exp %0d seq %0d offered %0d cycles after its last walk ended, by cycle %0d (jobs X %0d Z %0d)",
+                       c.experiment, c.seq, offer_cycle - walk_end, walk_end, job_cycle[SIDE_X],
+                       job_cycle[SIDE_Z]));
       end
+    end else if (latest_job >= 0) begin
+      fail($sformatf("exp %0d seq %0d offered in cycle %0d, before its last walk can have ended in cycle %0d",
+                     c.experiment, c.seq, offer_cycle, walk_end));
     end else if (c.post_processed == '0 && last_drain >= 0 && offer_cycle >= last_drain && last_handshake < last_drain) begin
       plain_delay[probe.post_enable === 1'b1].add(offer_cycle - last_drain);
     end
