@@ -75,7 +75,9 @@ module cq_cover
     input cq_row_table_t   [NUM_SIDES-1:0][BLOCK_ROWS-1:0] active_row,
     input cq_post_job_t    [NUM_SIDES-1:0]                 commit_post_job,
     input cq_post_result_t [NUM_SIDES-1:0]                 post_commit_result,
-    input logic            [NUM_SIDES-1:0]                 post_commit_busy
+    input logic            [NUM_SIDES-1:0]                 post_commit_busy,
+    input logic            [NUM_SIDES-1:0][WINDOW-1:0]     commit_proc_post_hold,
+    input logic            [NUM_SIDES-1:0]                 commit_correction_owed
 );
 
   logic entry_round;
@@ -127,6 +129,7 @@ module cq_cover
   logic [SOFT_BINS-1:0] bin_seen;
   logic memory3_q;
   logic [NUM_PROC-1:0] held_layer;
+  logic [NUM_PROC-1:0] post_held_layer;
   logic [WINDOW-1:0] slot_known_q;
   logic [WINDOW-1:0][POS_W:0] slot_position_q;
   logic position3_bin_read;
@@ -600,6 +603,23 @@ module cq_cover
   cov_post_limit_changes :
   cover property (@(posedge clk) disable iff (!rst_n) post_limit_changes_q);
 
+  // Check rows read for a layer on a check round that still owes its correction
+  always_comb begin
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      post_held_layer[proc] = proc_store_cmsg_req[proc].valid &&
+          commit_proc_post_hold[proc_store_cmsg_req[proc].bank.side][proc_store_cmsg_req[proc].bank.slot];
+    end
+  end
+
+  cov_post_owed_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) |post_held_layer);
+
+  // A memory-2 Z drain that finds the round before still owing its Z correction walk, so the
+  // capture that it triggers must wait for that walk
+  cov_post_z_capture_behind_correction :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      MEM2_Z_AFTER_A && !active_memory3 && seq_commit_drain_z && commit_correction_owed[SIDE_Z]);
+
 endmodule
 
 // Leave the block untouched in the port-level mode
@@ -667,6 +687,8 @@ bind cq_top cq_cover u_cover (
     .active_row          (cfg_core_active.row),
     .commit_post_job     (`CQ_POST_SCOPE.commit_post_job),
     .post_commit_result  (`CQ_POST_SCOPE.post_commit_result),
-    .post_commit_busy    (`CQ_POST_SCOPE.post_commit_busy)
+    .post_commit_busy    (`CQ_POST_SCOPE.post_commit_busy),
+    .commit_proc_post_hold(commit_proc_post_hold),
+    .commit_correction_owed(u_commit.correction_owed)
 );
 `endif

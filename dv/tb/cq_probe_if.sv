@@ -29,4 +29,6 @@ interface cq_probe_if (
   logic            [NUM_SIDES-1:0] post_busy;
   cq_row_table_t   [NUM_SIDES-1:0][BLOCK_ROWS-1:0] active_row;
   logic            post_enable;
+  logic            [NUM_SIDES-1:0][WINDOW-1:0] post_hold;
+  logic            [NUM_SIDES-1:0] correction_owed;
 endinterface

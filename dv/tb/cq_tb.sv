@@ -113,6 +113,8 @@ module cq_tb;
   assign probe_if.post_busy    = '0;
   assign probe_if.active_row   = '0;
   assign probe_if.post_enable  = 1'b0;
+  assign probe_if.post_hold    = '0;
+  assign probe_if.correction_owed = '0;
 `else
   // Internal observation points
   assign probe_if.commit_valid = dut.commit_obs_valid;
@@ -137,6 +139,8 @@ module cq_tb;
   assign probe_if.post_busy    = `CQ_POST_INST.post_commit_busy;
   assign probe_if.active_row   = dut.cfg_core_active.row;
   assign probe_if.post_enable  = dut.cfg_core_active.post.enable;
+  assign probe_if.post_hold    = dut.commit_proc_post_hold;
+  assign probe_if.correction_owed = dut.u_commit.correction_owed;
 `endif
 
   // Run the selected test
