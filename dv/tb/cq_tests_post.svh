@@ -313,17 +313,27 @@ class cq_post_tests extends cq_review_tests;
     gen.asap = 0;
     env.enforce_acceptance = 1;
 
-    // Swap requests written while a job runs, the enable alternating
+    // Swap requests written while a job runs, the enable alternating. A job needs a round
+    // retiring from the last position, so each experiment runs past the window before its final
+    // round. The bank with the enable clear runs no job, so its request is written once rounds
+    // have retired from it.
     for (int n = 0; n < 4; n++) begin
       cq_code_table next = tables[(n + 1) % 2];
+      bit job_wanted = tables[n % 2].post_enabled();
       int unsigned accepted_before = env.rounds_accepted_sent;
-      $display("[tb] %0d: swap to %s requested while a job runs", env.cycle, next.name);
+      longint waited_from;
+      $display("[tb] %0d: swap to %s requested while %s", env.cycle, next.name,
+               job_wanted ? "a job runs" : "rounds retire");
       env.load_table(next);
-      gen.open_rounds($urandom_range(6, 3));
+      gen.open_rounds($urandom_range(WINDOW + 6, WINDOW + 2));
       env.send_all();
       env.watchdog_on = 1;
-      while (env.rounds_accepted_sent < accepted_before + 2) @(posedge env.probe.clk);
-      while (env.probe.post_busy === '0) @(posedge env.probe.clk);
+      while (env.rounds_accepted_sent < accepted_before + WINDOW) @(posedge env.probe.clk);
+      waited_from = env.cycle;
+      while (job_wanted && env.probe.post_busy === '0 && env.cycle - waited_from < 4 * FLUSH_INTERVAL) begin
+        @(posedge env.probe.clk);
+      end
+      if (job_wanted && env.probe.post_busy === '0) env.fail("no post-processor job ran while the swap was due");
       $display("[tb] %0d: swap request written with post-processor busy %b", env.cycle, env.probe.post_busy);
       env.write_swap_request();
       env.pending_table = env.shadow.copy(env.shadow.name);
