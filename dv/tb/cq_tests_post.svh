@@ -36,8 +36,8 @@ class cq_post_tests extends cq_review_tests;
   endtask
 
   // Table of the test's code with strong priors and the given POST_CFG
-  function cq_code_table post_table(bit [31:0] post_word, string label);
-    cq_code_table table_image = code(cfg.code_file).copy(label);
+  function cq_code_table post_table(bit [31:0] post_word, string label, string file = "");
+    cq_code_table table_image = code(file == "" ? cfg.code_file : file).copy(label);
     table_image.scalar[3] = StrongPriors;
     table_image.scalar[4] = StrongPriors;
     table_image.set_post(post_word);
@@ -155,7 +155,7 @@ class cq_post_tests extends cq_review_tests;
   // One case each of the rule, at the thresholds of the tests and with strong priors, so that
   // min-sum leaves the events as they are and the residual is set by the stimulus
   task directed();
-    cq_code_table off_table, on_table, row_table;
+    cq_code_table off_table, on_table, row_table, memory3_table;
     int row[NUM_SIDES];
     int side;
     bit [CHECKS-1:0] x_list[$], z_list[$];
@@ -205,6 +205,24 @@ class cq_post_tests extends cq_review_tests;
       for (int r = 0; r < 6; r++) begin
         x_list.push_back(dense_events(r % 2 ? 500 : 100));
         z_list.push_back(dense_events(r % 2 ? 100 : 500));
+      end
+      event_experiment(x_list, z_list);
+    end
+    stream_rounds();
+
+    // Dense events on a memory-3 bank, whose two captures come one cycle apart, so that a job
+    // starts while the other side's job runs
+    if (cfg.code2_file == "") env.fail("test post_directed needs +code2=FILE with a memory-3 bank");
+    memory3_table = post_table(PostOn, "strong priors, post-processor on, memory 3", cfg.code2_file);
+    if (!memory3_table.memory3()) env.fail($sformatf("%s is not a memory-3 bank", cfg.code2_file));
+    swap_to(memory3_table);
+    $display("[tb] %0d: dense events on %s", env.cycle, cfg.code2_file);
+    for (int n = 0; n < 2; n++) begin
+      x_list.delete();
+      z_list.delete();
+      for (int r = 0; r < 6; r++) begin
+        x_list.push_back(dense_events(300));
+        z_list.push_back(dense_events(300));
       end
       event_experiment(x_list, z_list);
     end
@@ -280,6 +298,7 @@ class cq_post_tests extends cq_review_tests;
   // the enable swapped on and off, and soft rounds among them
   task boundaries();
     cq_code_table tables[2];
+    string wanted[$];
     cfg.defaults(LargestCode, 0, 20);
     env.ff.stall_percent = cfg.ff_stall_percent;
     gen.jitter = cfg.jitter;
@@ -350,7 +369,11 @@ class cq_post_tests extends cq_review_tests;
     random_experiments(60, 3, 12, 20);
     stream_rounds();
     env.drain();
-    require_cases('{"solved", "unsolved", "both_sides"});
+    // A memory-2 bank of a build that captures Z after phase A takes X only after phase B, which
+    // outlasts the Z job, so the two sides' jobs can only overlap on the other builds
+    wanted = '{"solved", "unsolved"};
+    if (!MEM2_Z_AFTER_A) wanted.push_back("both_sides");
+    require_cases(wanted);
     env.finish_checks();
   endtask
 endclass
