@@ -857,13 +857,24 @@ must carry the flags of its commit, and end and error records must carry zero th
 end of every test, counters 11 and 12 must equal the post-processed and unsolved sides of the
 model's commits, which are 0 on a bank with the enable clear.
 
-Two figures are measured in every test. The added latency runs from the latest job of a
-round to the first cycle in which the commit unit offers that round's result, and must be at
-most 64 cycles. The job starts when the commit walk of its side has ended, so the figure
-leaves out any cycles between the walk's end and the job. A commit that is offered only when
-the commit before it is taken is not counted, because its delay comes from the frame unit.
-The commit delay of a round with no post-processed side runs from the last capture pulse to
-the offered result, and is kept apart for banks with the enable set and clear.
+Two figures are measured in every test. The added latency runs from the end of the round's
+last fault walk to the first cycle in which the commit unit offers that round's result, and
+must be at most 64 cycles. The walk ends are not seen at the ports, so the testbench takes the
+earliest cycle that the walk timing of :doc:`microarchitecture` allows. When side X had a job,
+that is the cycle before the job, because a job starts in the cycle after its walk. Otherwise
+it is the later of two bounds, because the X walk ends last. The first is the cycle before the
+Z job plus ``BLOCK_ROWS``, since the X rows follow the Z rows. The second is the round's X
+drain pulse plus ``BLOCK_ROWS + 4``, since the X capture follows that pulse. The figure can
+therefore come out above the real latency but never below it. A commit that is offered only
+when the commit before it is taken is not counted, because its delay comes from the frame
+unit. The commit delay of a round with no post-processed side runs from the last capture
+pulse to the offered result, and is kept apart for banks with the enable set and clear.
+
+The testbench also counts two cases from internal probes: cycles in which
+``commit_proc_post_hold`` marks a target (``owed_hold``), and a memory-2 Z drain pulse in the
+shipped build that comes while ``correction_owed`` of side Z is set
+(``z_capture_behind_correction``), so that the capture it triggers waits for the Z correction
+walk. A job counts as ``both_sides`` when it starts while the other side's job runs.
 
 ``+post_share=N`` fails a test in which fewer than N % of the committed rounds were
 post-processed on both sides, and ``+post_final`` fails a test in which a final round was not
@@ -887,7 +898,9 @@ covers.
    * - ``top_post_directed``, ``top_post_reduced_directed``
      - on ``largest`` and ``reduced``, in this order: zero streams with the enable clear
        and set, whose commit delays must be equal (a zero residual adds no cycle), rounds
-       with one event, rounds with dense events on both sides, and then a bank in which one
+       with one event, rounds with dense events on both sides, the same on the memory-3
+       code of ``+code2`` (``largest_m3`` and ``reduced_m3``), whose two captures come one cycle
+       apart so that the jobs of the two sides overlap, and then a bank in which one
        block row has its H0 data entries removed, so that an event there is solved by a
        measurement variable and is left unsolved in a final round, which has no candidate.
        The test fails unless some side was solved by data variables only, solved with a
@@ -898,8 +911,9 @@ covers.
      -
    * - ``top_post_every_round``, ``top_post_m3_every_round``,
        ``top_post_reduced_every_round``, ``top_post_reduced_m3_every_round``
-     - ``largest``, ``largest_m3``, ``reduced`` and ``reduced_m3`` with events at 30 %,
-       so that at least 90 % of the rounds leave detectors on both sides. 60 rounds, the
+     - ``largest``, ``largest_m3``, ``reduced`` and ``reduced_m3`` with events at 30 %
+       (50 % on the reduced codes, whose sides have 8 checks), so that at least 90 % of the
+       rounds leave detectors on both sides. 60 rounds, the
        first half at the nominal rate and the rest as a backlog with the feed-forward port
        held. The largest slot time must be within 320 cycles and within the table check's
        bound for a bank with the post-processor on, and the added latency within 64 cycles
@@ -907,15 +921,18 @@ covers.
    * - ``top_post_late_z``, ``top_post_reduced_late_z``
      - ``small`` and ``reduced`` with the Z side's H1 entries moved to H3, so that Z has H2
        and H3 entries and no H1, at the nominal rate and then as a backlog, with the slot
-       time against the bound
+       time against the bound. Events are at 3 % on ``small`` and 20 % on ``reduced``, rates
+       at which some sides are solved, and the test fails unless one is
      - P5
    * - ``top_post_boundaries``
      - back-to-back experiments whose final rounds leave detectors, so that their d folds
        aim at the next experiment and must be dropped, at the nominal rate and as a
        backlog. Aborts by gaps and short rounds right behind such rounds, with jobs
-       running. Four swaps requested in a cycle in which a job runs, alternating the enable
-       between experiments. Then 60 rounds with a quarter soft and 20 % of the experiments
-       ending in an input error
+       running. Four swaps alternating the enable between experiments, each experiment
+       running past the window. A swap away from a bank with the enable set is requested in a
+       cycle in which a job runs, and one away from a bank with it clear once rounds have
+       retired. Then 60 rounds with a quarter soft and 20 % of the experiments ending in an
+       input error
      -
    * - ``top_post_m3_clear_sweep``, ``top_post_reduced_m3_clear_sweep``
      - a soft clear at every cycle from +30 (+10 in the reduced build) after a backlogged
@@ -1370,6 +1387,14 @@ lines that were not reached.
    * - ``cov_post_both_sides``
      - both sides of the engine are busy in the same cycle
      - ``top_post_directed``, ``top_post_every_round``
+   * - ``cov_post_owed_hold``
+     - a processor reads a check row of a check round that ``commit_proc_post_hold`` marks,
+       so that layer's finish waits for the correction
+     - ``top_post_reduced_every_round``, ``top_post_reduced_late_z``
+   * - ``cov_post_z_capture_behind_correction``
+     - in the shipped build with a memory-2 bank, the Z drain pulse of a round comes while
+       ``correction_owed`` of side Z is set, so its Z capture waits for the Z correction walk
+     - ``top_post_directed``
 
 Coverage list
 -------------
