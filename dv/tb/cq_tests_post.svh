@@ -36,8 +36,8 @@ class cq_post_tests extends cq_review_tests;
   endtask
 
   // Table of the test's code with strong priors and the given POST_CFG
-  function cq_code_table post_table(bit [31:0] post_word, string label);
-    cq_code_table table_image = code(cfg.code_file).copy(label);
+  function cq_code_table post_table(bit [31:0] post_word, string label, string file = "");
+    cq_code_table table_image = code(file == "" ? cfg.code_file : file).copy(label);
     table_image.scalar[3] = StrongPriors;
     table_image.scalar[4] = StrongPriors;
     table_image.set_post(post_word);
@@ -155,7 +155,7 @@ class cq_post_tests extends cq_review_tests;
   // One case each of the rule, at the thresholds of the tests and with strong priors, so that
   // min-sum leaves the events as they are and the residual is set by the stimulus
   task directed();
-    cq_code_table off_table, on_table, row_table;
+    cq_code_table off_table, on_table, row_table, memory3_table;
     int row[NUM_SIDES];
     int side;
     bit [CHECKS-1:0] x_list[$], z_list[$];
@@ -205,6 +205,24 @@ class cq_post_tests extends cq_review_tests;
       for (int r = 0; r < 6; r++) begin
         x_list.push_back(dense_events(r % 2 ? 500 : 100));
         z_list.push_back(dense_events(r % 2 ? 100 : 500));
+      end
+      event_experiment(x_list, z_list);
+    end
+    stream_rounds();
+
+    // Dense events on a memory-3 bank, whose two captures come one cycle apart, so that a job
+    // starts while the other side's job runs
+    if (cfg.code2_file == "") env.fail("test post_directed needs +code2=FILE with a memory-3 bank");
+    memory3_table = post_table(PostOn, "strong priors, post-processor on, memory 3", cfg.code2_file);
+    if (!memory3_table.memory3()) env.fail($sformatf("%s is not a memory-3 bank", cfg.code2_file));
+    swap_to(memory3_table);
+    $display("[tb] %0d: dense events on %s", env.cycle, cfg.code2_file);
+    for (int n = 0; n < 2; n++) begin
+      x_list.delete();
+      z_list.delete();
+      for (int r = 0; r < 6; r++) begin
+        x_list.push_back(dense_events(300));
+        z_list.push_back(dense_events(300));
       end
       event_experiment(x_list, z_list);
     end
@@ -280,6 +298,7 @@ class cq_post_tests extends cq_review_tests;
   // the enable swapped on and off, and soft rounds among them
   task boundaries();
     cq_code_table tables[2];
+    string wanted[$];
     cfg.defaults(LargestCode, 0, 20);
     env.ff.stall_percent = cfg.ff_stall_percent;
     gen.jitter = cfg.jitter;
@@ -313,17 +332,27 @@ class cq_post_tests extends cq_review_tests;
     gen.asap = 0;
     env.enforce_acceptance = 1;
 
-    // Swap requests written while a job runs, the enable alternating
+    // Swap requests written while a job runs, the enable alternating. A job needs a round
+    // retiring from the last position, so each experiment runs past the window before its final
+    // round. The bank with the enable clear runs no job, so its request is written once rounds
+    // have retired from it.
     for (int n = 0; n < 4; n++) begin
       cq_code_table next = tables[(n + 1) % 2];
+      bit job_wanted = tables[n % 2].post_enabled();
       int unsigned accepted_before = env.rounds_accepted_sent;
-      $display("[tb] %0d: swap to %s requested while a job runs", env.cycle, next.name);
+      longint waited_from;
+      $display("[tb] %0d: swap to %s requested while %s", env.cycle, next.name,
+               job_wanted ? "a job runs" : "rounds retire");
       env.load_table(next);
-      gen.open_rounds($urandom_range(6, 3));
+      gen.open_rounds($urandom_range(WINDOW + 6, WINDOW + 2));
       env.send_all();
       env.watchdog_on = 1;
-      while (env.rounds_accepted_sent < accepted_before + 2) @(posedge env.probe.clk);
-      while (env.probe.post_busy === '0) @(posedge env.probe.clk);
+      while (env.rounds_accepted_sent < accepted_before + WINDOW) @(posedge env.probe.clk);
+      waited_from = env.cycle;
+      while (job_wanted && env.probe.post_busy === '0 && env.cycle - waited_from < 4 * FLUSH_INTERVAL) begin
+        @(posedge env.probe.clk);
+      end
+      if (job_wanted && env.probe.post_busy === '0) env.fail("no post-processor job ran while the swap was due");
       $display("[tb] %0d: swap request written with post-processor busy %b", env.cycle, env.probe.post_busy);
       env.write_swap_request();
       env.pending_table = env.shadow.copy(env.shadow.name);
@@ -340,7 +369,11 @@ class cq_post_tests extends cq_review_tests;
     random_experiments(60, 3, 12, 20);
     stream_rounds();
     env.drain();
-    require_cases('{"solved", "unsolved", "both_sides"});
+    // A memory-2 bank of a build that captures Z after phase A takes X only after phase B, which
+    // outlasts the Z job, so the two sides' jobs can only overlap on the other builds
+    wanted = '{"solved", "unsolved"};
+    if (!MEM2_Z_AFTER_A) wanted.push_back("both_sides");
+    require_cases(wanted);
     env.finish_checks();
   endtask
 endclass
