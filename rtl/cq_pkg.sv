@@ -112,9 +112,9 @@ package cq_pkg;
 
   // Cycles from a post-processor job to its result at most, with every candidate examined
 `ifdef CQ_REDUCED
-  localparam int unsigned POST_RESULT_LIMIT = 19;
+  localparam int unsigned POST_RESULT_LIMIT = 20;
 `else
-  localparam int unsigned POST_RESULT_LIMIT = 41;
+  localparam int unsigned POST_RESULT_LIMIT = 42;
 `endif
 
   // Chain timing
