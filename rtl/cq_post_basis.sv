@@ -14,56 +14,54 @@ module cq_post_basis
     input logic              engine_basis_start,
     input logic [CHECKS-1:0] engine_basis_residual,
 
-    input logic                   engine_basis_column_valid,
-    input logic [     CHECKS-1:0] engine_basis_column,
-    input logic [LIST_SLOT_W-1:0] engine_basis_column_slot,
+    input logic                                  engine_basis_column_valid,
+    input logic [BLOCK_ROWS-1:0]                 engine_basis_column_present,
+    input logic [BLOCK_ROWS-1:0][   SHIFT_W-1:0] engine_basis_column_lane,
+    input logic [ LIST_SLOT_W-1:0]               engine_basis_column_slot,
 
     output logic            basis_engine_busy,
     output logic            basis_engine_residual_zero,
     output logic [LIST-1:0] basis_engine_residual_comb
 );
 
-  localparam int unsigned PIVOT_W = (CHECKS > 1) ? $clog2(CHECKS) : 1;
+  // A check index is its block row above its lane, because CIRC is a power of two
+  localparam int unsigned PIVOT_W = ROW_W + SHIFT_W;
+  localparam int unsigned ROW_SPAN = 1 << ROW_W;
   localparam int unsigned RANK_W = $clog2(BASIS + 1);
 
   // Basis in reduced row echelon form, each vector with its candidate combination
-  logic [         BASIS-1:0]              slot_valid_q;
-  logic [        RANK_W-1:0]              rank_q;
-  logic [         BASIS-1:0][ CHECKS-1:0] vector_q;
-  logic [         BASIS-1:0][PIVOT_W-1:0] pivot_q;
-  logic [         BASIS-1:0][   LIST-1:0] comb_q;
+  logic [   BASIS-1:0]                 slot_valid_q;
+  logic [  RANK_W-1:0]                 rank_q;
+  logic [   BASIS-1:0][    CHECKS-1:0] vector_q;
+  logic [   BASIS-1:0][   PIVOT_W-1:0] pivot_q;
+  logic [   BASIS-1:0][      LIST-1:0] comb_q;
 
   // Reduced residual
-  logic [        CHECKS-1:0]              residual_q;
-  logic [          LIST-1:0]              residual_comb_q;
+  logic [  CHECKS-1:0]                 residual_q;
+  logic [    LIST-1:0]                 residual_comb_q;
 
   // Reduce stage
-  logic [(1 << PIVOT_W)-1:0]              column_padded;
-  logic [         BASIS-1:0]              reduce_hit;
-  logic [        CHECKS-1:0]              reduce_vector;
-  logic [          LIST-1:0]              reduce_comb;
-  logic                                   reduce_valid_q;
-  logic [        CHECKS-1:0]              reduce_vector_q;
-  logic [          LIST-1:0]              reduce_comb_q;
-
-  // Vector inserted in the cycle before
-  logic                                   last_valid_q;
-  logic [        CHECKS-1:0]              last_vector_q;
-  logic [        CHECKS-1:0]              last_pivot_mask_q;
-  logic [          LIST-1:0]              last_comb_q;
+  logic [ROW_SPAN-1:0]                 row_present;
+  logic [ROW_SPAN-1:0][   SHIFT_W-1:0] row_lane;
+  logic [  CHECKS-1:0]                 column;
+  logic [   BASIS-1:0]                 reduce_hit;
+  logic [  CHECKS-1:0]                 partial_vector;
+  logic [    LIST-1:0]                 partial_comb;
+  logic                                forward;
+  logic [  CHECKS-1:0]                 reduce_vector;
+  logic [    LIST-1:0]                 reduce_comb;
+  logic [  CHECKS-1:0]                 reduce_mask;
+  logic                                reduce_valid_q;
+  logic [  CHECKS-1:0]                 reduce_vector_q;
+  logic [    LIST-1:0]                 reduce_comb_q;
+  logic [  CHECKS-1:0]                 reduce_mask_q;
 
   // Insert stage
-  logic                                   forward;
-  logic [        CHECKS-1:0]              insert_vector;
-  logic [          LIST-1:0]              insert_comb;
-  logic [        CHECKS-1:0]              forward_vector;
-  logic [        CHECKS-1:0]              plain_mask;
-  logic [        CHECKS-1:0]              forward_mask;
-  logic [        CHECKS-1:0]              insert_mask;
-  logic [       PIVOT_W-1:0]              insert_pivot;
-  logic                                   insert;
-  logic [         BASIS-1:0]              clear_hit;
-  logic                                   residual_hit;
+  logic [  CHECKS-1:0]                 insert_mask;
+  logic [ PIVOT_W-1:0]                 insert_pivot;
+  logic                                insert;
+  logic [   BASIS-1:0]                 clear_hit;
+  logic                                residual_hit;
 
   // Lowest set bit of a vector as a one-hot mask, through a log-depth prefix OR
   function automatic logic [CHECKS-1:0] lowest_mask(input logic [CHECKS-1:0] value);
@@ -86,22 +84,44 @@ module cq_post_basis
     return index;
   endfunction
 
-  // Reduce the new column against the basis as it stands
-  // Read pivot bits from a copy padded to a power of two, so that no index passes its end
-  assign column_padded = (1 << PIVOT_W)'(engine_basis_column);
-
+  // Spread the column's check lanes over rows padded to a power of two
   always_comb begin
-    reduce_vector = engine_basis_column;
-    reduce_comb = '0;
-    reduce_comb[engine_basis_column_slot] = 1'b1;
-    for (int slot = 0; slot < BASIS; slot++) begin
-      reduce_hit[slot] = slot_valid_q[slot] && column_padded[pivot_q[slot]];
-      if (reduce_hit[slot]) begin
-        reduce_vector = reduce_vector ^ vector_q[slot];
-        reduce_comb   = reduce_comb ^ comb_q[slot];
+    row_present = '0;
+    row_lane = '0;
+    column = '0;
+    for (int row = 0; row < BLOCK_ROWS; row++) begin
+      row_present[row] = engine_basis_column_present[row];
+      row_lane[row] = engine_basis_column_lane[row];
+      if (engine_basis_column_present[row]) begin
+        column[row*CIRC+:CIRC] = CIRC'(1) << engine_basis_column_lane[row];
       end
     end
   end
+
+  // Reduce the new column against the basis as it stands
+  always_comb begin
+    partial_vector = column;
+    partial_comb = '0;
+    partial_comb[engine_basis_column_slot] = 1'b1;
+    for (int slot = 0; slot < BASIS; slot++) begin
+      reduce_hit[slot] = slot_valid_q[slot] && row_present[pivot_q[slot][PIVOT_W-1:SHIFT_W]] &&
+          (row_lane[pivot_q[slot][PIVOT_W-1:SHIFT_W]] == pivot_q[slot][SHIFT_W-1:0]);
+      if (reduce_hit[slot]) begin
+        partial_vector = partial_vector ^ vector_q[slot];
+        partial_comb   = partial_comb ^ comb_q[slot];
+      end
+    end
+  end
+
+  // Take out the vector that the insert stage adds in the same cycle
+  assign forward = insert && ((partial_vector & insert_mask) != '0);
+  assign reduce_vector = forward ? (partial_vector ^ reduce_vector_q) : partial_vector;
+  assign reduce_comb = forward ? (partial_comb ^ reduce_comb_q) : partial_comb;
+
+  // Find the pivot of both choices ahead of the forward select, so that the insert stage
+  // starts from a registered pivot mask
+  assign reduce_mask = forward ? lowest_mask(partial_vector ^ reduce_vector_q) :
+      lowest_mask(partial_vector);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,21 +137,14 @@ module cq_post_basis
     if (engine_basis_column_valid) begin
       reduce_vector_q <= reduce_vector;
       reduce_comb_q   <= reduce_comb;
+      reduce_mask_q   <= reduce_mask;
     end
   end
 
-  // Take out the pivot of the vector inserted in the cycle before, which the reduce stage
-  // could not see yet. Both pivot choices are formed ahead of the select to keep it short.
-  assign forward = last_valid_q && ((reduce_vector_q & last_pivot_mask_q) != '0);
-  assign forward_vector = reduce_vector_q ^ last_vector_q;
-  assign plain_mask = lowest_mask(reduce_vector_q);
-  assign forward_mask = lowest_mask(forward_vector);
-
-  assign insert_vector = forward ? forward_vector : reduce_vector_q;
-  assign insert_comb = forward ? (reduce_comb_q ^ last_comb_q) : reduce_comb_q;
-  assign insert_mask = forward ? forward_mask : plain_mask;
+  // Insert a reduced column that stays nonzero, with its pivot at its lowest set bit
+  assign insert_mask = reduce_mask_q;
   assign insert_pivot = mask_index(insert_mask);
-  assign insert = reduce_valid_q && (insert_vector != '0);
+  assign insert = reduce_valid_q && (reduce_vector_q != '0);
 
   // Clear the new pivot from the other vectors and from the residual
   always_comb begin
@@ -146,21 +159,16 @@ module cq_post_basis
     if (!rst_n) begin
       slot_valid_q <= '0;
       rank_q <= '0;
-      last_valid_q <= 1'b0;
     end else if (engine_basis_clear || engine_basis_start) begin
       slot_valid_q <= '0;
       rank_q <= '0;
-      last_valid_q <= 1'b0;
-    end else begin
-      last_valid_q <= insert;
-      if (insert) begin
-        for (int slot = 0; slot < BASIS; slot++) begin
-          if (RANK_W'(slot) == rank_q) begin
-            slot_valid_q[slot] <= 1'b1;
-          end
+    end else if (insert) begin
+      for (int slot = 0; slot < BASIS; slot++) begin
+        if (RANK_W'(slot) == rank_q) begin
+          slot_valid_q[slot] <= 1'b1;
         end
-        rank_q <= rank_q + 1'b1;
       end
+      rank_q <= rank_q + 1'b1;
     end
   end
 
@@ -168,17 +176,14 @@ module cq_post_basis
     if (insert) begin
       for (int slot = 0; slot < BASIS; slot++) begin
         if (RANK_W'(slot) == rank_q) begin
-          vector_q[slot] <= insert_vector;
+          vector_q[slot] <= reduce_vector_q;
           pivot_q[slot]  <= insert_pivot;
-          comb_q[slot]   <= insert_comb;
+          comb_q[slot]   <= reduce_comb_q;
         end else if (clear_hit[slot]) begin
-          vector_q[slot] <= vector_q[slot] ^ insert_vector;
-          comb_q[slot]   <= comb_q[slot] ^ insert_comb;
+          vector_q[slot] <= vector_q[slot] ^ reduce_vector_q;
+          comb_q[slot]   <= comb_q[slot] ^ reduce_comb_q;
         end
       end
-      last_vector_q <= insert_vector;
-      last_pivot_mask_q <= insert_mask;
-      last_comb_q <= insert_comb;
     end
   end
 
@@ -188,8 +193,8 @@ module cq_post_basis
       residual_q <= engine_basis_residual;
       residual_comb_q <= '0;
     end else if (insert && residual_hit) begin
-      residual_q <= residual_q ^ insert_vector;
-      residual_comb_q <= residual_comb_q ^ insert_comb;
+      residual_q <= residual_q ^ reduce_vector_q;
+      residual_comb_q <= residual_comb_q ^ reduce_comb_q;
     end
   end
 

@@ -21,8 +21,11 @@ module cq_post_engine
   localparam int unsigned DECODE_WIDTH = 8;
   localparam int unsigned GROUPS = (LIST + DECODE_WIDTH - 1) / DECODE_WIDTH;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  // Pick words, one per level and column block, numbered in pick order
   localparam int unsigned LEVELS = 1 << LEVEL_W;
-  localparam int unsigned FIRST_W = (COL_BLOCKS > CIRC) ? COL_BLOCKS : CIRC;
+  localparam int unsigned WORDS = LEVELS * COL_BLOCKS;
+  localparam int unsigned FIRST_W = (WORDS > CIRC) ? WORDS : CIRC;
 
   typedef enum logic [1:0] {
     ENGINE_IDLE  = 2'd0,
@@ -30,56 +33,77 @@ module cq_post_engine
     ENGINE_BUILD = 2'd2
   } cq_post_state_e;
 
-  cq_post_state_e                                   state_q;
-  logic                                             start;
+  cq_post_state_e                                  state_q;
+  logic                                            start;
 
-  // Candidates
-  logic           [  BLOCK_ROWS-1:0][LAYER_MAX-1:0] entry_h0;
-  logic           [        VARS-1:0]                candidate;
-  logic           [        VARS-1:0]                remaining_q;
-  logic           [LIST_COUNT_W-1:0]                pick_count_q;
+  // H0 entries by row and column block
+  logic           [ BLOCK_ROWS-1:0][LAYER_MAX-1:0] entry_h0;
+  logic           [ BLOCK_ROWS-1:0][COL_BLOCKS-1:0] h0_present;
+  logic           [ BLOCK_ROWS-1:0][COL_BLOCKS-1:0][SHIFT_W-1:0] h0_shift;
+
+  // Candidates and pick words
+  logic           [       VARS-1:0]                candidate;
+  logic           [       VARS-1:0]                candidate_q;
+  logic           [      WORDS-1:0]                word_any;
+  logic           [      WORDS-1:0]                word_pending_q;
+  logic           [      WORDS-1:0]                word_first;
+  logic           [     LEVELS-1:0]                fetch_levels;
+  logic           [ COL_BLOCKS-1:0]                fetch_blocks;
+  logic           [  LEVEL_W-1:0]                  fetch_level;
+  logic           [       CB_W-1:0]                fetch_block;
+  logic           [       CIRC-1:0]                fetch_word;
+  logic                                            fetch;
+
+  // Word being picked from and the word after it
+  logic                                            head_valid_q;
+  logic           [       CIRC-1:0]                head_word_q;
+  logic           [       CB_W-1:0]                head_block_q;
+  logic                                            next_valid_q;
+  logic           [       CIRC-1:0]                next_word_q;
+  logic           [       CB_W-1:0]                next_block_q;
+  logic                                            head_end;
+  logic                                            exhausted;
 
   // Pick stage
-  logic           [      LEVELS-1:0][     VARS-1:0] level_mask;
-  logic           [      LEVELS-1:0]                level_any;
-  logic           [      LEVELS-1:0]                level_first;
-  logic           [        VARS-1:0]                pick_mask;
-  logic           [  COL_BLOCKS-1:0]                block_any;
-  logic           [  COL_BLOCKS-1:0]                block_first;
-  logic           [        CIRC-1:0]                lane_bits;
-  logic           [        CIRC-1:0]                lane_first;
-  logic           [        CB_W-1:0]                pick_block;
-  logic           [     SHIFT_W-1:0]                pick_lane;
-  logic                                             pick_done;
-  logic                                             pick;
-  logic                                             pick_valid_q;
-  logic           [        CB_W-1:0]                pick_block_q;
-  logic           [        CIRC-1:0]                pick_lane_mask_q;
-  logic           [ LIST_SLOT_W-1:0]                pick_slot_q;
-  logic           [        LIST-1:0][    VAR_W-1:0] list_q;
+  logic           [       CIRC-1:0]                lane_first;
+  logic           [    SHIFT_W-1:0]                pick_lane;
+  logic                                            pick_done;
+  logic                                            pick;
+  logic           [LIST_COUNT_W-1:0]               pick_count_q;
+  logic                                            pick_valid_q;
+  logic           [       CB_W-1:0]                pick_block_q;
+  logic           [    SHIFT_W-1:0]                pick_lane_q;
+  logic           [LIST_SLOT_W-1:0]                pick_slot_q;
+  logic           [       LIST-1:0][    VAR_W-1:0] list_q;
 
-  // Column stage
-  logic           [      CHECKS-1:0]                column;
-  logic                                             column_valid_q;
-  logic           [      CHECKS-1:0]                column_q;
-  logic           [ LIST_SLOT_W-1:0]                column_slot_q;
+  // Column stage, one check lane per block row
+  logic           [ BLOCK_ROWS-1:0]                column_present;
+  logic           [ BLOCK_ROWS-1:0][  SHIFT_W-1:0] column_lane;
+  logic                                            column_valid_q;
+  logic           [ BLOCK_ROWS-1:0]                column_present_q;
+  logic           [ BLOCK_ROWS-1:0][  SHIFT_W-1:0] column_lane_q;
+  logic           [LIST_SLOT_W-1:0]                column_slot_q;
 
   // Basis
-  logic                                             basis_busy;
-  logic                                             residual_zero;
-  logic           [        LIST-1:0]                residual_comb;
+  logic                                            basis_busy;
+  logic                                            residual_zero;
+  logic           [       LIST-1:0]                residual_comb;
 
   // Correction
-  logic           [     GROUP_W-1:0]                group_q;
-  logic           [      GROUPS-1:0]                group_any;
-  logic                                             group_last;
-  logic           [        VARS-1:0]                group_correction;
-  logic           [        VARS-1:0]                correction_q;
-  logic                                             result_valid_q;
-  logic                                             result_solved_q;
-  logic                                             unsolved;
+  logic           [    GROUP_W-1:0]                group_q;
+  logic           [     GROUPS-1:0]                group_any;
+  logic                                            group_last;
+  logic           [DECODE_WIDTH-1:0][    VAR_W-1:0] decode_entry;
+  logic           [DECODE_WIDTH-1:0]               decode_taken;
+  logic           [DECODE_WIDTH-1:0][COL_BLOCKS-1:0] decode_block;
+  logic           [DECODE_WIDTH-1:0][     CIRC-1:0] decode_lane;
+  logic           [       VARS-1:0]                group_correction;
+  logic           [       VARS-1:0]                correction_q;
+  logic                                            result_valid_q;
+  logic                                            result_solved_q;
+  logic                                            unsolved;
 
-  // Lowest set bit of a short vector as a one-hot mask, through a log-depth prefix OR
+  // Lowest set bit as a one-hot mask, through a log-depth prefix OR
   function automatic logic [FIRST_W-1:0] first_set(input logic [FIRST_W-1:0] value);
     logic [FIRST_W-1:0] below;
     below = value << 1;
@@ -102,20 +126,9 @@ module cq_post_engine
     return rotated;
   endfunction
 
-  // Lane c of the result takes lane (c + shift) mod CIRC
-  function automatic logic [CIRC-1:0] rotate_down(input logic [CIRC-1:0] value,
-                                                  input logic [SHIFT_W-1:0] shift);
-    logic [CIRC-1:0] rotated;
-    rotated = value;
-    for (int unsigned level = 0; level < SHIFT_W; level++) begin
-      if (shift[level]) begin
-        rotated = (rotated >> (1 << level)) | (rotated << (CIRC - (1 << level)));
-      end
-    end
-    return rotated;
-  endfunction
-
-  // Mark the H0 entries that the walk counts
+  // Find the H0 entry of each row and column block
+  // The table check refuses two entries of one coupling on one column block, so at most one
+  // entry matches and its shift can be taken through an OR.
   always_comb begin
     for (int row = 0; row < BLOCK_ROWS; row++) begin
       for (int entry = 0; entry < LAYER_MAX; entry++) begin
@@ -123,22 +136,30 @@ module cq_post_engine
             (COUNT_W'(entry) < cfg_engine_row[row].count) &&
             (cfg_engine_row[row].entry[entry].coupling == COUPLING_W'(0));
       end
+      for (int block = 0; block < COL_BLOCKS; block++) begin
+        h0_present[row][block] = 1'b0;
+        h0_shift[row][block] = '0;
+        for (int entry = 0; entry < LAYER_MAX; entry++) begin
+          if (entry_h0[row][entry] &&
+              (cfg_engine_row[row].entry[entry].col_block == CB_W'(block))) begin
+            h0_present[row][block] = 1'b1;
+            h0_shift[row][block] = h0_shift[row][block] | cfg_engine_row[row].entry[entry].shift;
+          end
+        end
+      end
     end
   end
 
   assign start = commit_engine_job.valid && (state_q == ENGINE_IDLE) && !commit_engine_flush;
 
-  // Rotate each row of the residual back onto the variables of its H0 entries
+  // Rotate each residual row back onto the variables of its H0 entries
   always_comb begin
     candidate = '0;
     for (int row = 0; row < BLOCK_ROWS; row++) begin
-      for (int entry = 0; entry < LAYER_MAX; entry++) begin
-        for (int block = 0; block < COL_BLOCKS; block++) begin
-          if (entry_h0[row][entry] &&
-              (cfg_engine_row[row].entry[entry].col_block == CB_W'(block))) begin
-            candidate[block*CIRC+:CIRC] |= rotate_up(commit_engine_job.residual[row*CIRC+:CIRC],
-                                                     cfg_engine_row[row].entry[entry].shift);
-          end
+      for (int block = 0; block < COL_BLOCKS; block++) begin
+        if (h0_present[row][block]) begin
+          candidate[block*CIRC+:CIRC] |= rotate_up(commit_engine_job.residual[row*CIRC+:CIRC],
+                                                   h0_shift[row][block]);
         end
       end
     end
@@ -147,35 +168,55 @@ module cq_post_engine
     end
   end
 
-  // Pick the first remaining candidate of the lowest level, lowest index first
+  always_ff @(posedge clk) begin
+    if (start) begin
+      candidate_q <= candidate;
+    end
+  end
+
+  // Flag the pick words that hold a candidate, and fetch the first word left
   always_comb begin
     for (int level = 0; level < LEVELS; level++) begin
-      for (int index = 0; index < VARS; index++) begin
-        level_mask[level][index] = remaining_q[index] &&
-            (commit_engine_job.level[index] == LEVEL_W'(level));
+      for (int block = 0; block < COL_BLOCKS; block++) begin
+        word_any[level*COL_BLOCKS+block] = 1'b0;
+        for (int lane = 0; lane < CIRC; lane++) begin
+          word_any[level*COL_BLOCKS+block] |= candidate[block*CIRC+lane] &&
+              (commit_engine_job.level[block*CIRC+lane] == LEVEL_W'(level));
+        end
       end
-      level_any[level] = (level_mask[level] != '0);
     end
-    level_first = LEVELS'(first_set(FIRST_W'(level_any)));
-    pick_mask   = '0;
+    word_first = WORDS'(first_set(FIRST_W'(word_pending_q)));
     for (int level = 0; level < LEVELS; level++) begin
-      if (level_first[level]) begin
-        pick_mask = pick_mask | level_mask[level];
-      end
+      fetch_levels[level] = (word_first[level*COL_BLOCKS+:COL_BLOCKS] != '0);
     end
     for (int block = 0; block < COL_BLOCKS; block++) begin
-      block_any[block] = (pick_mask[block*CIRC+:CIRC] != '0);
-    end
-    block_first = COL_BLOCKS'(first_set(FIRST_W'(block_any)));
-    lane_bits   = '0;
-    pick_block  = '0;
-    for (int block = 0; block < COL_BLOCKS; block++) begin
-      if (block_first[block]) begin
-        lane_bits  = lane_bits | pick_mask[block*CIRC+:CIRC];
-        pick_block = pick_block | CB_W'(block);
+      fetch_blocks[block] = 1'b0;
+      for (int level = 0; level < LEVELS; level++) begin
+        fetch_blocks[block] |= word_first[level*COL_BLOCKS+block];
       end
     end
-    lane_first = CIRC'(first_set(FIRST_W'(lane_bits)));
+    fetch_level = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      if (fetch_levels[level]) begin
+        fetch_level = fetch_level | LEVEL_W'(level);
+      end
+    end
+    fetch_block = '0;
+    fetch_word = '0;
+    for (int block = 0; block < COL_BLOCKS; block++) begin
+      if (fetch_blocks[block]) begin
+        fetch_block = fetch_block | CB_W'(block);
+        for (int lane = 0; lane < CIRC; lane++) begin
+          fetch_word[lane] |= candidate_q[block*CIRC+lane] &&
+              (commit_engine_job.level[block*CIRC+lane] == fetch_level);
+        end
+      end
+    end
+  end
+
+  // Pick the lowest lane of the head word
+  always_comb begin
+    lane_first = CIRC'(first_set(FIRST_W'(head_word_q)));
     pick_lane  = '0;
     for (int lane = 0; lane < CIRC; lane++) begin
       if (lane_first[lane]) begin
@@ -184,18 +225,64 @@ module cq_post_engine
     end
   end
 
-  assign pick_done = (pick_count_q == LIST_COUNT_W'(LIST)) || (remaining_q == '0);
-  assign pick = (state_q == ENGINE_RUN) && !pick_done && !residual_zero;
+  assign pick = (state_q == ENGINE_RUN) && head_valid_q && !residual_zero &&
+      (pick_count_q != LIST_COUNT_W'(LIST));
+  assign head_end = !head_valid_q || (pick && ((head_word_q & ~lane_first) == '0));
+  assign fetch = (state_q == ENGINE_RUN) && (word_pending_q != '0) &&
+      (!next_valid_q || head_end);
+  assign exhausted = !head_valid_q && !next_valid_q && (word_pending_q == '0);
+  assign pick_done = (pick_count_q == LIST_COUNT_W'(LIST)) || exhausted;
 
-  // Form the H0 column of the picked variable
+  // Refill the head from the next word, or straight from the fetch when there is none
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else if (commit_engine_flush || start) begin
+      head_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else begin
+      if (head_end) begin
+        head_valid_q <= next_valid_q || fetch;
+      end
+      if (fetch && (next_valid_q || !head_end)) begin
+        next_valid_q <= 1'b1;
+      end else if (head_end) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      word_pending_q <= word_any;
+    end else if (fetch) begin
+      word_pending_q <= word_pending_q & ~word_first;
+    end
+    if (head_end && next_valid_q) begin
+      head_word_q  <= next_word_q;
+      head_block_q <= next_block_q;
+    end else if (head_end) begin
+      head_word_q  <= fetch_word;
+      head_block_q <= fetch_block;
+    end else if (pick) begin
+      head_word_q <= head_word_q & ~lane_first;
+    end
+    if (fetch && (next_valid_q || !head_end)) begin
+      next_word_q  <= fetch_word;
+      next_block_q <= fetch_block;
+    end
+  end
+
+  // Look up the check lane of the pick in each row
   always_comb begin
-    column = '0;
     for (int row = 0; row < BLOCK_ROWS; row++) begin
-      for (int entry = 0; entry < LAYER_MAX; entry++) begin
-        if (entry_h0[row][entry] &&
-            (cfg_engine_row[row].entry[entry].col_block == pick_block_q)) begin
-          column[row*CIRC+:CIRC] ^=
-              rotate_down(pick_lane_mask_q, cfg_engine_row[row].entry[entry].shift);
+      column_present[row] = 1'b0;
+      column_lane[row] = '0;
+      for (int block = 0; block < COL_BLOCKS; block++) begin
+        if (CB_W'(block) == pick_block_q) begin
+          column_present[row] = h0_present[row][block];
+          column_lane[row] = pick_lane_q - h0_shift[row][block];
         end
       end
     end
@@ -260,27 +347,19 @@ module cq_post_engine
     end
   end
 
-  // Candidates still to pick
-  always_ff @(posedge clk) begin
-    if (start) begin
-      remaining_q <= candidate;
-    end else if (pick) begin
-      remaining_q[{pick_block, pick_lane}] <= 1'b0;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (pick) begin
-      pick_block_q <= pick_block;
-      pick_lane_mask_q <= lane_first;
+      pick_block_q <= head_block_q;
+      pick_lane_q <= pick_lane;
       pick_slot_q <= LIST_SLOT_W'(pick_count_q);
-      list_q[LIST_SLOT_W'(pick_count_q)] <= VAR_W'({pick_block, pick_lane});
+      list_q[LIST_SLOT_W'(pick_count_q)] <= VAR_W'({head_block_q, pick_lane});
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_valid_q) begin
-      column_q <= column;
+      column_present_q <= column_present;
+      column_lane_q <= column_lane;
       column_slot_q <= pick_slot_q;
     end
   end
@@ -288,17 +367,18 @@ module cq_post_engine
   cq_post_basis #(
       .LIST(LIST)
   ) u_basis (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .engine_basis_clear        (commit_engine_flush),
-      .engine_basis_start        (start),
-      .engine_basis_residual     (commit_engine_job.residual),
-      .engine_basis_column_valid (column_valid_q && (state_q == ENGINE_RUN)),
-      .engine_basis_column       (column_q),
-      .engine_basis_column_slot  (column_slot_q),
-      .basis_engine_busy         (basis_busy),
-      .basis_engine_residual_zero(residual_zero),
-      .basis_engine_residual_comb(residual_comb)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .engine_basis_clear         (commit_engine_flush),
+      .engine_basis_start         (start),
+      .engine_basis_residual      (commit_engine_job.residual),
+      .engine_basis_column_valid  (column_valid_q && (state_q == ENGINE_RUN)),
+      .engine_basis_column_present(column_present_q),
+      .engine_basis_column_lane   (column_lane_q),
+      .engine_basis_column_slot   (column_slot_q),
+      .basis_engine_busy          (basis_busy),
+      .basis_engine_residual_zero (residual_zero),
+      .basis_engine_residual_comb (residual_comb)
   );
 
   // Turn the residual's combination into variables, one group of list entries a cycle
@@ -312,16 +392,26 @@ module cq_post_engine
       end
     end
     group_correction = '0;
-    for (int group = 0; group < GROUPS; group++) begin
-      if (GROUP_W'(group) == group_q) begin
-        for (int slot = group * DECODE_WIDTH; slot < (group + 1) * DECODE_WIDTH; slot++) begin
-          if ((slot < LIST) && residual_comb[slot]) begin
-            for (int index = 0; index < VARS; index++) begin
-              if (list_q[slot] == VAR_W'(index)) begin
-                group_correction[index] = 1'b1;
-              end
-            end
-          end
+    for (int position = 0; position < DECODE_WIDTH; position++) begin
+      decode_entry[position] = '0;
+      decode_taken[position] = 1'b0;
+      for (int group = 0; group < GROUPS; group++) begin
+        if ((GROUP_W'(group) == group_q) && (group * DECODE_WIDTH + position < LIST)) begin
+          decode_entry[position] = list_q[group*DECODE_WIDTH+position];
+          decode_taken[position] = residual_comb[group*DECODE_WIDTH+position];
+        end
+      end
+      for (int block = 0; block < COL_BLOCKS; block++) begin
+        decode_block[position][block] = decode_taken[position] &&
+            (decode_entry[position][VAR_W-1:SHIFT_W] == (VAR_W - SHIFT_W)'(block));
+      end
+      for (int lane = 0; lane < CIRC; lane++) begin
+        decode_lane[position][lane] = (decode_entry[position][SHIFT_W-1:0] == SHIFT_W'(lane));
+      end
+      for (int block = 0; block < COL_BLOCKS; block++) begin
+        for (int lane = 0; lane < CIRC; lane++) begin
+          group_correction[block*CIRC+lane] |=
+              decode_block[position][block] && decode_lane[position][lane];
         end
       end
     end

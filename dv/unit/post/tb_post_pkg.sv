@@ -148,12 +148,12 @@ package tb_post_pkg;
     return outcome;
   endfunction
 
-  // Cycles from a job to its result: the picks, four pipeline stages, the decision and the
-  // correction groups of eight list entries
+  // Cycles from a job to its result: the first fetch, the picks, four pipeline stages, the
+  // decision and the correction groups of eight list entries
   function automatic int unsigned expected_latency(outcome_t outcome);
-    if (outcome.solved) return outcome.examined + 6 + (outcome.examined - 1) / 8;
+    if (outcome.solved) return outcome.examined + 7 + (outcome.examined - 1) / 8;
     if (outcome.examined == 0) return 2;
-    return outcome.examined + 5;
+    return outcome.examined + 6;
   endfunction
 
   function automatic void clear_rows(ref side_rows_t rows);
