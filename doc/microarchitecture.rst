@@ -2195,7 +2195,7 @@ cycle, and returns whether the residual was solved together with the correction 
    * - ``commit_post_job[side]``
      - ``cq_post_job_t``, valid for one cycle and only while the side's busy is low. The
        residual is never zero. You must hold the residual, the levels and the final flag
-       until the result or a flush
+       until the result or a flush, because the engine reads them during the whole job
    * - ``post_commit_busy[side]``
      - High from the cycle after a job to the cycle before its result. It is low in the
        result cycle, so the next job can start there
@@ -2205,16 +2205,46 @@ cycle, and returns whether the residual was solved together with the correction 
    * - ``commit_post_flush``
      - Flush of the soft clear, which cancels the jobs of both sides in its cycle
 
+Candidates and columns
+^^^^^^^^^^^^^^^^^^^^^^
+
 An H0 entry counts as the commit walk counts it: valid, below its row's count and of
 coupling 0. Check ``t`` of a row meets lane ``(t + s) mod CIRC`` of the entry's column block,
-where ``s`` is the entry's shift, so lane ``l`` meets check ``(l - s) mod CIRC``. In the job's
-cycle each engine rotates every row of the residual back through the shift of each H0 entry
-of that row and ORs the result onto the entry's column block. This gives the candidate mask,
-from which the measurement blocks are cleared for a final round. The H0 column of a picked
-variable is formed the other way round. The lane's one-hot vector is rotated down by the
-shift of every H0 entry of the variable's block and XORed into that entry's row, which is
-the map of the commit walk, so H0 times a correction equals the walk's residual update.
-Both rotations use one mux level per shift bit.
+where ``s`` is the entry's shift, so lane ``l`` meets check ``(l - s) mod CIRC``. The table
+check refuses two entries with the same coupling and column block, so a row has at most one
+H0 entry on a block. The engine therefore looks up one shift and a present flag for every
+row and column block, and both the candidate mask and the columns are built from that
+lookup. A bank that broke this rule would give wrong candidates and columns, but it cannot
+become active.
+
+In the job's cycle the engine rotates every row of the residual back through the shift of
+each of the row's H0 entries and ORs the result onto the entry's column block. This gives the
+candidate mask, from which the measurement blocks are cleared for a final round. The mask is
+registered for the rest of the job. The H0 column of a picked variable (block ``b``, lane
+``l``) is kept as one check lane per row, ``(l - s) mod CIRC`` for the row's entry on ``b``,
+with a flag for rows that have no such entry. That is the map of the commit walk, so H0
+times a correction equals the walk's residual update.
+
+Pick
+^^^^
+
+The candidates are split into pick words, one per level and column block, each holding the
+block's 16 lanes (4 in the reduced build) that are candidates of that level. Ordering the 60
+words by level and then by block gives the pick order word by word, and the lanes of a word
+give it within the word. The engine keeps two registered words:
+
+* the head word, from which the lowest remaining lane is picked and cleared every cycle;
+* the next word, fetched ahead so that the head can take it in the cycle of its last pick.
+
+A fetch takes the first word that is not empty and not yet fetched, through a find-first on
+the 60 word flags, and marks it fetched. It fills the next word, or the head directly when
+the head is ending and no next word is waiting. The only loop that must close in one cycle is
+the head's find-first and clear on 16 bits, so the pick keeps one candidate a cycle with no
+gap between words. The first fetch comes in the cycle after the job, once the candidate mask
+is registered.
+
+Stages
+^^^^^^
 
 The engine works in five registered stages.
 
@@ -2225,31 +2255,32 @@ The engine works in five registered stages.
    * - Stage
      - Action
    * - Pick
-     - Takes the lowest level that has a candidate left, then the lowest column block and
-       lane of that level, through find-first logic on 4, 15 and 16 bits. Clears the pick
-       from the remaining candidates and writes its index into slot ``j`` of the candidate
-       list, where ``j`` counts the picks of the job
+     - Takes the lowest lane of the head word and writes the pick's index into slot ``j`` of
+       the candidate list, where ``j`` counts the picks of the job
    * - Column
-     - Forms the H0 column of the pick
+     - Looks up the check lane of the pick in each row
    * - Reduce
-     - XORs into the column every basis vector whose pivot bit is set in it, and their
-       combinations into the one-hot combination of slot ``j``
+     - XORs into the column every basis vector whose pivot check is set in it, and their
+       combinations into the one-hot combination of slot ``j``. A vector's pivot is stored as
+       its row and lane, so the test compares it with the column's lane of that row. The
+       vector that the insert stage adds in the same cycle is then XORed in too when its
+       pivot bit is set. The lowest set bit of the result is found for both choices ahead of
+       that select and registered as the pivot mask
    * - Insert
-     - Adds the vector inserted in the cycle before if its pivot bit is set in the reduced
-       column. A column that stays nonzero joins the basis with its pivot at its lowest set
-       bit and is XORed into every other vector and into the residual that have that bit
-       set, combinations included. A zero column is skipped
+     - A column that stays nonzero joins the basis with its pivot at its lowest set bit and
+       is XORed into every other vector and into the residual that have that bit set,
+       combinations included. A zero column is skipped
    * - Build
      - Turns the residual's combination into variables through the candidate list, eight
        list slots a cycle
 
 The basis is kept in reduced row echelon form, so each pivot bit is set in its own vector
-only and a column is reduced in one step. A column that the reduce stage took before the
-previous insert landed needs only that one vector more, which the insert stage adds when
-the new pivot bit is set. The two stages therefore take one candidate a cycle without a
-stall. Each vector and the residual carry a combination with one bit per list slot (32 bits in
-the shipped build).
-The residual enters unreduced at the job, because the basis is empty then.
+only and a column is reduced in one step. The column that the reduce stage takes while the
+insert stage adds a vector is reduced against that vector as well before it is registered,
+so the insert stage always receives a column that is reduced against the whole basis. The
+two stages therefore take one candidate a cycle without a stall. Each vector and the
+residual carry a combination with one bit per list slot (32 bits in the shipped build). The
+residual enters unreduced at the job, because the basis is empty then.
 
 The engine stops picking once the reduced residual is zero, once ``POST_CANDIDATES`` (32)
 candidates have been picked, or when none remain. It decides in the first cycle in which
@@ -2258,6 +2289,9 @@ which it does not (unsolved). The candidates picked after the one that solved th
 most three, pass through without effect, because a zero residual has no pivot bit set. The
 build stage then covers the list slots up to the highest bit of the residual's combination,
 which is the slot of the solving candidate.
+
+Cycle count
+^^^^^^^^^^^
 
 The cycle count runs from the job's cycle, counted as 0, to the result's cycle.
 
@@ -2268,23 +2302,29 @@ The cycle count runs from the job's cycle, counted as 0, to the result's cycle.
    * - Outcome
      - Cycles
    * - Solved by the ``k``-th candidate examined
-     - ``k + 6 + floor((k - 1) / 8)``
+     - ``k + 7 + floor((k - 1) / 8)``
    * - Unsolved after ``n`` candidates, ``n`` at least 1
-     - ``n + 5``
+     - ``n + 6``
    * - Unsolved with no candidate
      - 2
 
 ``POST_RESULT_LIMIT`` in ``cq_pkg`` is the first row with ``k`` as large as it can be. It is
-41 cycles in the shipped build, with ``k = 32``, and 19 in the reduced build, which has 12
+42 cycles in the shipped build, with ``k = 32``, and 20 in the reduced build, which has 12
 variables, so ``k = 12`` there. The unit testbench checks the cycle count of every job
 against this table (``make test TESTS=post,post_reduced``).
+
+Flush and reset
+^^^^^^^^^^^^^^^
 
 A flush clears the engines' state and the valid flags of every stage in its cycle, and the
 basis forgets its vectors. A result that would leave in the flush cycle is suppressed, and
 a job given in the flush cycle is dropped. A job in the cycle after the flush is served as
 usual. rst_n does the same asynchronously. Reset clears the state, the stage valid flags,
-the pick count, the basis slot flags and rank, and the result flag. The data registers
-have no reset and are read only under a valid flag.
+the head and next word flags, the pick count, the basis slot flags and rank, and the result
+flag. The data registers have no reset and are read only under a valid flag.
+
+Storage
+^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -2305,25 +2345,34 @@ have no reset and are read only under a valid flag.
    * - Residual and its combination
      - 80 + 32
      - 112
-   * - Previous insert (vector, pivot mask, combination)
+   * - Reduce stage (vector, pivot mask, combination)
      - 80 + 80 + 32
      - 192
-   * - Reduce stage
-     - 80 + 32
-     - 112
    * - Candidate list
      - 32 x 8
      - 256
-   * - Remaining candidates and correction
+   * - Candidate mask and correction
      - 240 + 240
      - 480
+   * - Pick words fetched, head and next words
+     - 60 + 2 x 21
+     - 102
    * - Pick and column stages
-     - 25 + 85
-     - 110
+     - 14 + 31
+     - 45
 
 These registers hold parity-check columns, indices and combinations, not messages,
 posteriors or priors, so they are not counted in the storage limit. The levels that the
 jobs carry are held in the commit unit.
+
+The combinations cannot be stored as a triangle. A vector's combination starts with its own
+slot and the slots before it, but every later insert whose pivot bit it holds XORs in the
+newer vector's combination, so any vector can come to combine any examined slot. A form
+without that back-elimination would need a reduction that runs through the basis one vector
+at a time.
+
+Unit testbench
+^^^^^^^^^^^^^^
 
 The unit testbench (``dv/unit/post``) compares every result with an elimination written in
 the testbench from the rules above. That model keeps an echelon basis keyed by each
