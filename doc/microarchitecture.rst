@@ -2031,8 +2031,8 @@ the walk. An unsolved result leaves both unchanged.
 A walk that ends with a zero residual adds no cycle, so the state sequence of a bank with the
 enable clear is unchanged. With the walk's last cycle at ``t``, the job starts at ``t + 1``
 and its result comes by ``t + 1 + POST_RESULT_LIMIT``, and the result is offered in the next
-cycle. The added latency is therefore at most ``POST_RESULT_LIMIT + 2`` cycles (43 in the
-shipped build and 21 in the reduced build), against the specification's limit of 64.
+cycle. The added latency is therefore at most ``POST_RESULT_LIMIT + 2`` cycles (44 in the
+shipped build and 22 in the reduced build), against the specification's limit of 64.
 
 Correction walk
 ~~~~~~~~~~~~~~~
@@ -2116,16 +2116,16 @@ Timing constants
      - 2
    * - Job
      - ``POST_RESULT_LIMIT``
-     - 41
-     - 19
+     - 42
+     - 20
    * - Correction walks to the last fold
      - ``POST_D_WALK_CYCLES - 1``
      - 13
      - 7
    * - Shift to the last correction fold (``POST_D_LIMIT``)
      - sum of the five terms above
-     - 85
-     - 45
+     - 86
+     - 46
 
 ``POST_D_LIMIT`` holds for a side that needs no release. A released side's walk ends at most
 ``POST_D_WALK_CYCLES`` cycles after the later of its release and ``POST_D_LIMIT`` less that
