@@ -14,10 +14,11 @@ module cq_post_basis
     input logic              engine_basis_start,
     input logic [CHECKS-1:0] engine_basis_residual,
 
+    input logic                                  engine_basis_pick_valid,
+    input logic [BLOCK_ROWS-1:0]                 engine_basis_pick_present,
+    input logic [BLOCK_ROWS-1:0][   SHIFT_W-1:0] engine_basis_pick_lane,
+    input logic [ LIST_SLOT_W-1:0]               engine_basis_pick_slot,
     input logic                                  engine_basis_column_valid,
-    input logic [BLOCK_ROWS-1:0]                 engine_basis_column_present,
-    input logic [BLOCK_ROWS-1:0][   SHIFT_W-1:0] engine_basis_column_lane,
-    input logic [ LIST_SLOT_W-1:0]               engine_basis_column_slot,
 
     output logic            basis_engine_busy,
     output logic            basis_engine_residual_zero,
@@ -40,11 +41,18 @@ module cq_post_basis
   logic [  CHECKS-1:0]                 residual_q;
   logic [    LIST-1:0]                 residual_comb_q;
 
-  // Reduce stage
+  // Column stage
   logic [ROW_SPAN-1:0]                 row_present;
   logic [ROW_SPAN-1:0][   SHIFT_W-1:0] row_lane;
+  logic [  CHECKS-1:0]                 pick_column;
+  logic [   BASIS-1:0]                 pick_hit;
+  logic [BLOCK_ROWS-1:0]               column_present_q;
+  logic [BLOCK_ROWS-1:0][   SHIFT_W-1:0] column_lane_q;
+  logic [LIST_SLOT_W-1:0]              column_slot_q;
+  logic [   BASIS-1:0]                 column_hit_q;
+
+  // Reduce stage
   logic [  CHECKS-1:0]                 column;
-  logic [   BASIS-1:0]                 reduce_hit;
   logic [  CHECKS-1:0]                 partial_vector;
   logic [    LIST-1:0]                 partial_comb;
   logic                                forward;
@@ -84,29 +92,55 @@ module cq_post_basis
     return index;
   endfunction
 
-  // Spread the column's check lanes over rows padded to a power of two
+  // Spread the pick's check lanes over rows padded to a power of two
   always_comb begin
     row_present = '0;
     row_lane = '0;
-    column = '0;
+    pick_column = '0;
     for (int row = 0; row < BLOCK_ROWS; row++) begin
-      row_present[row] = engine_basis_column_present[row];
-      row_lane[row] = engine_basis_column_lane[row];
-      if (engine_basis_column_present[row]) begin
-        column[row*CIRC+:CIRC] = CIRC'(1) << engine_basis_column_lane[row];
+      row_present[row] = engine_basis_pick_present[row];
+      row_lane[row] = engine_basis_pick_lane[row];
+      if (engine_basis_pick_present[row]) begin
+        pick_column[row*CIRC+:CIRC] = CIRC'(1) << engine_basis_pick_lane[row];
       end
     end
   end
 
-  // Reduce the new column against the basis as it stands
+  // Find the basis vectors whose pivot check the column holds, a cycle ahead of the reduce
+  // The slot being written in this cycle is tested against its registered pivot mask, because
+  // its vector is in the basis by the time the column is reduced.
   always_comb begin
+    for (int slot = 0; slot < BASIS; slot++) begin
+      pick_hit[slot] = slot_valid_q[slot] && row_present[pivot_q[slot][PIVOT_W-1:SHIFT_W]] &&
+          (row_lane[pivot_q[slot][PIVOT_W-1:SHIFT_W]] == pivot_q[slot][SHIFT_W-1:0]);
+      if (insert && (RANK_W'(slot) == rank_q) && ((pick_column & insert_mask) != '0)) begin
+        pick_hit[slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_basis_pick_valid) begin
+      column_present_q <= engine_basis_pick_present;
+      column_lane_q <= engine_basis_pick_lane;
+      column_slot_q <= engine_basis_pick_slot;
+      column_hit_q <= pick_hit;
+    end
+  end
+
+  // Reduce the column against the basis as it stands
+  always_comb begin
+    column = '0;
+    for (int row = 0; row < BLOCK_ROWS; row++) begin
+      if (column_present_q[row]) begin
+        column[row*CIRC+:CIRC] = CIRC'(1) << column_lane_q[row];
+      end
+    end
     partial_vector = column;
     partial_comb = '0;
-    partial_comb[engine_basis_column_slot] = 1'b1;
+    partial_comb[column_slot_q] = 1'b1;
     for (int slot = 0; slot < BASIS; slot++) begin
-      reduce_hit[slot] = slot_valid_q[slot] && row_present[pivot_q[slot][PIVOT_W-1:SHIFT_W]] &&
-          (row_lane[pivot_q[slot][PIVOT_W-1:SHIFT_W]] == pivot_q[slot][SHIFT_W-1:0]);
-      if (reduce_hit[slot]) begin
+      if (column_hit_q[slot]) begin
         partial_vector = partial_vector ^ vector_q[slot];
         partial_comb   = partial_comb ^ comb_q[slot];
       end

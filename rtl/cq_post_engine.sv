@@ -71,18 +71,15 @@ module cq_post_engine
   logic                                            pick;
   logic           [LIST_COUNT_W-1:0]               pick_count_q;
   logic                                            pick_valid_q;
-  logic           [       CB_W-1:0]                pick_block_q;
-  logic           [    SHIFT_W-1:0]                pick_lane_q;
+  logic           [ BLOCK_ROWS-1:0]                pick_present_q;
+  logic           [ BLOCK_ROWS-1:0][  SHIFT_W-1:0] pick_lanes_q;
   logic           [LIST_SLOT_W-1:0]                pick_slot_q;
   logic           [       LIST-1:0][    VAR_W-1:0] list_q;
 
-  // Column stage, one check lane per block row
+  // Column of the pick, one check lane per block row
   logic           [ BLOCK_ROWS-1:0]                column_present;
   logic           [ BLOCK_ROWS-1:0][  SHIFT_W-1:0] column_lane;
   logic                                            column_valid_q;
-  logic           [ BLOCK_ROWS-1:0]                column_present_q;
-  logic           [ BLOCK_ROWS-1:0][  SHIFT_W-1:0] column_lane_q;
-  logic           [LIST_SLOT_W-1:0]                column_slot_q;
 
   // Basis
   logic                                            basis_busy;
@@ -280,9 +277,9 @@ module cq_post_engine
       column_present[row] = 1'b0;
       column_lane[row] = '0;
       for (int block = 0; block < COL_BLOCKS; block++) begin
-        if (CB_W'(block) == pick_block_q) begin
+        if (CB_W'(block) == head_block_q) begin
           column_present[row] = h0_present[row][block];
-          column_lane[row] = pick_lane_q - h0_shift[row][block];
+          column_lane[row] = pick_lane - h0_shift[row][block];
         end
       end
     end
@@ -349,18 +346,10 @@ module cq_post_engine
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      pick_block_q <= head_block_q;
-      pick_lane_q <= pick_lane;
+      pick_present_q <= column_present;
+      pick_lanes_q <= column_lane;
       pick_slot_q <= LIST_SLOT_W'(pick_count_q);
       list_q[LIST_SLOT_W'(pick_count_q)] <= VAR_W'({head_block_q, pick_lane});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_valid_q) begin
-      column_present_q <= column_present;
-      column_lane_q <= column_lane;
-      column_slot_q <= pick_slot_q;
     end
   end
 
@@ -372,10 +361,11 @@ module cq_post_engine
       .engine_basis_clear         (commit_engine_flush),
       .engine_basis_start         (start),
       .engine_basis_residual      (commit_engine_job.residual),
+      .engine_basis_pick_valid    (pick_valid_q),
+      .engine_basis_pick_present  (pick_present_q),
+      .engine_basis_pick_lane     (pick_lanes_q),
+      .engine_basis_pick_slot     (pick_slot_q),
       .engine_basis_column_valid  (column_valid_q && (state_q == ENGINE_RUN)),
-      .engine_basis_column_present(column_present_q),
-      .engine_basis_column_lane   (column_lane_q),
-      .engine_basis_column_slot   (column_slot_q),
       .basis_engine_busy          (basis_busy),
       .basis_engine_residual_zero (residual_zero),
       .basis_engine_residual_comb (residual_comb)
