@@ -2222,7 +2222,8 @@ each of the row's H0 entries and ORs the result onto the entry's column block. T
 candidate mask, from which the measurement blocks are cleared for a final round. The mask is
 registered for the rest of the job. The H0 column of a picked variable (block ``b``, lane
 ``l``) is kept as one check lane per row, ``(l - s) mod CIRC`` for the row's entry on ``b``,
-with a flag for rows that have no such entry. That is the map of the commit walk, so H0
+with a flag for rows that have no such entry. It is looked up in the pick cycle, beside the
+find-first of the head word. That is the map of the commit walk, so H0
 times a correction equals the walk's residual update.
 
 Pick
@@ -2255,17 +2256,19 @@ The engine works in five registered stages.
    * - Stage
      - Action
    * - Pick
-     - Takes the lowest lane of the head word and writes the pick's index into slot ``j`` of
-       the candidate list, where ``j`` counts the picks of the job
+     - Takes the lowest lane of the head word, looks up the check lane of the pick in each
+       row, and writes the pick's index into slot ``j`` of the candidate list, where ``j``
+       counts the picks of the job
    * - Column
-     - Looks up the check lane of the pick in each row
+     - Finds the basis vectors whose pivot check is set in the column. A vector's pivot is
+       stored as its row and lane, so the test compares it with the column's lane of that
+       row. The slot that the insert stage writes in the same cycle is tested against its
+       registered pivot mask
    * - Reduce
-     - XORs into the column every basis vector whose pivot check is set in it, and their
-       combinations into the one-hot combination of slot ``j``. A vector's pivot is stored as
-       its row and lane, so the test compares it with the column's lane of that row. The
-       vector that the insert stage adds in the same cycle is then XORed in too when its
-       pivot bit is set. The lowest set bit of the result is found for both choices ahead of
-       that select and registered as the pivot mask
+     - XORs those vectors into the column, and their combinations into the one-hot
+       combination of slot ``j``. The vector that the insert stage adds in the same cycle is
+       then XORed in too when its pivot bit is set. The lowest set bit of the result is
+       found for both choices ahead of that select and registered as the pivot mask
    * - Insert
      - A column that stays nonzero joins the basis with its pivot at its lowest set bit and
        is XORed into every other vector and into the residual that have that bit set,
@@ -2357,9 +2360,12 @@ Storage
    * - Pick words fetched, head and next words
      - 60 + 2 x 21
      - 102
-   * - Pick and column stages
-     - 14 + 31
-     - 45
+   * - Pick stage (valid, check lanes, slot)
+     - 1 + 25 + 5
+     - 31
+   * - Column stage (valid, check lanes, slot, vectors hit)
+     - 1 + 25 + 5 + 32
+     - 63
 
 These registers hold parity-check columns, indices and combinations, not messages,
 posteriors or priors, so they are not counted in the storage limit. The levels that the
