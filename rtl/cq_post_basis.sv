@@ -14,11 +14,11 @@ module cq_post_basis
     input logic              engine_basis_start,
     input logic [CHECKS-1:0] engine_basis_residual,
 
-    input logic                                  engine_basis_pick_valid,
-    input logic [BLOCK_ROWS-1:0]                 engine_basis_pick_present,
-    input logic [BLOCK_ROWS-1:0][   SHIFT_W-1:0] engine_basis_pick_lane,
-    input logic [ LIST_SLOT_W-1:0]               engine_basis_pick_slot,
-    input logic                                  engine_basis_column_valid,
+    input logic                                engine_basis_pick_valid,
+    input logic [ BLOCK_ROWS-1:0]              engine_basis_pick_present,
+    input logic [ BLOCK_ROWS-1:0][SHIFT_W-1:0] engine_basis_pick_lane,
+    input logic [LIST_SLOT_W-1:0]              engine_basis_pick_slot,
+    input logic                                engine_basis_column_valid,
 
     output logic            basis_engine_busy,
     output logic            basis_engine_residual_zero,
@@ -31,44 +31,44 @@ module cq_post_basis
   localparam int unsigned RANK_W = $clog2(BASIS + 1);
 
   // Basis in reduced row echelon form, each vector with its candidate combination
-  logic [   BASIS-1:0]                 slot_valid_q;
-  logic [  RANK_W-1:0]                 rank_q;
-  logic [   BASIS-1:0][    CHECKS-1:0] vector_q;
-  logic [   BASIS-1:0][   PIVOT_W-1:0] pivot_q;
-  logic [   BASIS-1:0][      LIST-1:0] comb_q;
+  logic [      BASIS-1:0]              slot_valid_q;
+  logic [     RANK_W-1:0]              rank_q;
+  logic [      BASIS-1:0][ CHECKS-1:0] vector_q;
+  logic [      BASIS-1:0][PIVOT_W-1:0] pivot_q;
+  logic [      BASIS-1:0][   LIST-1:0] comb_q;
 
   // Reduced residual
-  logic [  CHECKS-1:0]                 residual_q;
-  logic [    LIST-1:0]                 residual_comb_q;
+  logic [     CHECKS-1:0]              residual_q;
+  logic [       LIST-1:0]              residual_comb_q;
 
   // Column stage
-  logic [ROW_SPAN-1:0]                 row_present;
-  logic [ROW_SPAN-1:0][   SHIFT_W-1:0] row_lane;
-  logic [  CHECKS-1:0]                 pick_column;
-  logic [   BASIS-1:0]                 pick_hit;
-  logic [BLOCK_ROWS-1:0]               column_present_q;
-  logic [BLOCK_ROWS-1:0][   SHIFT_W-1:0] column_lane_q;
+  logic [   ROW_SPAN-1:0]              row_present;
+  logic [   ROW_SPAN-1:0][SHIFT_W-1:0] row_lane;
+  logic [     CHECKS-1:0]              pick_column;
+  logic [      BASIS-1:0]              pick_hit;
+  logic [ BLOCK_ROWS-1:0]              column_present_q;
+  logic [ BLOCK_ROWS-1:0][SHIFT_W-1:0] column_lane_q;
   logic [LIST_SLOT_W-1:0]              column_slot_q;
-  logic [   BASIS-1:0]                 column_hit_q;
+  logic [      BASIS-1:0]              column_hit_q;
 
   // Reduce stage
-  logic [  CHECKS-1:0]                 column;
-  logic [  CHECKS-1:0]                 partial_vector;
-  logic [    LIST-1:0]                 partial_comb;
+  logic [     CHECKS-1:0]              column;
+  logic [     CHECKS-1:0]              partial_vector;
+  logic [       LIST-1:0]              partial_comb;
   logic                                forward;
-  logic [  CHECKS-1:0]                 reduce_vector;
-  logic [    LIST-1:0]                 reduce_comb;
-  logic [  CHECKS-1:0]                 reduce_mask;
+  logic [     CHECKS-1:0]              reduce_vector;
+  logic [       LIST-1:0]              reduce_comb;
+  logic [     CHECKS-1:0]              reduce_mask;
   logic                                reduce_valid_q;
-  logic [  CHECKS-1:0]                 reduce_vector_q;
-  logic [    LIST-1:0]                 reduce_comb_q;
-  logic [  CHECKS-1:0]                 reduce_mask_q;
+  logic [     CHECKS-1:0]              reduce_vector_q;
+  logic [       LIST-1:0]              reduce_comb_q;
+  logic [     CHECKS-1:0]              reduce_mask_q;
 
   // Insert stage
-  logic [  CHECKS-1:0]                 insert_mask;
-  logic [ PIVOT_W-1:0]                 insert_pivot;
+  logic [     CHECKS-1:0]              insert_mask;
+  logic [    PIVOT_W-1:0]              insert_pivot;
   logic                                insert;
-  logic [   BASIS-1:0]                 clear_hit;
+  logic [      BASIS-1:0]              clear_hit;
   logic                                residual_hit;
 
   // Lowest set bit of a vector as a one-hot mask, through a log-depth prefix OR
@@ -154,8 +154,11 @@ module cq_post_basis
 
   // Find the pivot of both choices ahead of the forward select, so that the insert stage
   // starts from a registered pivot mask
-  assign reduce_mask = forward ? lowest_mask(partial_vector ^ reduce_vector_q) :
-      lowest_mask(partial_vector);
+  assign reduce_mask = forward ? lowest_mask(
+      partial_vector ^ reduce_vector_q
+  ) : lowest_mask(
+      partial_vector
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

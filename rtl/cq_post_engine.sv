@@ -33,72 +33,72 @@ module cq_post_engine
     ENGINE_BUILD = 2'd2
   } cq_post_state_e;
 
-  cq_post_state_e                                  state_q;
-  logic                                            start;
+  cq_post_state_e                                                 state_q;
+  logic                                                           start;
 
   // H0 entries by row and column block
-  logic           [ BLOCK_ROWS-1:0][LAYER_MAX-1:0] entry_h0;
-  logic           [ BLOCK_ROWS-1:0][COL_BLOCKS-1:0] h0_present;
-  logic           [ BLOCK_ROWS-1:0][COL_BLOCKS-1:0][SHIFT_W-1:0] h0_shift;
+  logic           [  BLOCK_ROWS-1:0][ LAYER_MAX-1:0]              entry_h0;
+  logic           [  BLOCK_ROWS-1:0][COL_BLOCKS-1:0]              h0_present;
+  logic           [  BLOCK_ROWS-1:0][COL_BLOCKS-1:0][SHIFT_W-1:0] h0_shift;
 
   // Candidates and pick words
-  logic           [       VARS-1:0]                candidate;
-  logic           [       VARS-1:0]                candidate_q;
-  logic           [      WORDS-1:0]                word_any;
-  logic           [      WORDS-1:0]                word_pending_q;
-  logic           [      WORDS-1:0]                word_first;
-  logic           [     LEVELS-1:0]                fetch_levels;
-  logic           [ COL_BLOCKS-1:0]                fetch_blocks;
-  logic           [  LEVEL_W-1:0]                  fetch_level;
-  logic           [       CB_W-1:0]                fetch_block;
-  logic           [       CIRC-1:0]                fetch_word;
-  logic                                            fetch;
+  logic           [        VARS-1:0]                              candidate;
+  logic           [        VARS-1:0]                              candidate_q;
+  logic           [       WORDS-1:0]                              word_any;
+  logic           [       WORDS-1:0]                              word_pending_q;
+  logic           [       WORDS-1:0]                              word_first;
+  logic           [      LEVELS-1:0]                              fetch_levels;
+  logic           [  COL_BLOCKS-1:0]                              fetch_blocks;
+  logic           [     LEVEL_W-1:0]                              fetch_level;
+  logic           [        CB_W-1:0]                              fetch_block;
+  logic           [        CIRC-1:0]                              fetch_word;
+  logic                                                           fetch;
 
   // Word being picked from and the word after it
-  logic                                            head_valid_q;
-  logic           [       CIRC-1:0]                head_word_q;
-  logic           [       CB_W-1:0]                head_block_q;
-  logic                                            next_valid_q;
-  logic           [       CIRC-1:0]                next_word_q;
-  logic           [       CB_W-1:0]                next_block_q;
-  logic                                            head_end;
-  logic                                            exhausted;
+  logic                                                           head_valid_q;
+  logic           [        CIRC-1:0]                              head_word_q;
+  logic           [        CB_W-1:0]                              head_block_q;
+  logic                                                           next_valid_q;
+  logic           [        CIRC-1:0]                              next_word_q;
+  logic           [        CB_W-1:0]                              next_block_q;
+  logic                                                           head_end;
+  logic                                                           exhausted;
 
   // Pick stage
-  logic           [       CIRC-1:0]                lane_first;
-  logic           [    SHIFT_W-1:0]                pick_lane;
-  logic                                            pick_done;
-  logic                                            pick;
-  logic           [LIST_COUNT_W-1:0]               pick_count_q;
-  logic                                            pick_valid_q;
-  logic           [ BLOCK_ROWS-1:0]                pick_present_q;
-  logic           [ BLOCK_ROWS-1:0][  SHIFT_W-1:0] pick_lanes_q;
-  logic           [LIST_SLOT_W-1:0]                pick_slot_q;
-  logic           [       LIST-1:0][    VAR_W-1:0] list_q;
+  logic           [        CIRC-1:0]                              lane_first;
+  logic           [     SHIFT_W-1:0]                              pick_lane;
+  logic                                                           pick_done;
+  logic                                                           pick;
+  logic           [LIST_COUNT_W-1:0]                              pick_count_q;
+  logic                                                           pick_valid_q;
+  logic           [  BLOCK_ROWS-1:0]                              pick_present_q;
+  logic           [  BLOCK_ROWS-1:0][   SHIFT_W-1:0]              pick_lanes_q;
+  logic           [ LIST_SLOT_W-1:0]                              pick_slot_q;
+  logic           [        LIST-1:0][     VAR_W-1:0]              list_q;
 
   // Column of the pick, one check lane per block row
-  logic           [ BLOCK_ROWS-1:0]                column_present;
-  logic           [ BLOCK_ROWS-1:0][  SHIFT_W-1:0] column_lane;
-  logic                                            column_valid_q;
+  logic           [  BLOCK_ROWS-1:0]                              column_present;
+  logic           [  BLOCK_ROWS-1:0][   SHIFT_W-1:0]              column_lane;
+  logic                                                           column_valid_q;
 
   // Basis
-  logic                                            basis_busy;
-  logic                                            residual_zero;
-  logic           [       LIST-1:0]                residual_comb;
+  logic                                                           basis_busy;
+  logic                                                           residual_zero;
+  logic           [        LIST-1:0]                              residual_comb;
 
   // Correction
-  logic           [    GROUP_W-1:0]                group_q;
-  logic           [     GROUPS-1:0]                group_any;
-  logic                                            group_last;
-  logic           [DECODE_WIDTH-1:0][    VAR_W-1:0] decode_entry;
-  logic           [DECODE_WIDTH-1:0]               decode_taken;
-  logic           [DECODE_WIDTH-1:0][COL_BLOCKS-1:0] decode_block;
-  logic           [DECODE_WIDTH-1:0][     CIRC-1:0] decode_lane;
-  logic           [       VARS-1:0]                group_correction;
-  logic           [       VARS-1:0]                correction_q;
-  logic                                            result_valid_q;
-  logic                                            result_solved_q;
-  logic                                            unsolved;
+  logic           [     GROUP_W-1:0]                              group_q;
+  logic           [      GROUPS-1:0]                              group_any;
+  logic                                                           group_last;
+  logic           [DECODE_WIDTH-1:0][     VAR_W-1:0]              decode_entry;
+  logic           [DECODE_WIDTH-1:0]                              decode_taken;
+  logic           [DECODE_WIDTH-1:0][COL_BLOCKS-1:0]              decode_block;
+  logic           [DECODE_WIDTH-1:0][      CIRC-1:0]              decode_lane;
+  logic           [        VARS-1:0]                              group_correction;
+  logic           [        VARS-1:0]                              correction_q;
+  logic                                                           result_valid_q;
+  logic                                                           result_solved_q;
+  logic                                                           unsolved;
 
   // Lowest set bit as a one-hot mask, through a log-depth prefix OR
   function automatic logic [FIRST_W-1:0] first_set(input logic [FIRST_W-1:0] value);
@@ -135,12 +135,12 @@ module cq_post_engine
       end
       for (int block = 0; block < COL_BLOCKS; block++) begin
         h0_present[row][block] = 1'b0;
-        h0_shift[row][block] = '0;
+        h0_shift[row][block]   = '0;
         for (int entry = 0; entry < LAYER_MAX; entry++) begin
           if (entry_h0[row][entry] &&
               (cfg_engine_row[row].entry[entry].col_block == CB_W'(block))) begin
             h0_present[row][block] = 1'b1;
-            h0_shift[row][block] = h0_shift[row][block] | cfg_engine_row[row].entry[entry].shift;
+            h0_shift[row][block]   = h0_shift[row][block] | cfg_engine_row[row].entry[entry].shift;
           end
         end
       end
@@ -155,8 +155,8 @@ module cq_post_engine
     for (int row = 0; row < BLOCK_ROWS; row++) begin
       for (int block = 0; block < COL_BLOCKS; block++) begin
         if (h0_present[row][block]) begin
-          candidate[block*CIRC+:CIRC] |= rotate_up(commit_engine_job.residual[row*CIRC+:CIRC],
-                                                   h0_shift[row][block]);
+          candidate[block*CIRC+:CIRC] |=
+              rotate_up(commit_engine_job.residual[row*CIRC+:CIRC], h0_shift[row][block]);
         end
       end
     end
@@ -199,7 +199,7 @@ module cq_post_engine
       end
     end
     fetch_block = '0;
-    fetch_word = '0;
+    fetch_word  = '0;
     for (int block = 0; block < COL_BLOCKS; block++) begin
       if (fetch_blocks[block]) begin
         fetch_block = fetch_block | CB_W'(block);
@@ -225,8 +225,7 @@ module cq_post_engine
   assign pick = (state_q == ENGINE_RUN) && head_valid_q && !residual_zero &&
       (pick_count_q != LIST_COUNT_W'(LIST));
   assign head_end = !head_valid_q || (pick && ((head_word_q & ~lane_first) == '0));
-  assign fetch = (state_q == ENGINE_RUN) && (word_pending_q != '0) &&
-      (!next_valid_q || head_end);
+  assign fetch = (state_q == ENGINE_RUN) && (word_pending_q != '0) && (!next_valid_q || head_end);
   assign exhausted = !head_valid_q && !next_valid_q && (word_pending_q == '0);
   assign pick_done = (pick_count_q == LIST_COUNT_W'(LIST)) || exhausted;
 
@@ -356,19 +355,19 @@ module cq_post_engine
   cq_post_basis #(
       .LIST(LIST)
   ) u_basis (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .engine_basis_clear         (commit_engine_flush),
-      .engine_basis_start         (start),
-      .engine_basis_residual      (commit_engine_job.residual),
-      .engine_basis_pick_valid    (pick_valid_q),
-      .engine_basis_pick_present  (pick_present_q),
-      .engine_basis_pick_lane     (pick_lanes_q),
-      .engine_basis_pick_slot     (pick_slot_q),
-      .engine_basis_column_valid  (column_valid_q && (state_q == ENGINE_RUN)),
-      .basis_engine_busy          (basis_busy),
-      .basis_engine_residual_zero (residual_zero),
-      .basis_engine_residual_comb (residual_comb)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .engine_basis_clear        (commit_engine_flush),
+      .engine_basis_start        (start),
+      .engine_basis_residual     (commit_engine_job.residual),
+      .engine_basis_pick_valid   (pick_valid_q),
+      .engine_basis_pick_present (pick_present_q),
+      .engine_basis_pick_lane    (pick_lanes_q),
+      .engine_basis_pick_slot    (pick_slot_q),
+      .engine_basis_column_valid (column_valid_q && (state_q == ENGINE_RUN)),
+      .basis_engine_busy         (basis_busy),
+      .basis_engine_residual_zero(residual_zero),
+      .basis_engine_residual_comb(residual_comb)
   );
 
   // Turn the residual's combination into variables, one group of list entries a cycle
