@@ -2239,9 +2239,9 @@ give it within the word. The engine keeps two registered words:
 
 A fetch takes the first word that is not empty and not yet fetched, through a find-first on
 the 60 word flags, and marks it fetched. It fills the next word, or the head directly when
-the head is ending and no next word is waiting. The only loop that must close in one cycle is
-the head's find-first and clear on 16 bits, so the pick keeps one candidate a cycle with no
-gap between words. The first fetch comes in the cycle after the job, once the candidate mask
+the head is ending and no next word is waiting. The loops that must close in one cycle are
+the head's find-first and clear on 16 bits and the fetch's find-first and clear on the 60
+word flags, and the pick keeps one candidate a cycle with no gap between words. The first fetch comes in the cycle after the job, once the candidate mask
 is registered.
 
 Stages
