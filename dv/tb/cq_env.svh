@@ -186,11 +186,17 @@ class cq_env;
       host.run();
     join_none
     if (!cfg.port_level) begin
+      // Start the post-processor watch from inside the shift watch's process, so that the
+      // top process spawns as many processes as before and its random stream stays the same
       fork
         result.watch();
         watch_clear();
-        watch_shift();
-        watch_post();
+        begin
+          fork
+            watch_post();
+          join_none
+          watch_shift();
+        end
       join_none
     end
   endtask
