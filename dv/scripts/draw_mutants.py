@@ -47,6 +47,30 @@ FILES = {
     "cq_ram_1r1w_reg.sv": ("ingest", "top_soft_mix"),
     "cq_reset_sync.sv": ("common", "top_reset"),
     "cq_result_dma.sv": ("result_dma", "result_dma"),
+    "cq_post.sv": ("post", "post"),
+    "cq_post_engine.sv": ("post", "post"),
+    "cq_post_basis.sv": ("post", "post"),
+}
+
+# Files of a feature's draw, each with the test that runs the feature on its lines
+FEATURES = {
+    "post": {
+        "cq_post.sv": "post",
+        "cq_post_engine.sv": "post",
+        "cq_post_basis.sv": "post",
+        "cq_commit.sv": "top_post_every_round",
+        "cq_commit_walk.sv": "top_post_every_round",
+        "cq_store.sv": "top_post_every_round",
+        "cq_store_bank.sv": "top_post_every_round",
+        "cq_chain_seq.sv": "top_post_m3_every_round",
+        "cq_seq_phase.sv": "top_post_m3_every_round",
+        "cq_window_proc.sv": "top_post_m3_every_round",
+        "cq_cfg_tables.sv": "top_post_boundaries",
+        "cq_cfg_slot_check.sv": "top_post_short_phase_b",
+        "cq_cfg_slot_memory3.sv": "top_post_short_phase_b",
+        "cq_regs.sv": "top_post_registers",
+        "cq_obs_frame.sv": "top_post_every_round",
+    },
 }
 # Every part of the result DMA takes its unit test
 DMA_PREFIX = "cq_dma_"
@@ -378,6 +402,21 @@ def added_lines(rtl, name, revision):
     return numbers
 
 
+def lines_of_commits(rtl, name, revisions):
+    """Numbers of the lines of an RTL file that git blame gives to one of the revisions."""
+    path = (rtl / name).resolve()
+    commits = {subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--verify", f"{revision}^{{commit}}"],
+                              check=True, capture_output=True, text=True).stdout.strip()
+               for revision in revisions}
+    blame = subprocess.run(["git", "-C", str(ROOT), "blame", "--porcelain", "--", str(path)],
+                           check=True, capture_output=True, text=True).stdout
+    numbers = set()
+    for commit, number in re.findall(r"^([0-9a-f]{40}) \d+ (\d+)", blame, re.MULTILINE):
+        if commit in commits:
+            numbers.add(int(number))
+    return numbers
+
+
 def shuffled(items, seed):
     """Order the items with shuf, reading its randomness from a stream seeded by the seed."""
     command = ('shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:"$1" -nosalt '
@@ -463,15 +502,26 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     parser.add_argument("--unit", help="draw only from the files of this unit")
     parser.add_argument("--since", help="draw only from lines added since this git revision")
+    parser.add_argument("--skip-commits",
+                        help="leave out the lines that git blame gives to these revisions (commas)")
+    parser.add_argument("--feature", choices=sorted(FEATURES),
+                        help="draw only from the files of this feature, each row taking its test")
     args = parser.parse_args()
 
     # Collect the candidates
     pool = candidates(args.rtl)
     if args.unit:
         pool = [item for item in pool if unit_of(item[0])[0] == args.unit]
+    if args.feature:
+        pool = [item for item in pool if item[0] in FEATURES[args.feature]]
     if args.since:
         added = {name: added_lines(args.rtl, name, args.since) for name in {item[0] for item in pool}}
         pool = [item for item in pool if item[1] in added[item[0]]]
+    if args.skip_commits:
+        revisions = args.skip_commits.split(",")
+        skipped = {name: lines_of_commits(args.rtl, name, revisions)
+                   for name in {item[0] for item in pool}}
+        pool = [item for item in pool if item[1] not in skipped[item[0]]]
     by_key = {f"{name}:{number}": (name, number, line, kind, faults)
               for name, number, line, kind, faults in pool}
     for kind in ("control", "datapath"):
@@ -508,6 +558,8 @@ def main():
         row_id = f"M{next_id:02d}"
         operator, new = fault_for(args.seed, row_id, name, line, faults)
         unit, test = unit_of(name)
+        if args.feature:
+            test = FEATURES[args.feature][name]
         drawn_at[row_id] = number
         new_rows.append({"id": row_id, "file": f"rtl/{name}", "unit": unit, "class": kind, "operator": operator, "old": line.strip(),
                          "new": new, "test": test, "note": ""})
