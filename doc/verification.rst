@@ -1629,6 +1629,116 @@ depth less its level, and the ingest checker takes the stream's room rule from t
 by checkers. The new round's first write into the reused Z bank still lands after the Z
 capture in ``top_m3_backlog``, so no output differs from the model.
 
+The post-processor added M72 to M89, drawn with ``--since`` on the lines that are new since
+release 1.0 in the engine, the commit unit and its walk, the store, the sequencer, the
+processor, the tables, the registers and the frame unit. The draw's ``--feature post`` option
+takes only those files and gives every row outside the engine a top-level test that enables
+the post-processor, because the store and processor testbenches tie the level and hold ports
+off. Its ``--skip-commits`` option leaves out the lines of refactorings that landed beside the
+feature. The rows were drawn once per unit, nine in control logic and nine in datapath, and
+the tables gave no candidate line. They were run with
+``make mutants-ci JOBS=4 MUTANT_UNITS="M72 ... M89"`` on the merged RTL, where 13 were killed
+and 5 survived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 25 20
+
+   * - Row
+     - Line
+     - Test
+     - Result
+   * - M72
+     - engine basis, pick present
+     - ``post``
+     - killed
+   * - M73
+     - engine basis, column hit
+     - ``post``
+     - killed
+   * - M74
+     - engine, level fetch
+     - ``post``
+     - killed
+   * - M75
+     - engine, word fetch
+     - ``post``
+     - killed
+   * - M76
+     - engine, head block match
+     - ``post``
+     - killed
+   * - M77
+     - engine, default decode entry
+     - ``post``
+     - survived
+   * - M78
+     - engine, correction reset at a start
+     - ``post``
+     - killed
+   * - M79
+     - commit, residual default
+     - ``top_post_every_round``
+     - killed
+   * - M80
+     - commit, correction applied to the faults
+     - ``top_post_every_round``
+     - killed
+   * - M81
+     - commit, pending job
+     - ``top_post_every_round``
+     - killed
+   * - M82
+     - commit, correction walk flag
+     - ``top_post_every_round``
+     - killed
+   * - M83
+     - commit walk, target latch
+     - ``top_post_every_round``
+     - survived
+   * - M84
+     - sequencer, phase A processors of a release
+     - ``top_post_m3_every_round``
+     - killed
+   * - M85
+     - sequencer, correction release
+     - ``top_post_m3_every_round``
+     - killed
+   * - M86
+     - frame unit, flag counters
+     - ``top_post_every_round``
+     - killed
+   * - M87
+     - registers, memory-3 bit of FEATURES
+     - ``top_post_registers``
+     - survived, proved equivalent (``dv/mutants/M87.eqy``)
+   * - M88
+     - registers, upper STATUS bits
+     - ``top_post_registers``
+     - survived
+   * - M89
+     - store, level of a FRESH block
+     - ``top_post_every_round``
+     - survived
+
+M87 compares COUPLING with COUPLING_MEM2 by ``>=`` in place of ``>``, and both builds set
+COUPLING to 3, so ``dv/mutants/M87.eqy`` proves it equal to the unmutated register block. The
+same proof file fails on the M88 mutant, as it should. The other four survivors are open, and
+``make mutants-ci`` fails on them:
+
+* M77 puts an all-ones entry on a decode position that takes no list entry. The position's
+  taken flag is clear and gates the block match, so the entry cannot reach the correction, but
+  the eqy proof of the engine ended without a result on the candidate partition.
+* M83 latches the walk's live bits and fold targets in every cycle without a correction
+  start. Both come from the head descriptor, which stays until the head's walks and its
+  correction walk are done, so no output can differ. It needs a sequential proof, or a
+  commit checker assertion that the latched targets change only after a walk start.
+* M88 sets STATUS bit 8. ``top_post_registers`` must compare the whole STATUS word, bits 31
+  to 8 included.
+* M89 gives the variables of a FRESH block level 3 in place of 0, which only moves them in the
+  candidate order. A test must capture a FRESH block on a post-processed side and compare the
+  correction with the model.
+
 Not covered yet
 ---------------
 
