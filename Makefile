@@ -25,22 +25,26 @@ SLANG_OPTIONS := rtl/lint/slang.f
 # the files, top and defines of its proof's read_slang line in dv/formal/*.sby. The chain tasks
 # differ in their defines, so each has a run, and the processor tasks share one.
 FORMAL_WAIVERS := rtl/lint/verilator_formal.vlt
-FORMAL_LINT_RUNS := safety flush_local flush clear ingest proc
+FORMAL_LINT_RUNS := safety flush_local flush clear post_path ingest proc
 FORMAL_CHAIN_FILES := -F $(RTL_REDUCED_LIST) rtl/checkers/cq_chain_props_checker.sv \
 	rtl/checkers/cq_binds_props.sv dv/formal/cq_formal_stream.sv dv/formal/cq_formal_chain.sv
 FORMAL_TOP_safety := cq_formal_chain
+FORMAL_DEFINES_safety := -DCQ_FORMAL_POST_OFF
 FORMAL_FILES_safety := $(FORMAL_CHAIN_FILES)
 FORMAL_TOP_flush_local := cq_formal_chain
-FORMAL_DEFINES_flush_local := -DCQ_FORMAL_FAIR -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED \
+FORMAL_DEFINES_flush_local := -DCQ_FORMAL_POST_OFF -DCQ_FORMAL_FAIR -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED \
 	-DCQ_FORMAL_LOCAL_ONLY
 FORMAL_FILES_flush_local := $(FORMAL_CHAIN_FILES)
 FORMAL_TOP_flush := cq_formal_chain
-FORMAL_DEFINES_flush := -DCQ_FORMAL_FAIR -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED \
+FORMAL_DEFINES_flush := -DCQ_FORMAL_POST_OFF -DCQ_FORMAL_FAIR -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED \
 	-DCQ_FORMAL_LOCAL_ASSUMED
 FORMAL_FILES_flush := $(FORMAL_CHAIN_FILES)
 FORMAL_TOP_clear := cq_formal_chain
-FORMAL_DEFINES_clear := -DCQ_FORMAL_LATENCY -DCQ_FORMAL_HELPERS_ASSUMED -DCQ_FORMAL_CLEAR
+FORMAL_DEFINES_clear := -DCQ_FORMAL_LATENCY -DCQ_FORMAL_CLEAR
 FORMAL_FILES_clear := $(FORMAL_CHAIN_FILES)
+FORMAL_TOP_post_path := cq_formal_chain
+FORMAL_DEFINES_post_path := -DCQ_FORMAL_LATENCY -DCQ_FORMAL_POST_PATH
+FORMAL_FILES_post_path := $(FORMAL_CHAIN_FILES)
 FORMAL_TOP_ingest := cq_formal_ingest
 FORMAL_FILES_ingest := -F $(RTL_REDUCED_LIST) rtl/checkers/cq_ingest_checker.sv \
 	rtl/checkers/cq_regs_checker.sv rtl/checkers/cq_cfg_tables_checker.sv \

@@ -35,6 +35,15 @@ module cq_formal_chain
 
   `include "cq_formal_top.svh"
 
+`ifdef CQ_FORMAL_LATENCY
+  // A bank with the post-processor on may hold a phase until its correction folds land, so its
+  // issue wait grows by POST_D_LIMIT, as the processor checker allows
+  logic [LATENCY_W-1:0] issue_max;
+
+  assign issue_max = u_top.cfg_core_active.post.enable ? LATENCY_W'(ISSUE_MAX + POST_D_LIMIT) :
+      LATENCY_W'(ISSUE_MAX);
+`endif
+
   // Ingest head: a round queue that holds its head until popped, emptied by a clear
   logic                        head_valid_q;
   logic                        pop_q;
@@ -127,7 +136,7 @@ module cq_formal_chain
       assume (drain_owed_q[proc] != 2'd3);
 `ifdef CQ_FORMAL_LATENCY
       assume (!issue_owed_q[proc] || u_top.proc_seq_status[proc].issued ||
-              (issue_wait_q[proc] < LATENCY_W'(ISSUE_MAX)));
+              (issue_wait_q[proc] < issue_max));
       assume ((drain_owed_q[proc] == '0) || u_top.proc_seq_status[proc].drained ||
               (drain_wait_q[proc] < LATENCY_W'(DRAIN_MAX)));
 `endif
@@ -1153,7 +1162,7 @@ module cq_formal_chain
       drain_left = int'(DRAIN_MAX) - int'(drain_wait_q[proc]);
       left = 0;
       if (issue_owed_q[proc]) begin
-        left = int'(ISSUE_MAX) - int'(issue_wait_q[proc]);
+        left = int'(issue_max) - int'(issue_wait_q[proc]);
         if ((drain_owed_q[proc] != '0) && (drain_left > left)) begin
           left = drain_left;
         end
@@ -1182,7 +1191,7 @@ module cq_formal_chain
            u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.stage_q][proc]) &&
           (!u_top.u_chain_seq.u_seq_phase.drain_wait_q[!u_top.u_chain_seq.u_seq_phase.stage_q][proc] ||
            u_top.u_chain_seq.u_seq_phase.drain_wait_q[u_top.u_chain_seq.u_seq_phase.stage_q][proc]) &&
-          (!issue_owed_q[proc] || (issue_wait_q[proc] <= LATENCY_W'(ISSUE_MAX))) &&
+          (!issue_owed_q[proc] || (issue_wait_q[proc] <= issue_max)) &&
           ((drain_owed_q[proc] == '0) || (drain_wait_q[proc] <= LATENCY_W'(DRAIN_MAX)));
     end
   end
@@ -1211,12 +1220,125 @@ module cq_formal_chain
   end
 `endif
 
+  // Post-processor state against the cut's job, and idle with the enable off
+  logic post_agrees;
+
+  always_comb begin
+    post_agrees = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      post_agrees &= (u_top.u_commit.post_busy_q[side] == post_job_q[side]) &&
+          (post_age_q[side] <= POST_AGE_W'(POST_RESULT_LIMIT)) &&
+          (!u_top.u_commit.commit_post_job[side].valid || !post_job_q[side]);
+    end
+`ifdef CQ_FORMAL_POST_OFF
+    post_agrees &= (u_top.u_commit.post_due_q == '0) && (u_top.u_commit.post_busy_q == '0) &&
+        (u_top.u_commit.correction_due_q == '0) && (u_top.u_commit.correction_walking_q == '0) &&
+        (u_top.u_commit.post_processed_q == '0) && (u_top.u_commit.unsolved_q == '0) &&
+        (u_top.u_commit.u_commit_walk.correct_request_q == '0) &&
+        !(u_top.u_commit.u_commit_walk.issue_valid_q && u_top.u_commit.u_commit_walk.issue_correct_q) &&
+        !(u_top.u_commit.u_commit_walk.select_valid_q && u_top.u_commit.u_commit_walk.select_correct_q) &&
+        !(u_top.u_commit.u_commit_walk.rotate_valid_q && u_top.u_commit.u_commit_walk.rotate_correct_q) &&
+        !(u_top.u_commit.u_commit_walk.out_valid_q && u_top.u_commit.u_commit_walk.out_correct_q);
+`endif
+  end
+
+`ifdef CQ_FORMAL_POST_PATH
+  // Post-processor path: each processor's phase-A issue in the present slot, and the ages of
+  // each side's correction-owed bit and release
+  logic [NUM_PROC-1:0]                phase_b_open_q;
+  logic [NUM_PROC-1:0]                phase_a_issued_q;
+  logic [NUM_SIDES-1:0]               correction_owed_q;
+  logic [NUM_SIDES-1:0][LATENCY_W-1:0] owed_age_q;
+  logic [NUM_SIDES-1:0][LATENCY_W-1:0] release_age_q;
+  logic                               job_idle;
+  logic                               owed_bounded;
+  logic                               correction_after_phase_a;
+
+  always_ff @(posedge clk) begin
+    if (!u_top.rst_n_sync || u_top.seq_core_clear.flush) begin
+      phase_b_open_q <= '0;
+      phase_a_issued_q <= '0;
+      correction_owed_q <= '0;
+      owed_age_q <= '0;
+      release_age_q <= '0;
+    end else begin
+      for (int proc = 0; proc < NUM_PROC; proc++) begin
+        if (u_top.seq_proc_ctrl.start) begin
+          phase_b_open_q[proc] <= (u_top.seq_proc_ctrl.phase == PHASE_B);
+          if (u_top.seq_proc_ctrl.phase == PHASE_A) begin
+            phase_a_issued_q[proc] <= 1'b0;
+          end
+        end else if (u_top.proc_seq_status[proc].issued && !phase_b_open_q[proc]) begin
+          phase_a_issued_q[proc] <= 1'b1;
+        end
+      end
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        correction_owed_q[side] <= u_top.u_commit.correction_owed[side];
+        owed_age_q[side] <= (u_top.u_commit.correction_owed[side] && correction_owed_q[side] &&
+                             (owed_age_q[side] != '1)) ? owed_age_q[side] + 1'b1 : LATENCY_W'(1);
+        release_age_q[side] <= (u_top.seq_commit_post_release[side] &&
+                                (release_age_q[side] != '1)) ? release_age_q[side] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // A released side's owed bit clears within POST_D_LIMIT of its shift or within the
+  // correction walk after its release
+  always_comb begin
+    owed_bounded = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (u_top.u_commit.correction_owed[side] && u_top.seq_commit_post_release[side]) begin
+        owed_bounded &= (int'(owed_age_q[side]) + 2 <= int'(POST_D_LIMIT)) ||
+            (int'(release_age_q[side]) <= int'(POST_D_WALK_CYCLES) + 1);
+      end
+    end
+  end
+
+  // A correction fold of the round that left at the last shift lands in a row that a phase-A
+  // layer of the present slot reads only after that processor has issued its phase A
+  always_comb begin
+    correction_after_phase_a = 1'b1;
+    for (int k = 1; k <= COUPLING; k++) begin
+      cq_bank_t target;
+      target = u_top.commit_store_fold[k-1].bank;
+      if (u_top.commit_store_fold[k-1].valid && u_top.u_commit.u_commit_walk.out_correct_q) begin
+        if (u_top.u_chain_props_checker.owing_q &&
+            (target.slot == slot_after(u_top.u_chain_props_checker.owing_slot_q, k))) begin
+          for (int pos = 0; pos < WINDOW; pos++) begin
+            if (track[pos].valid && (track[pos].slot == target.slot) &&
+                (proc_side(pos / SPAN, PHASE_A) == target.side)) begin
+              correction_after_phase_a &= phase_a_issued_q[pos/SPAN] &&
+                  (u_top.u_chain_props_checker.starts_q != '0);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // A job starts only on a side with no job open
+  always_comb begin
+    job_idle = 1'b1;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      job_idle &= !u_top.u_commit.commit_post_job[side].valid || !post_job_q[side];
+    end
+  end
+
+  always_comb begin
+    if (u_top.u_chain_props_checker.checking) begin
+      p_job_idle : assert (job_idle);
+      p_owed_bound : assert (owed_bounded);
+      p_correction_after_phase_a : assert (correction_after_phase_a);
+    end
+  end
+`endif
+
   always_comb begin
     if (u_top.u_chain_props_checker.checking) begin
 `ifdef CQ_FORMAL_HELPERS_ASSUMED
       assume (window_agrees && window_formed && stream_agrees && match_agrees && queue_agrees &&
               queue_formed && walk_agrees && owed_agrees && owing_agrees && frame_agrees && credit_agrees &&
-              entries_sane && clear_counts);
+              entries_sane && clear_counts && post_agrees);
 `else
       h_window_agrees : assert (window_agrees);
       h_window_formed : assert (window_formed);
@@ -1231,6 +1353,7 @@ module cq_formal_chain
       h_credit_agrees : assert (credit_agrees);
       h_entries_sane : assert (entries_sane);
       h_clear_counts : assert (clear_counts);
+      h_post_agrees : assert (post_agrees);
 `endif
     end
   end

@@ -91,3 +91,46 @@
     end
     assume (u_top.cfg_core_active.memory3 == memory3_entries);
   end
+
+  // Post-processor cut: a job only reaches an idle side, its result comes once within
+  // POST_RESULT_LIMIT cycles, and a flush cancels it. The engine's own proof and its checker
+  // assert this contract.
+  localparam int unsigned POST_AGE_W = $clog2(POST_RESULT_LIMIT + 1);
+
+  logic [NUM_SIDES-1:0]                 post_job_q;
+  logic [NUM_SIDES-1:0][POST_AGE_W-1:0] post_age_q;
+
+  always_ff @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (!u_top.rst_n_sync || u_top.seq_core_clear.flush ||
+          u_top.u_commit.post_commit_result[side].valid) begin
+        post_job_q[side] <= 1'b0;
+        post_age_q[side] <= '0;
+      end else if (u_top.u_commit.commit_post_job[side].valid) begin
+        post_job_q[side] <= 1'b1;
+        post_age_q[side] <= POST_AGE_W'(1);
+      end else if (post_job_q[side]) begin
+        post_age_q[side] <= post_age_q[side] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (!post_job_q[side] || u_top.seq_core_clear.flush) begin
+        assume (!u_top.u_commit.post_commit_result[side].valid);
+      end
+      if (!post_job_q[side]) begin
+        assume (!u_top.u_commit.post_commit_busy[side]);
+      end
+      if (post_job_q[side] && (post_age_q[side] >= POST_AGE_W'(POST_RESULT_LIMIT))) begin
+        assume (u_top.u_commit.post_commit_result[side].valid || u_top.seq_core_clear.flush);
+      end
+      if (!u_top.u_commit.post_commit_result[side].solved) begin
+        assume (u_top.u_commit.post_commit_result[side].correction == '0);
+      end
+    end
+`ifdef CQ_FORMAL_POST_OFF
+    assume (!u_top.cfg_core_active.post.enable);
+`endif
+  end

@@ -17,7 +17,7 @@ scoreboard: smtbmc bitwuzla
 writes: abc bmc3
 
 [script]
-read_slang -DFORMAL --top cq_formal_proc --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_result_dma --blackboxed-module cq_obs_frame --blackboxed-module cq_store_bank --blackboxed-module cq_store_syndrome --blackboxed-module cq_prior --blackboxed-module cq_proc_check -F rtl/cq_rtl_reduced.f rtl/checkers/cq_boundary_props_checker.sv rtl/checkers/cq_binds_boundary.sv cq_formal_stream.sv cq_formal_proc.sv
+read_slang -DFORMAL --top cq_formal_proc --blackboxed-module cq_ingest --blackboxed-module cq_regs --blackboxed-module cq_cfg_tables --blackboxed-module cq_result_dma --blackboxed-module cq_obs_frame --blackboxed-module cq_store_bank --blackboxed-module cq_store_syndrome --blackboxed-module cq_prior --blackboxed-module cq_proc_check --blackboxed-module cq_post -F rtl/cq_rtl_reduced.f rtl/checkers/cq_boundary_props_checker.sv rtl/checkers/cq_binds_boundary.sv cq_formal_stream.sv cq_formal_proc.sv
 cutpoint -blackbox
 hierarchy -top cq_formal_proc
 reads: chformal -assert -remove c:*.a_row_isolated c:*.a_finish_not_held c:*.a_read_not_pending c:*.a_pending_agrees c:*.a_write_after_read c:*.a_write_isolated c:*.a_row_write_isolated c:*.a_committed_untouched c:*.a_capture_complete c:*.a_fold_isolated c:*.a_write_after_capture c:*.a_z_bank_held c:w_blocks_held c:w_stages_held c:w_layers_held c:w_choice_held c:w_finish_held

@@ -8,8 +8,8 @@ build=${FORMAL_BUILD:-$root/build/formal}
 task_timeout=${FORMAL_TIMEOUT:-540}
 jobs=${FORMAL_JOBS:-$(nproc)}
 # Proof file and task of each run, the task name naming its folder
-tasks=(chain:safety chain:flush_local chain:flush chain:clear ingest:ingest proc:reads proc:scoreboard
-  proc:writes)
+tasks=(chain:safety chain:flush_local chain:flush chain:clear chain:post_path ingest:ingest proc:reads
+  proc:scoreboard proc:writes)
 summary=$build/summary.txt
 
 if ! command -v sby > /dev/null; then
