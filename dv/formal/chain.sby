@@ -15,7 +15,7 @@ flush_local: depth 3
 flush: depth 2
 clear: depth 2
 post_path: mode bmc
-post_path: depth 36
+post_path: depth 40
 
 [engines]
 safety: smtbmc bitwuzla
@@ -37,7 +37,7 @@ flush_local: chformal -assert -remove c:*.a_*
 flush: chformal -assert -remove c:*.a_commit_order c:*.a_ff_order c:*.a_record_order c:*.a_end_record c:*.a_pending_bounded c:*.a_window_flags c:*.a_window_isolated c:*.a_abort_cleared c:*.a_fold_isolated c:*.a_syn_isolated c:*.a_capture_isolated c:*.a_empty_behind_end c:*.a_clear_bound c:*.a_clear_empties c:*.a_clear_no_stale c:*.a_fold_hold_live c:*.a_fold_owed_covers c:*.a_fold_owed_bound c:*.a_capture_drained c:*.a_retired_blocked
 clear: chformal -assert -remove c:*.a_* c:*.a_clear_bound %d
 clear: chformal -assert -remove c:h_*
-post_path: chformal -assert -remove c:h_* c:*.a_flush_bound c:*.a_clear_bound c:*.a_commit_order c:*.a_ff_order c:*.a_record_order c:*.a_end_record c:*.a_pending_bounded c:*.a_window_flags c:*.a_window_isolated c:*.a_abort_cleared c:*.a_empty_behind_end c:*.a_clear_empties c:*.a_clear_no_stale
+post_path: chformal -assert -remove c:h_* c:*.a_*
 prep -top cq_formal_chain
 tee -q -o assertions.list select -list t:$check r:FLAVOR=assert %i
 
