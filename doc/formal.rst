@@ -12,6 +12,12 @@ assertions on the build that it tests. For the proofs the same file is read with
 each property in the form that the proof front end accepts (an immediate assertion of one
 expression) over the same tracking registers.
 
+The post-processor ``cq_post`` sits inside the commit unit. The proofs cut the engine and
+keep the commit side of its path: the jobs, the result flags, the correction walk, the
+correction-owed bits and hold, and the sequencer's release. The enable of the active
+bank's ``POST_CFG`` is assumed off in the ``safety`` and flush tasks and is free in the
+``clear``, ``post_path`` and processor tasks (`Post-processor settings`_).
+
 A second set of proofs keeps the window processors, the store's block states and
 scoreboard, and the commit unit, and proves that the processors' reads stay with valid
 rounds of one experiment, that every write-back follows its own read and that no read
@@ -22,7 +28,7 @@ in the bound checker ``cq_boundary_props_checker`` and follow the same pattern (
 Running the proofs
 ------------------
 
-``make formal`` runs ``dv/formal/run_formal.sh``. It starts the four tasks of
+``make formal`` runs ``dv/formal/run_formal.sh``. It starts the five tasks of
 ``dv/formal/chain.sby``, the task of ``dv/formal/ingest.sby`` and the three of
 ``dv/formal/proc.sby`` side by side, each in
 ``build/formal/<task>/`` and each with a limit
@@ -45,61 +51,66 @@ A counterexample is left in the task's ``engine_0`` folder.
      - Depth
      - Run time
    * - ``safety``
-     - every property except the flush and clear bounds, and the invariants ``h_*``
+     - every property except the flush and clear bounds, and the invariants ``h_*``,
+       with the post-processor off
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 105 s
+     - 195 s
    * - ``flush_local``
      - the lemmas ``l_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 20 s
+     - 25 s
    * - ``flush``
-     - the flush bound and the invariants ``f_*``
+     - the flush bound and the invariants ``f_*``, with the post-processor off
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 35 s
+     - 40 s
    * - ``clear``
-     - the clear bound and the invariants ``c_*``
+     - the clear bound and the invariants ``c_*``, with the enable free and no invariant
+       assumed
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 20 s
+     - 15 s
+   * - ``post_path``
+     - the post-processor properties ``p_*``, with the enable free
+     - abc bmc3
+     - bounded, 40 cycles from reset
+     - 235 s
    * - ``ingest``
      - the 19 assertions of the proof form of ``cq_ingest_checker`` and the five invariants
        ``i_*``, on the ingest alone (`Ingest proof`_)
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 30 s
+     - 15 s
    * - ``reads``
      - ``a_read_isolated``, ``a_soft_bins_own`` and the invariants ``h_*`` of
        ``cq_formal_proc``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 65 s
+     - 85 s
    * - ``scoreboard``
      - ``a_row_isolated``, ``a_finish_not_held``, ``a_read_not_pending``,
        ``a_pending_agrees``, ``a_write_after_read``, the invariants ``w_*``, and
        ``a_soft_bins_own`` with ``h_bins_formed`` once more
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 275 s
+     - 250 s
    * - ``writes``
      - ``a_write_isolated``, ``a_row_write_isolated``, ``a_write_after_capture``,
        ``a_z_bank_held``, and ``a_soft_bins_own`` with ``h_bins_formed`` once more
      - abc bmc3
      - bounded, 20 cycles from reset
-     - 100 s
+     - 115 s
 
-The run times are from one ``make formal`` on the memory-3 RTL with all eight tasks in
-parallel and other jobs sharing the machine, which took about 4.6 minutes. On the present
-RTL, after the lint fixes of the harnesses, one ``make formal`` with a layout sharing the
-machine (load average 9 to 15 on 8 cores) took 6.2 minutes and proved every assertion as
-before: ``scoreboard`` took 371 s, ``safety`` 316 s, ``writes`` 241 s, ``reads`` 161 s,
-``flush`` 66 s, ``flush_local`` 40 s, ``clear`` 35 s and ``ingest`` 30 s. In an earlier run
-under a load average of 12 to 17 on 8 cores the same tasks took up to three times as long,
-and ``scoreboard`` took 376 s, so it is the task closest to its limit. Every chain proof and
-the ``ingest``, ``reads`` and ``scoreboard`` tasks close by k-induction. The ``writes`` task
-is bounded, and what its depth reaches is given under `What these tasks leave open`_.
+The run times are from one ``make formal JOBS=4`` on the present RTL, which took about
+4.5 minutes with other jobs sharing the machine (load average 25 to 29 on 8 cores) and
+proved every assertion. Earlier runs under lighter load took from 4.6 to 6.2 minutes with
+all tasks at once, and ``scoreboard`` has taken up to 441 s, so it is the task closest to
+its limit. Every chain proof but ``post_path`` and the ``ingest``, ``reads`` and
+``scoreboard`` tasks close by k-induction. The ``writes`` and ``post_path`` tasks are
+bounded, and what their depths reach is given under `What these tasks leave open`_ and
+`Post-processor path`_.
 
 The proof model
 ---------------
@@ -127,6 +138,8 @@ their outputs becomes a free input that may change in any cycle:
    * - ``cq_result_dma``
      - the record ready (flush tasks only). Its busy level is left free, so the end of a
        clear is never assumed.
+   * - ``cq_post``
+     - the busy levels and the results (valid, solved flag and correction) of both sides
    * - ``cq_store``, ``cq_prior``
      - none
 
@@ -173,19 +186,28 @@ specification gives.
        is active.
      - A write during a clear is ignored (:doc:`interface`, Reset and clear). The register
        checker asserts the pulse rule.
+   * - A side's post-processor is busy and gives a result only while a job of that side is
+       open. The result comes at most ``POST_RESULT_LIMIT`` cycles after the job (19 in the
+       reduced build), never in a flush cycle, and a flush closes the job. An unsolved
+       result carries a zero correction.
+     - The engine's port contract (:doc:`microarchitecture`, Post-processor), which the
+       post-processor checker asserts in simulation. The solved flag and the correction
+       are otherwise free.
 
-The flush and clear tasks assume the processors' phase latencies of the reduced build from
-``cq_pkg``, so that the bounds become bounds in cycles:
+The flush, clear and ``post_path`` tasks assume the processors' phase latencies of the
+reduced build from ``cq_pkg``, so that the bounds become bounds in cycles:
 
 * each processor gives ``issued`` at most ``PROC_ISSUE_LIMIT`` (39) cycles after its start
-  pulse,
+  pulse, or ``PROC_ISSUE_LIMIT + POST_D_LIMIT`` (84) cycles while the active bank enables
+  the post-processor, because a layer may wait for the correction folds of the round that
+  left at the last shift,
 * each processor gives ``drained`` at most ``PROC_DRAIN_LIMIT`` (8) cycles after its
   ``issued`` or its previous ``drained``, whichever is later.
 
 The window processor checker asserts both limits on every phase of every test
 (``a_issue_latency`` and ``a_drain_latency`` in ``cq_window_proc_checker``), on each build
-with its own values. The soft clear's budget in :doc:`microarchitecture` (Soft clear) is
-built from the same two limits.
+with its own values and with the same allowance for the post-processor. The soft clear's
+budget in :doc:`microarchitecture` (Soft clear) is built from the same two limits.
 
 The two flush tasks add three more:
 
@@ -193,6 +215,32 @@ The two flush tasks add three more:
   check,
 * ``ff_ready`` and the record ready are always high,
 * no head is offered from the entry of the tracked final round until its commit.
+
+Post-processor settings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The active bank is cut with the tables, so its ``post`` field is free and changes only with
+a swap, like the rest of the bank. The harness macro ``CQ_FORMAL_POST_OFF`` adds the
+assumption that the active bank's enable is clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task
+     - ``POST_CFG`` enable of the active bank
+   * - ``safety``, ``flush_local``, ``flush``
+     - Assumed off. The invariants of these tasks describe the commit unit and its walk
+       without a job or a correction walk, and k-induction does not close with the enable
+       free (`What is not proven`_).
+   * - ``clear``
+     - Free. The task assumes no invariant, so its proof holds on either setting.
+   * - ``post_path``
+     - Free, and the task is bounded.
+   * - ``reads``, ``scoreboard``, ``writes``
+     - Free. The post-processor's hold reaches the processors as part of their fold hold.
+   * - ``ingest``
+     - Not in the model, which holds the ingest alone.
 
 Properties
 ----------
@@ -239,7 +287,8 @@ since the shift and the drains that each processor owes, both now and at the shi
    * - ``a_fold_isolated``
      - Element k - 1 of every fold (H1 to H3) lands in the slot k younger than the committing
        round, and that slot holds the round of the same experiment with the sequence number
-       k higher.
+       k higher. A correction fold may also come from the round committed last (in
+       simulation only, because the proofs that assert this rule assume the enable off).
    * - ``a_fold_hold_live``
      - While a side's ``commit_proc_fold_hold`` is set, it names exactly the live fold
        targets of the round that left the oldest position at the last shift (targets through
@@ -247,7 +296,9 @@ since the shift and the drains that each processor owes, both now and at the shi
    * - ``a_fold_owed_covers``
      - From the cycle after the first phase start of a slot, every fold of the round that left
        at the shift lands while its target is held. No layer of the slot can finish before
-       that cycle, so no layer takes a syndrome that a fold still changes.
+       that cycle, so no layer takes a syndrome that a fold still changes. Every correction
+       fold lands while the post-processor's hold (``commit_proc_post_hold``) covers its
+       target (in simulation only, as above).
    * - ``a_fold_owed_bound``
      - A set hold clears at most ``2 * (BLOCK_ROWS + 4)`` cycles after the capture of its
        side, 12 in the reduced build and 18 in the shipped one.
@@ -345,14 +396,59 @@ either lengthens the flush. A round that enters, a held ``ff_valid``, a held rec
 The clear bound rests on the processors' latencies. The phases that run on after the
 request are the only wait. Under the assumed limits they end at most 49 cycles after the
 request (``issued`` 39 cycles after a start in the request cycle, ``drained`` 8 cycles
-later, and two cycles to the flush), well inside the 101 that the proof asserts.
+later, and two cycles to the flush), well inside the 101 that the proof asserts. With the
+post-processor on, the issue may take 84 cycles and the phases end at most 94 cycles after
+the request, inside the 146 (``CLEAR_FLUSH_LIMIT + POST_D_LIMIT``) that the checker allows
+for such a bank.
+
+Post-processor path
+~~~~~~~~~~~~~~~~~~~
+
+The ``post_path`` task adds three properties of the harness. The concurrent forms of the
+last two are ``a_post_owed_bound`` and ``a_correction_after_phase_a`` of
+``cq_commit_checker``, which run in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``p_job_idle``
+     - The commit unit starts a job only on a side whose previous job has given its result
+       or been flushed. This implies the engine's condition for taking a job (not busy),
+       which the post-processor checker asserts in simulation.
+   * - ``p_owed_bound``
+     - While a side's correction-owed bit and its release are both set, the bit has been set
+       for at most ``POST_D_LIMIT - 2`` cycles (43 in the reduced build) or the release for
+       at most ``POST_D_WALK_CYCLES + 1`` (9). The bit is set from the shift that retires a
+       round with live folds until the side's job finds no correction or its correction
+       walk ends.
+   * - ``p_correction_after_phase_a``
+     - A correction fold of the round that left at the last shift lands in a round whose
+       rows a processor reads in phase A only after that processor has issued its phase A
+       of the present slot.
+
+The assumption on the engine lets every job end solved or unsolved with any correction, at
+any time within its limit. The task is bounded because the invariants that an induction
+would need are not written (`What is not proven`_), and its depth is what ends within the
+time limit on a loaded machine. With the checker's fold and capture properties added, the
+same model did not pass cycle 28 within the limit, so they are not in the task. Runs of
+the model that asserted that no job starts, that no correction fold lands, and that no
+fold to which ``p_correction_after_phase_a`` applies lands, which are not part of
+``make formal``, failed first in cycles 28, 34 and 34. The depth therefore reaches the
+first round's job, its result and the first rows of its correction walk, and no second
+post-processed round, so ``p_correction_after_phase_a`` is tested in the last six cycles
+only. ``p_owed_bound`` cannot fail within 40 cycles, because the
+first owed bit is set after cycle 28 and its bound is 43 cycles, so it is in effect
+checked in simulation only.
 
 Invariants
 ~~~~~~~~~~
 
 k-induction needs every reachable fact that its step relies on. The harness states these
 facts as assertions, and the tasks prove them. The flush task assumes the ``h_*`` and
-``l_*`` invariants, and the clear task the ``h_*`` invariants. The ``safety`` and
+``l_*`` invariants. The ``clear`` task assumes none. The ``safety`` and
 ``flush_local`` tasks prove them in a model with the same assumptions or fewer, so no task
 assumes what it proves.
 
@@ -405,6 +501,11 @@ assumes what it proves.
    * - ``h_entries_sane``
      - Owed results and window positions are well formed (a marker is never valid, final
        or first, and has a cause).
+   * - ``h_post_agrees``
+     - Each side's post-processor busy flag in the commit unit equals the harness's open job,
+       whose age stays within ``POST_RESULT_LIMIT``, and no job starts on a side with a job
+       open. With the enable off no job, correction or correction walk row exists and the
+       post-processed and unsolved flags are clear.
    * - ``h_clear_counts``
      - Until the first entry after a flush the window is empty and nothing but the kept
        transfer has been counted. Results less records, and results plus the kept transfer
@@ -699,6 +800,10 @@ cut only the units that hold or compute values:
        messages.
    * - ``cq_prior``
      - The prior is a value.
+   * - ``cq_post``
+     - The engine computes values. Its busy levels and results follow the job contract of
+       the chain proofs, so a correction walk and its hold on the processors' finishes can
+       come at any time that the contract allows.
    * - ``cq_ingest``, ``cq_regs``, ``cq_cfg_tables``, ``cq_obs_frame``, ``cq_result_dma``
      - As in the chain proofs, their outputs are free and constrained below. The frame unit's
        ready and idle outputs only hold back the commit unit and the sequencer.
@@ -995,6 +1100,22 @@ What is not proven
   of both processors, so the proofs do not tell the two capture rules apart. The shipped
   memory-2 rule (Z after processor 3's phase A drain) and the memory-3 rule for processors 2
   and 3 are checked by ``a_capture_drained`` in simulation only.
+* Of the chain proofs, only the clear bound is proven without a bound with the
+  post-processor on. The ``safety`` and flush tasks assume the enable off, because their
+  invariants describe a commit unit without jobs and a walk without correction rows. With
+  the enable free the ``safety`` induction step fails first on ``h_post_agrees``. The
+  invariants that a proof with the enable free needs are not written: the
+  correction rows in the walk's four stages, the job and correction flags against the
+  engine state and the queue, and the longer stay of the head descriptor. With the enable
+  on, the post-processor properties ``p_*`` are checked by ``post_path`` to 40 cycles
+  only. Ordering, nothing lost or repeated, isolation, the correction folds' targets and
+  holds, and the flush bound with the post-processor active on the final round are in no
+  proof with the enable on. They are checked in simulation only, by the chain and commit
+  checkers in every top-level test (the flush bound by ``a_flush_bound`` in
+  ``top_post_m3_flush_latency``).
+* The engine is cut in every proof that contains the commit unit, so the values that it
+  computes are in none of them. Its port contract is assumed there and asserted in
+  simulation.
 * ``a_fold_owed_bound`` counts from the capture of the hold's side. The wait from the shift
   to that capture is the processors' drain time, which the window processor checker bounds
   in simulation only.
