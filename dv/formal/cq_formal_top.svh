@@ -93,8 +93,8 @@
   end
 
   // Post-processor cut: a job only reaches an idle side, its result comes once within
-  // POST_RESULT_LIMIT cycles, and a flush cancels it. The engine's own proof and its checker
-  // assert this contract.
+  // POST_RESULT_LIMIT cycles, and a flush cancels it. The post-processor checker asserts
+  // this contract in simulation.
   localparam int unsigned POST_AGE_W = $clog2(POST_RESULT_LIMIT + 1);
 
   logic [NUM_SIDES-1:0]                 post_job_q;
