@@ -8,8 +8,8 @@ build=${FORMAL_BUILD:-$root/build/formal}
 task_timeout=${FORMAL_TIMEOUT:-540}
 jobs=${FORMAL_JOBS:-$(nproc)}
 # Proof file and task of each run, the task name naming its folder, longest first
-tasks=(chain:safety proc:scoreboard proc:writes proc:reads chain:flush chain:flush_local chain:clear
-  ingest:ingest)
+tasks=(proc:scoreboard chain:post_path chain:safety proc:writes proc:reads chain:flush chain:flush_local
+  chain:clear ingest:ingest)
 summary=$build/summary.txt
 
 if ! command -v sby > /dev/null; then
