@@ -18,3 +18,7 @@ lint_off -rule WIDTHTRUNC -file "*dv/unit/result_dma/*_pkg.sv"
 // combinational block, which the simulator schedules as a loop although no bit depends on
 // itself. The warning concerns simulation speed only.
 lint_off -rule UNOPTFLAT -file "*rtl/cq_proc_writeback.sv" -match "*u_writeback.slot_next*"
+
+// The post-processor check clears a table of every variable's H0 column at once, a fill of
+// 19,200 bits that the simulator counts as a replication past its limit
+lint_off -rule WIDTHCONCAT -file "*dv/tb/cq_post_check_pkg.sv"
