@@ -576,7 +576,9 @@ compressed check messages), the processors' edge buffers, the check-node accumul
 prior, strength and normalization tables, the soft prior tables and the scaled tables that
 each processor derives from the normalization factor. A pipeline register that only carries
 a value from one stage to the next is logic and counts in the cell area that ``make synth``
-reports, not here. The shipped build holds:
+reports, not here. The post-processor's bases, candidate lists and reduced residuals hold
+parity-check columns and variable indices, not messages, posteriors or priors, so they are
+listed apart as other storage and counted in the cell area. The shipped build holds:
 
 .. list-table::
    :header-rows: 1
@@ -617,10 +619,18 @@ reports, not here. The shipped build holds:
      - 4
      - 4 x 16
      - 256
+   * - Post-processor levels of the retiring round, captured with the signs
+     - 2
+     - 2 x 240
+     - 960
+   * - Post-processor settings, enable and three thresholds (two banks)
+     - 19
+     - 2
+     - 38
    * - Total
      -
      -
-     - 128,996
+     - 129,994
    * - Pipeline registers of the processors (logic, not counted)
      -
      -
