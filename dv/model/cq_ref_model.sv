@@ -434,12 +434,12 @@ class cq_ref_model;
       REG_ID: return CQ_ID_VALUE;
       REG_FEATURES: return features_value();
 
-      // The other STATUS bits follow the hardware's timing. The memory-3 bits and the active
+      // The low STATUS bits follow the hardware's timing. The memory-3 bits and the active
       // post-processor enable hold whenever the same read shows neither a pending swap nor a
-      // busy check.
+      // busy check, and the reserved bits 31 to 8 always read 0.
       REG_STATUS: begin
         known = 0;
-        known_bits = (32'd1 << 5) | (32'd1 << 6) | (32'd1 << 7);
+        known_bits = {24'hFF_FFFF, 8'b1110_0000};
         return {24'd0, tab_post.enable, bank_memory3[shadow], bank_memory3[active_bank], 5'd0};
       end
       REG_CTRL: return {30'd0, ctrl_fault_record_enable, ctrl_enable};

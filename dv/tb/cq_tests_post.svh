@@ -4,6 +4,8 @@ class cq_post_tests extends cq_review_tests;
   localparam bit [31:0] PostOn = 32'h1008_0401;
   localparam bit [31:0] PostOff = 32'h1008_0400;
   localparam bit [31:0] StrongPriors = 32'h1F1F_1F1F;
+  localparam int unsigned StatusSwapPending = 0;
+  localparam int unsigned StatusCheckBusy = 3;
   localparam int unsigned StatusPostEnable = 7;
 
   function new(cq_env env);
@@ -58,10 +60,23 @@ class cq_post_tests extends cq_review_tests;
     if (status[StatusPostEnable] !== expected) begin
       env.fail($sformatf("STATUS %h after %s, post-processor enable %0d expected", status, label, expected));
     end
+    check_status_word(status, label);
     if (env.probe.post_enable !== expected) env.fail($sformatf("active bank enable is %b after %s", env.probe.post_enable,
                                                                label));
     $display("[tb] %0d: STATUS %h after %s", env.cycle, status, label);
   endtask
+
+  // Compare every STATUS bit that the model knows, reserved bits included
+  function void check_status_word(bit [31:0] status, string label);
+    bit known;
+    bit [31:0] expected;
+    if (status[StatusSwapPending] || status[StatusCheckBusy]) return;
+    expected = env.model.apb_read_expect(REG_STATUS, known);
+    if (((status ^ expected) & env.model.known_bits) != '0) begin
+      env.fail($sformatf("STATUS %h after %s, model expects %h in the bits %h", status, label, expected,
+                         env.model.known_bits));
+    end
+  endfunction
 
   // A round with the given detection events on each side
   function cq_round event_round(bit first_round, bit final_round, bit [CHECKS-1:0] events_x,
@@ -122,6 +137,7 @@ class cq_post_tests extends cq_review_tests;
     if (value !== 32'h0) env.fail($sformatf("POST_CFG reads %h after reset", value));
     env.read(REG_STATUS, value);
     if (value[StatusPostEnable] !== 1'b0) env.fail($sformatf("STATUS %h after reset shows the post-processor on", value));
+    check_status_word(value, "reset");
 
     // Reserved bits read zero
     env.write(REG_POST_CFG, 32'hFFFF_FFFF);
