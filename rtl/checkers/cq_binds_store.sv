@@ -18,7 +18,11 @@ bind cq_store cq_store_checker u_store_checker (
     .commit_store_block_slot (commit_store_block_slot),
     .pending                 (pending),
     .clear_flush             (seq_store_clear.flush),
-    .kept_mask_valid         (u_state.retired_valid_q)
+    .kept_mask_valid         (u_state.retired_valid_q),
+    .capture_fresh           (capture_fresh),
+    .capture_posts           (capture_posts),
+    .threshold               (cfg_store_threshold),
+    .capture_levels          (store_commit_capture_levels)
 );
 
 // Bin buffer checker binding

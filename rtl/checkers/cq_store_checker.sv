@@ -20,7 +20,11 @@ module cq_store_checker
     input logic             [NUM_SIDES-1:0][    SLOT_W-1:0] commit_store_block_slot,
     input logic             [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending,
     input logic                                             clear_flush,
-    input logic                                             kept_mask_valid
+    input logic                                             kept_mask_valid,
+    input logic             [COL_BLOCKS-1:0]                capture_fresh,
+    input cq_post_word_t    [COL_BLOCKS-1:0]                capture_posts,
+    input logic [LEVEL_THRESHOLDS-1:0][LEVEL_THRESHOLD_W-1:0] threshold,
+    input cq_side_levels_t                                  capture_levels
 );
 
   logic     [ NUM_PROC-1:0]                 read_accept;
@@ -363,6 +367,22 @@ module cq_store_checker
   a_clear_drops_kept_mask :
   assert property (@(posedge clk) disable iff (!rst_n) clear_flush |=> !kept_mask_valid)
   else $error("store: the kept FRESH mask outlived a soft clear");
+
+  // Check the captured levels, block by block
+  for (genvar block = 0; block < COL_BLOCKS; block++) begin : g_capture
+    a_fresh_level_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        capture_fresh[block] |-> (capture_levels[block*CIRC+:CIRC] == '0))
+    else $error("store: FRESH block %0d captures a level other than 0", block);
+
+    for (genvar lane = 0; lane < CIRC; lane++) begin : g_lane
+      a_level_of_posterior :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !capture_fresh[block] && !$isunknown(capture_posts[block][lane]) && !$isunknown(threshold) |->
+          (capture_levels[block*CIRC+lane] == post_level(cq_post_t'(capture_posts[block][lane]), threshold)))
+      else $error("store: block %0d lane %0d captures a level other than that of its posterior", block, lane);
+    end
+  end
 
   a_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n) shift_valid |-> (int'(shift_slot) < WINDOW))
