@@ -2062,7 +2062,9 @@ The row walk serves correction walks beside the fault walks. Each request carrie
 through the four stages. A correction walk reads the kept correction in place of the faults
 and drops its H0 sums, because the post-processor has already cleared the residual that they
 explain. Its H1 to H3 sums leave as folds under the round's ``fold_live_k``, exactly as the
-fault walk's do. Fault walks go first, then Z ahead of X. A side's correction walk starts
+fault walk's do. The walk latches the round's live bits and fold target slots in the cycle
+of a fault-walk or correction-walk start and holds them until the next start. Fault walks go
+first, then Z ahead of X. A side's correction walk starts
 only when all of the following hold:
 
 * the side's result was solved and the round has a live fold;

@@ -67,7 +67,11 @@ bind cq_top cq_commit_checker u_commit_checker (
     .syn_copy                 (u_commit.syn_copy),
     .capture_z                (u_commit.capture_z),
     .capture_x                (u_commit.capture_x),
-    .walk_done                (u_commit.walk_done)
+    .walk_done                (u_commit.walk_done),
+    .walk_start               (u_commit.u_commit_walk.engine_walk_start),
+    .walk_correction_start    (u_commit.u_commit_walk.engine_walk_correction_start),
+    .walk_live                (u_commit.u_commit_walk.live_q),
+    .walk_target_slot         (u_commit.u_commit_walk.target_slot_q)
 );
 
 bind cq_obs_frame cq_obs_frame_checker u_obs_frame_checker (

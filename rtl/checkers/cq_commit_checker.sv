@@ -37,7 +37,11 @@ module cq_commit_checker
     input logic                                            syn_copy,
     input logic                                            capture_z,
     input logic                                            capture_x,
-    input logic            [NUM_SIDES-1:0]                 walk_done
+    input logic            [NUM_SIDES-1:0]                 walk_done,
+    input logic            [NUM_SIDES-1:0]                 walk_start,
+    input logic            [NUM_SIDES-1:0]                 walk_correction_start,
+    input logic            [ COUPLING-1:0]                 walk_live,
+    input logic            [ COUPLING-1:0][    SLOT_W-1:0] walk_target_slot
 );
 
   localparam int unsigned HISTORY = 16;
@@ -710,6 +714,14 @@ module cq_commit_checker
       commit_obs_data
   ))
   else $error("commit: result dropped or changed before it was taken");
+
+  // The walk's live bits and fold targets move only in the cycle after a walk start
+  a_walk_targets_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown($past({walk_live, walk_target_slot})) &&
+      !$past((walk_start != '0) || (walk_correction_start != '0)) |->
+      $stable({walk_live, walk_target_slot}))
+  else $error("commit: walk targets changed without a walk start");
 
   a_history_depth :
   assert property (@(posedge clk) disable iff (!checking) push_count_q - report_next_q < HISTORY)
