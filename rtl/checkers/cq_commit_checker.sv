@@ -716,11 +716,23 @@ module cq_commit_checker
   else $error("commit: result dropped or changed before it was taken");
 
   // The walk's live bits and fold targets move only in the cycle after a walk start
+  logic walk_any_start;
+  logic [COUPLING-1:0][SLOT_W:0] walk_targets;
+
+  assign walk_any_start = (walk_start != '0) || (walk_correction_start != '0);
+
+  for (genvar k = 0; k < COUPLING; k++) begin : g_walk_target
+    assign walk_targets[k] = {walk_live[k], walk_target_slot[k]};
+  end
+
   a_walk_targets_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown($past({walk_live, walk_target_slot})) &&
-      !$past((walk_start != '0) || (walk_correction_start != '0)) |->
-      $stable({walk_live, walk_target_slot}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      walk_any_start
+  ) && !$isunknown(
+      $past(walk_targets)
+  ) |-> $stable(
+      walk_targets
+  ))
   else $error("commit: walk targets changed without a walk start");
 
   a_history_depth :

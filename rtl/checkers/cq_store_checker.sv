@@ -3,28 +3,28 @@
 module cq_store_checker
   import cq_pkg::*;
 (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic             [ NUM_PROC-1:0][ NUM_BANKS-1:0] proc_store_read_banks,
-    input cq_var_read_req_t [ NUM_PROC-1:0]                 proc_store_var_req,
-    input logic             [ NUM_PROC-1:0]                 store_proc_var_ready,
-    input cq_chan_write_t   [ NUM_PROC-1:0]                 proc_store_chan_write,
-    input cq_post_write_t   [ NUM_PROC-1:0]                 proc_store_post_write,
-    input cq_row_req_t      [ NUM_PROC-1:0]                 proc_store_cmsg_req,
-    input cq_cmsg_write_t   [ NUM_PROC-1:0]                 proc_store_cmsg_write,
-    input cq_row_req_t      [ NUM_PROC-1:0]                 proc_store_syn_req,
-    input logic                                             shift_valid,
-    input logic             [   SLOT_W-1:0]                 shift_slot,
-    input cq_syn_folds_t                                    commit_store_fold,
-    input logic             [NUM_SIDES-1:0]                 commit_store_block_valid,
-    input logic             [NUM_SIDES-1:0][    SLOT_W-1:0] commit_store_block_slot,
-    input logic             [NUM_BANKS-1:0][COL_BLOCKS-1:0] pending,
-    input logic                                             clear_flush,
-    input logic                                             kept_mask_valid,
-    input logic             [COL_BLOCKS-1:0]                capture_fresh,
-    input cq_post_word_t    [COL_BLOCKS-1:0]                capture_posts,
-    input logic [LEVEL_THRESHOLDS-1:0][LEVEL_THRESHOLD_W-1:0] threshold,
-    input cq_side_levels_t                                  capture_levels
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic             [        NUM_PROC-1:0][        NUM_BANKS-1:0] proc_store_read_banks,
+    input cq_var_read_req_t [        NUM_PROC-1:0]                        proc_store_var_req,
+    input logic             [        NUM_PROC-1:0]                        store_proc_var_ready,
+    input cq_chan_write_t   [        NUM_PROC-1:0]                        proc_store_chan_write,
+    input cq_post_write_t   [        NUM_PROC-1:0]                        proc_store_post_write,
+    input cq_row_req_t      [        NUM_PROC-1:0]                        proc_store_cmsg_req,
+    input cq_cmsg_write_t   [        NUM_PROC-1:0]                        proc_store_cmsg_write,
+    input cq_row_req_t      [        NUM_PROC-1:0]                        proc_store_syn_req,
+    input logic                                                           shift_valid,
+    input logic             [          SLOT_W-1:0]                        shift_slot,
+    input cq_syn_folds_t                                                  commit_store_fold,
+    input logic             [       NUM_SIDES-1:0]                        commit_store_block_valid,
+    input logic             [       NUM_SIDES-1:0][           SLOT_W-1:0] commit_store_block_slot,
+    input logic             [       NUM_BANKS-1:0][       COL_BLOCKS-1:0] pending,
+    input logic                                                           clear_flush,
+    input logic                                                           kept_mask_valid,
+    input logic             [      COL_BLOCKS-1:0]                        capture_fresh,
+    input cq_post_word_t    [      COL_BLOCKS-1:0]                        capture_posts,
+    input logic             [LEVEL_THRESHOLDS-1:0][LEVEL_THRESHOLD_W-1:0] threshold,
+    input cq_side_levels_t                                                capture_levels
 );
 
   logic     [ NUM_PROC-1:0]                 read_accept;
@@ -376,11 +376,17 @@ module cq_store_checker
     else $error("store: FRESH block %0d captures a level other than 0", block);
 
     for (genvar lane = 0; lane < CIRC; lane++) begin : g_lane
+      logic [LEVEL_W-1:0] expected_level;
+      logic               known;
+
+      assign expected_level = post_level(cq_post_t'(capture_posts[block][lane]), threshold);
+      assign known = !$isunknown(capture_posts[block][lane]) && !$isunknown(threshold);
+
       a_level_of_posterior :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !capture_fresh[block] && !$isunknown(capture_posts[block][lane]) && !$isunknown(threshold) |->
-          (capture_levels[block*CIRC+lane] == post_level(cq_post_t'(capture_posts[block][lane]), threshold)))
-      else $error("store: block %0d lane %0d captures a level other than that of its posterior", block, lane);
+          !capture_fresh[block] && known |-> (capture_levels[block*CIRC+lane] == expected_level))
+      else
+        $error("store: block %0d lane %0d captures another level than its posterior", block, lane);
     end
   end
 
