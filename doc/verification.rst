@@ -1695,7 +1695,7 @@ and 5 survived.
    * - M83
      - commit walk, target latch
      - ``top_post_every_round``
-     - survived
+     - killed after the first run
    * - M84
      - sequencer, phase A processors of a release
      - ``top_post_m3_every_round``
@@ -1715,29 +1715,44 @@ and 5 survived.
    * - M88
      - registers, upper STATUS bits
      - ``top_post_registers``
-     - survived
+     - killed after the first run
    * - M89
      - store, level of a FRESH block
      - ``top_post_every_round``
-     - survived
+     - killed after the first run
 
 M87 compares COUPLING with COUPLING_MEM2 by ``>=`` in place of ``>``, and both builds set
 COUPLING to 3, so ``dv/mutants/M87.eqy`` proves it equal to the unmutated register block. The
-same proof file fails on the M88 mutant, as it should. The other four survivors are open, and
-``make mutants-ci`` fails on them:
+same proof file fails on the M88 mutant, as it should. Three of the other four survivors are
+now killed:
 
-* M77 puts an all-ones entry on a decode position that takes no list entry. The position's
-  taken flag is clear and gates the block match, so the entry cannot reach the correction, but
-  the eqy proof of the engine ended without a result on the candidate partition.
 * M83 latches the walk's live bits and fold targets in every cycle without a correction
-  start. Both come from the head descriptor, which stays until the head's walks and its
-  correction walk are done, so no output can differ. It needs a sequential proof, or a
-  commit checker assertion that the latched targets change only after a walk start.
-* M88 sets STATUS bit 8. ``top_post_registers`` must compare the whole STATUS word, bits 31
-  to 8 included.
-* M89 gives the variables of a FRESH block level 3 in place of 0, which only moves them in the
-  candidate order. A test must capture a FRESH block on a post-processed side and compare the
-  correction with the model.
+  start. The Microarchitecture document (Post-processor) states that the walk latches them
+  only at a fault-walk or correction-walk start, and the commit checker's
+  ``a_walk_targets_held`` asserts that they change only in the cycle after such a start. The
+  head descriptor moves on once its walks are done, so the mutant changes them between walks
+  and the assertion fails in ``top_post_every_round``.
+* M88 sets STATUS bit 8. ``top_post_registers`` now compares every STATUS bit that the model
+  knows with the model, after reset and after each swap, which includes the reserved bits 31
+  to 8, and fails on the mutant.
+* M89 gives the variables of a FRESH block level 3 in place of 0. The store checker's
+  ``a_fresh_level_zero`` asserts the documented rule that a FRESH block captures level 0, and
+  ``a_level_of_posterior`` that any other block captures ``post_level`` of its posterior with
+  the active thresholds. The first fails on the mutant in ``top_post_every_round``.
+
+These assertions restate rules of the Microarchitecture document, so they catch a design that
+breaks the rule even where no output differs. No test has shown an output that differs from
+the model for M83 or M89. A FRESH block is not expected to hold a candidate at a capture, but
+that argument has not been proved.
+
+M77 is still open, and ``make mutants-ci`` fails on it. It puts an all-ones entry on a decode
+position that takes no list entry. The position's taken flag is clear and gates the block
+match, so the entry cannot reach the correction. An eqy proof of the engine and its basis
+with the SAT strategy at depth 1 proved its first two candidate partitions in about four
+minutes each and was stopped. With the basis as a black box, the proof has 48 candidate
+partitions, and the first was still open after five minutes when it was stopped. Either
+would run far past the runner's proof time limit of 30 minutes, so the proof file is not in
+the table. A narrower proof is still needed.
 
 Not covered yet
 ---------------
