@@ -189,7 +189,7 @@ Registers, tables and priors
      - Pulse on a write of ``CTRL.swap_req``
    * - ``cfg_regs_status``
      - Swap pending and check busy levels, refused pulse, memory-3 flags of the active and
-       the shadow bank
+       the shadow bank, post-processor enable of the active bank
    * - ``cfg_seq_swap_pending``, ``seq_cfg_swap``
      - Validated swap waiting (level), swap now (pulse, registered in the sequencer)
    * - ``cfg_core_active``
@@ -233,6 +233,16 @@ writes. A landed write changes one entry of the shadow table, and the swap excha
 two tables in the same cycle as the rest of the bank. The active table drives
 ``cfg_core_active.soft_prior`` straight from its flops.
 
+``POST_CFG`` is held in the scalar settings of each bank (``cq_post_cfg_t``), so it is
+written, read back, refused during a check and swapped exactly like ``NORM``. The active
+settings drive ``cfg_core_active.post`` and STATUS bit 7 from their flops. The slot check
+reads the shadow enable, which no write can change while the check runs or a swap is
+pending.
+
+The register block counts post-processed and unsolved sides in counters 11 and 12 from the
+two-bit side fields of the frame unit's event, 0 to 2 per cycle. Counter 10 (largest slot
+time) is not an event counter, so the generate loop of the event counters skips its index.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 15 15
@@ -249,9 +259,10 @@ two tables in the same cycle as the rest of the bank. The active table drives
      - 2 x 10 x 4
      - 80
      - yes
-   * - Scalar settings (dimensions, norm, classes, priors, strengths), two banks
-     - 2 x 161
-     - 322
+   * - Scalar settings (dimensions, norm, classes, priors, strengths, post-processor
+       settings), two banks
+     - 2 x 180
+     - 360
      - yes
    * - Soft prior tables, shadow and active
      - 2 x 16 x 6
@@ -960,6 +971,42 @@ that reads the last walk comes eight steps in. A memory-3 bank therefore takes 3
 longer to check than a memory-2 bank (155 cycles from the start pulse of the layer walk to
 the result, against 125).
 
+Post-processor banks
+^^^^^^^^^^^^^^^^^^^^
+
+A bank that enables the post-processor is bounded by ``max(A + R, D) + max(B, F)``, with
+``A`` and ``B`` the phase figures of either bank kind, ``D`` = ``POST_D_LIMIT`` (85 cycles,
+45 in the reduced build), ``F`` = ``POST_RELEASE_SHIFT_CYCLES`` (19 cycles, 13 in the
+reduced build) and ``R`` = ``POST_PHASE_A_WAIT`` of ``cq_cfg_slot_pkg`` (0, and
+``PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES`` in the reduced build). Each term comes from a wait
+on the commit unit's correction walk (Post-processor, Timing constants):
+
+* Phase B finishes on a correction target wait for its folds, which land by ``D`` after the
+  shift, or in the reduced build by ``R`` after the end of phase A.
+* The next shift waits for the pop of the retired round, which follows its correction walks,
+  and then for the next round's syndrome copy and Z capture. A released walk ends at most
+  ``POST_D_WALK_CYCLES`` cycles after the phase-A barrier or at ``D``, whichever is later,
+  and the shift can follow five cycles after it. The slot therefore takes at most
+  ``max(A, D) + F``.
+
+The previous rule, ``max(A + R, D) + B``, missed the second wait for a phase B figure under
+``F``. ``bound_over`` compares the bound without another adder. With the budget ``K`` it is
+over when ``A + B > K - R``, ``A > K - R - F``, ``B > K - D`` or ``D + F > K``, four compares
+with constants beside the present sum, so a bank takes the same number of check cycles with
+the enable set or clear. The largest codes have phase A figures of 156 to 162 cycles, above
+``D``, and phase B figures far above ``F``, so the enable leaves their bounds unchanged
+(``dv/scripts/cq_slot_tables.py --bound`` on ``slot_accepted.apb``,
+``slot_m3_accepted.apb`` and ``largest_m3.apb`` with a ``POST_CFG`` write added). The
+script reads a ``POST_CFG`` write in a bank load and applies the same terms, for the shipped
+build only.
+
+Two banks have their bound set by ``F``. ``slot_post_short.apb`` has one block row with an H0
+and an H2 entry a side, and its phase B figure of 18 cycles is raised to 19, which gives a
+bound of 104 cycles where the previous rule gave 103 (``top_post_short_phase_b``).
+``reduced_post_short.apb`` has one H0 entry a side in the reduced build, and its phase B
+figure of 12 cycles is raised to 13 (``top_post_reduced_short_phase_b``). Both tests compare
+the largest slot time with the model's bound.
+
 .. list-table::
    :header-rows: 1
 
@@ -1430,6 +1477,13 @@ flips are ready 36 cycles after the result is taken. A marker skips this step. T
 then pushes one feed-forward entry, updates the frame, and pushes the result's records one
 a cycle in the order round (or error), fault parts 0 to 2, end.
 
+The post-processed and unsolved flags of a valid round's result go into the headers of its
+round and fault records, and the end and error records leave them 0. The same flags leave
+as the event's ``side_post_processed`` and ``side_unsolved`` fields in the cycle after the
+result is taken, with ``round_committed``. The faults of a result already include the
+post-processor's correction, so the flips need no change. The end and error records share
+one body (frame, round count), formed once.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 15 15
@@ -1451,8 +1505,8 @@ a cycle in the order round (or error), fault parts 0 to 2, end.
      - 16
      - pointers only
    * - Result copy
-     - 680
-     - 680
+     - 684
+     - 684
      - no
    * - Frame, round count, experiment, open flag
      - 32 + 16 + 16 + 1
@@ -1914,6 +1968,450 @@ well. Bus staging registers that carry a table
 word only in passing, the syndromes, the faults, the residuals and the records (the record
 queue and the DMA's 4,096-bit record buffer) are not counted.
 
+Post-processor
+--------------
+
+The post-processor (``cq_post``) sits inside the commit unit and takes the active bank's
+rows. The commit unit hands it a side's residual after that side's walk, applies the
+correction that it returns, and walks the correction's folds into the later rounds. A bank
+whose ``POST_CFG`` enable is clear never starts a job, so it decodes with the same results
+and the same cycles as a bank without the feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cfg_store_threshold``
+     - top, store
+     - thresholds 1 to 3 of the active bank
+   * - ``store_commit_capture_levels``
+     - store, commit unit
+     - levels of the captured bank, 2 bits a variable, valid with
+       ``store_commit_capture_faults``
+   * - ``commit_post_job``
+     - commit unit, ``cq_post``
+     - one job per side, valid for one cycle, its fields held until the result or a flush
+   * - ``post_commit_busy``, ``post_commit_result``
+     - ``cq_post``, commit unit
+     - a side's job is running; its result, valid for one cycle
+   * - ``commit_post_flush``
+     - commit unit, ``cq_post``
+     - the soft clear's flush, which cancels both jobs
+   * - ``seq_commit_post_release``
+     - sequencer, commit unit
+     - per side, the phase-A layers that read the correction targets of that side have
+       finished in this slot. Constant 1 for a side that no phase-A layer reads
+   * - ``commit_proc_post_hold``
+     - commit unit, processors
+     - per side and slot, a finish on that check bank must wait for a correction
+
+Level capture
+~~~~~~~~~~~~~
+
+The store captures the levels of a side with its signs, from the same bank select. It
+quantizes the 240 selected posteriors with ``post_level`` of ``cq_pkg`` against the active
+thresholds, so one set of 480 comparators serves every bank. A FRESH block reads level 0,
+as it reads no fault. The commit unit keeps the levels of both sides (2 x 240 x 2 = 960
+bits, counted as posterior storage) until the round's result has left.
+
+Jobs and results
+~~~~~~~~~~~~~~~~
+
+The commit unit keeps the post-processing state of the head round only, per side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Set and cleared
+   * - ``post_due_q``
+     - Set when the side's walk ends with a nonzero residual and the active bank enables the
+       post-processor, cleared when the job starts
+   * - ``post_busy_q``
+     - Set when the job starts, cleared by its result
+   * - ``post_processed_q``, ``unsolved_q``
+     - The result's flags, 0 unless a job ran
+   * - ``correction_due_q``
+     - Set by a solved result when the round has a live fold, cleared when the correction
+       walk starts
+   * - ``correction_walking_q``
+     - Set when the correction walk starts, cleared when it ends
+
+All of them are cleared when the engine copies the next round's syndromes, by the soft
+clear's flush and by reset. A job starts in the cycle after its side's walk ends, once
+``post_commit_busy`` of that side is low. It carries the residual, the levels and the
+round's final flag, which stay in the unit's registers until the result. A solved result
+XORs the correction into the side's faults, clears its residual and keeps the correction for
+the walk. An unsolved result leaves both unchanged.
+
+``ENG_WALK`` leaves for ``ENG_EMIT`` once both walks have ended and no job is due or busy.
+A walk that ends with a zero residual adds no cycle, so the state sequence of a bank with the
+enable clear is unchanged. With the walk's last cycle at ``t``, the job starts at ``t + 1``
+and its result comes by ``t + 1 + POST_RESULT_LIMIT``, and the result is offered in the next
+cycle. The added latency is therefore at most ``POST_RESULT_LIMIT + 2`` cycles (44 in the
+shipped build and 22 in the reduced build), against the specification's limit of 64.
+
+Correction walk
+~~~~~~~~~~~~~~~
+
+The row walk serves correction walks beside the fault walks. Each request carries its kind
+through the four stages. A correction walk reads the kept correction in place of the faults
+and drops its H0 sums, because the post-processor has already cleared the residual that they
+explain. Its H1 to H3 sums leave as folds under the round's ``fold_live_k``, exactly as the
+fault walk's do. The walk latches the round's live bits and fold target slots in the cycle
+of a fault-walk or correction-walk start and holds them until the next start. Fault walks go
+first, then Z ahead of X. A side's correction walk starts
+only when all of the following hold:
+
+* the side's result was solved and the round has a live fold;
+* the round has retired, which means that a newer descriptor is queued behind it;
+* ``seq_commit_post_release`` of the side is set, or a second newer descriptor is queued.
+
+The sequencer raises the release of a side once every processor that reads a correction
+target's check rows of that side in phase A has passed the phase-A issue barrier of the
+slot. A processor's waiting finishes hold its barrier, so by then every such layer has read
+its syndrome. The targets are the check rounds at positions ``WINDOW - 3`` to ``WINDOW - 1``.
+In the shipped build only processor 3 reads them, on side Z in phase A, so side X is always
+released. In the reduced build processor 0 reads side X and processor 1 side Z, so both
+sides wait. The release clears at every shift and at the soft clear's flush.
+
+The head round stays at the head of the descriptor queue until both correction walks have
+ended, because ``ENG_RELEASE`` pops only then. This is what orders the correction against
+the next round. That round's syndrome copy sees the correction's H1 fold, and neither of its
+captures can start before the correction walk of the round before it has ended. With a
+memory-2 bank in the shipped build the Z correction walk therefore goes ahead of the next
+round's Z capture, which follows processor 3's phase-A drain.
+
+Owed bits and the finish hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The owed bit of a side (``correction_owed``) is set while the active bank enables the
+post-processor, the head round is valid, retired and has a live fold, and that side has not
+yet walked, has a job due or busy, or has its correction walk due or running. It therefore
+rises at the shift that retires the round, stays set across later shifts until the side is
+settled, and falls once the side's residual was zero, its result was unsolved or its
+correction walk has ended. The flush and reset clear it with the state above.
+
+``commit_proc_post_hold`` shows the round's live targets on a side while its owed bit is set
+and the side is released (or a second newer descriptor is queued). Each processor ORs it with
+``commit_proc_fold_hold``, so a finish on a target waits until the correction has landed. The
+release spares the phase-A layers of the slot that the retiring shift starts, which must
+finish without the correction, and whose finish the correction walk itself waits for. The
+fold-owed bit keeps its memory-3 meaning and never counts the correction.
+
+Timing constants
+~~~~~~~~~~~~~~~~
+
+``cq_pkg`` gives two figures that the table check's slot bound uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Term, in cycles
+     - Formula
+     - Shipped
+     - Reduced
+   * - Correction walk, from its start to its last fold behind a walk of the other side
+       (``POST_D_WALK_CYCLES``)
+     - ``2 x BLOCK_ROWS + 4``
+     - 14
+     - 8
+   * - Last phase-B drain after the shift
+     - ``PROC_DRAIN_LIMIT``
+     - 14
+     - 8
+   * - Drain pulse and drained flag to the Z capture
+     - 2
+     - 2
+     - 2
+   * - Z and X fault walks, X behind Z
+     - ``2 x BLOCK_ROWS + 3``
+     - 13
+     - 7
+   * - Job start and correction walk start
+     - 2
+     - 2
+     - 2
+   * - Job
+     - ``POST_RESULT_LIMIT``
+     - 42
+     - 20
+   * - Correction walks to the last fold
+     - ``POST_D_WALK_CYCLES - 1``
+     - 13
+     - 7
+   * - Shift to the last correction fold (``POST_D_LIMIT``)
+     - sum of the five terms above
+     - 86
+     - 46
+
+``POST_D_LIMIT`` holds for a side that needs no release. A released side's walk ends at most
+``POST_D_WALK_CYCLES`` cycles after the later of its release and ``POST_D_LIMIT`` less that
+walk.
+
+The table check bounds a bank that enables the post-processor by ``max(A + R, POST_D_LIMIT) +
+B``. In the reduced build ``R`` is ``PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES``. A phase-B
+finish there waits at most for a correction walk that starts in the cycle after its release,
+and the release comes no later than the end of phase A, so the wait stays within ``A + R``.
+In the shipped build ``R`` is 0, because the only finishes that wait are processor 3's phase-B
+X layers, whose release is immediate and whose walk ends by ``POST_D_LIMIT``. The Z correction
+walk holds no finish of its slot, but the next shift waits for it, because the next round's
+capture (memory-2) or syndrome copy (memory-3) follows the pop. That wait ends at most
+``POST_D_WALK_CYCLES + 5`` cycles after processor 3's phase-A barrier, which is within ``B``
+for any bank whose phase-B figure is at least 19 cycles. The table check raises a shorter
+phase-B figure to ``POST_RELEASE_SHIFT_CYCLES`` (``POST_D_WALK_CYCLES + 5``) to cover it.
+
+Soft clear, reset and swaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The soft clear's flush drives ``commit_post_flush``, which cancels both jobs, and clears the
+post-processing state, the correction walk's requests and the owed bits with the rest of the
+unit. No correction fold leaves the walk after the flush. ``commit_seq_idle`` stays low while
+a descriptor is queued, a result is offered or either side of the post-processor is busy.
+Because a round stays queued until its correction walks end, a swap waits for every
+correction fold. A round that retired before an abort still walks its correction, and the
+live flags that it took on entering position 11 keep its folds out of rounds of other
+experiments.
+
+Checks
+~~~~~~
+
+The commit checker asserts that a solved correction's H0 syndrome equals the job's residual,
+that a job starts only with the enable set and a nonzero residual, that the owed bit of a
+released side clears within ``POST_D_LIMIT`` of its shift or within ``POST_D_WALK_CYCLES + 1``
+cycles of its release, that a capture never starts while the round before still owes its correction walk
+on that side, and that a result leaves at most ``POST_ADDED_LIMIT`` cycles after its last
+walk. It checks every correction fold against its round's live targets and slots, requires
+it after the round's retirement and after the phase-A barrier of the target's owner when
+that owner reads the side in phase A, and requires the post-processor hold on its target.
+The chain property checker accepts a correction fold from the round committed last and
+extends its soft clear bound by ``POST_D_LIMIT`` when the enable is set. The processor
+checker treats the post-processor hold like the fold hold and extends the issue limit by
+``POST_D_LIMIT`` when the enable is set. The chain property checker's changes apply to its
+immediate form for the proof tool as well. The commit and processor checkers have no such
+form.
+
+Post-processor engine
+~~~~~~~~~~~~~~~~~~~~~
+
+``cq_post`` holds one engine per side (``cq_post_engine``), each with its own elimination
+basis (``cq_post_basis``), so the two sides of a round are post-processed at the same time
+and independently of each other. An engine takes one job, examines its candidates at one a
+cycle, and returns whether the residual was solved together with the correction ``d``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - Meaning and timing
+   * - ``cfg_post_row``
+     - Rows of both sides of the active bank. The entries of coupling 0 are H0. The rows
+       must not change while an engine is busy, which holds because they change only at a
+       swap
+   * - ``commit_post_job[side]``
+     - ``cq_post_job_t``, valid for one cycle and only while the side's busy is low. The
+       residual is never zero. You must hold the residual, the levels and the final flag
+       until the result or a flush, because the engine reads them during the whole job
+   * - ``post_commit_busy[side]``
+     - High from the cycle after a job to the cycle before its result. It is low in the
+       result cycle, so the next job can start there
+   * - ``post_commit_result[side]``
+     - ``cq_post_result_t``, valid for one cycle per job that no flush or reset cancelled.
+       The correction is zero unless the side is solved, and it is held until the next job
+   * - ``commit_post_flush``
+     - Flush of the soft clear, which cancels the jobs of both sides in its cycle
+
+Candidates and columns
+^^^^^^^^^^^^^^^^^^^^^^
+
+An H0 entry counts as the commit walk counts it: valid, below its row's count and of
+coupling 0. Check ``t`` of a row meets lane ``(t + s) mod CIRC`` of the entry's column block,
+where ``s`` is the entry's shift, so lane ``l`` meets check ``(l - s) mod CIRC``. The table
+check refuses two entries with the same coupling and column block, so a row has at most one
+H0 entry on a block. The engine therefore looks up one shift and a present flag for every
+row and column block, and both the candidate mask and the columns are built from that
+lookup. A bank that broke this rule would give wrong candidates and columns, but it cannot
+become active.
+
+In the job's cycle the engine rotates every row of the residual back through the shift of
+each of the row's H0 entries and ORs the result onto the entry's column block. This gives the
+candidate mask, from which the measurement blocks are cleared for a final round. The mask is
+registered for the rest of the job. The H0 column of a picked variable (block ``b``, lane
+``l``) is kept as one check lane per row, ``(l - s) mod CIRC`` for the row's entry on ``b``,
+with a flag for rows that have no such entry. It is looked up in the pick cycle, beside the
+find-first of the head word. That is the map of the commit walk, so H0
+times a correction equals the walk's residual update.
+
+Pick
+^^^^
+
+The candidates are split into pick words, one per level and column block, each holding the
+block's 16 lanes (4 in the reduced build) that are candidates of that level. Ordering the 60
+words by level and then by block gives the pick order word by word, and the lanes of a word
+give it within the word. The engine keeps two registered words:
+
+* the head word, from which the lowest remaining lane is picked and cleared every cycle;
+* the next word, fetched ahead so that the head can take it in the cycle of its last pick.
+
+A fetch takes the first word that is not empty and not yet fetched, through a find-first on
+the 60 word flags, and marks it fetched. It fills the next word, or the head directly when
+the head is ending and no next word is waiting. The loops that must close in one cycle are
+the head's find-first and clear on 16 bits and the fetch's find-first and clear on the 60
+word flags, and the pick keeps one candidate a cycle with no gap between words. The first fetch comes in the cycle after the job, once the candidate mask
+is registered.
+
+Stages
+^^^^^^
+
+The engine works in five registered stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Action
+   * - Pick
+     - Takes the lowest lane of the head word, looks up the check lane of the pick in each
+       row, and writes the pick's index into slot ``j`` of the candidate list, where ``j``
+       counts the picks of the job
+   * - Column
+     - Finds the basis vectors whose pivot check is set in the column. A vector's pivot is
+       stored as its row and lane, so the test compares it with the column's lane of that
+       row. The slot that the insert stage writes in the same cycle is tested against its
+       registered pivot mask
+   * - Reduce
+     - XORs those vectors into the column, and their combinations into the one-hot
+       combination of slot ``j``. The vector that the insert stage adds in the same cycle is
+       then XORed in too when its pivot bit is set. The lowest set bit of the result is
+       found for both choices ahead of that select and registered as the pivot mask
+   * - Insert
+     - A column that stays nonzero joins the basis with its pivot at its lowest set bit and
+       is XORed into every other vector and into the residual that have that bit set,
+       combinations included. A zero column is skipped
+   * - Build
+     - Turns the residual's combination into variables through the candidate list, eight
+       list slots a cycle
+
+The basis is kept in reduced row echelon form, so each pivot bit is set in its own vector
+only and a column is reduced in one step. The column that the reduce stage takes while the
+insert stage adds a vector is reduced against that vector as well before it is registered,
+so the insert stage always receives a column that is reduced against the whole basis. The
+two stages therefore take one candidate a cycle without a stall. Each vector and the
+residual carry a combination with one bit per list slot (32 bits in the shipped build). The
+residual enters unreduced at the job, because the basis is empty then.
+
+The engine stops picking once the reduced residual is zero, once ``POST_CANDIDATES`` (32)
+candidates have been picked, or when none remain. It decides in the first cycle in which
+the residual reads zero (solved) or, when picking has stopped and the pipeline is empty, in
+which it does not (unsolved). The candidates picked after the one that solved the side, at
+most three, pass through without effect, because a zero residual has no pivot bit set. The
+build stage then covers the list slots up to the highest bit of the residual's combination,
+which is the slot of the solving candidate.
+
+Cycle count
+^^^^^^^^^^^
+
+The cycle count runs from the job's cycle, counted as 0, to the result's cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outcome
+     - Cycles
+   * - Solved by the ``k``-th candidate examined
+     - ``k + 7 + floor((k - 1) / 8)``
+   * - Unsolved after ``n`` candidates, ``n`` at least 1
+     - ``n + 6``
+   * - Unsolved with no candidate
+     - 2
+
+``POST_RESULT_LIMIT`` in ``cq_pkg`` is the first row with ``k`` as large as it can be. It is
+42 cycles in the shipped build, with ``k = 32``, and 20 in the reduced build, which has 12
+variables, so ``k = 12`` there. The unit testbench checks the cycle count of every job
+against this table (``make test TESTS=post,post_reduced``).
+
+Flush and reset
+^^^^^^^^^^^^^^^
+
+A flush clears the engines' state and the valid flags of every stage in its cycle, and the
+basis forgets its vectors. A result that would leave in the flush cycle is suppressed, and
+a job given in the flush cycle is dropped. A job in the cycle after the flush is served as
+usual. rst_n does the same asynchronously. Reset clears the state, the stage valid flags,
+the head and next word flags, the pick count, the basis slot flags and rank, and the result
+flag. The data registers have no reset and are read only under a valid flag.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Storage per engine, shipped build
+     - Size
+     - Bits
+   * - Basis vectors
+     - 32 x 80
+     - 2,560
+   * - Pivot indices
+     - 32 x 7
+     - 224
+   * - Combinations of the vectors
+     - 32 x 32
+     - 1,024
+   * - Residual and its combination
+     - 80 + 32
+     - 112
+   * - Reduce stage (vector, pivot mask, combination)
+     - 80 + 80 + 32
+     - 192
+   * - Candidate list
+     - 32 x 8
+     - 256
+   * - Candidate mask and correction
+     - 240 + 240
+     - 480
+   * - Pick words fetched, head and next words
+     - 60 + 2 x 21
+     - 102
+   * - Pick stage (valid, check lanes, slot)
+     - 1 + 25 + 5
+     - 31
+   * - Column stage (valid, check lanes, slot, vectors hit)
+     - 1 + 25 + 5 + 32
+     - 63
+
+These registers hold parity-check columns, indices and combinations, not messages,
+posteriors or priors, so they are not counted in the storage limit. The levels that the
+jobs carry are held in the commit unit.
+
+The combinations cannot be stored as a triangle. A vector's combination starts with its own
+slot and the slots before it, but every later insert whose pivot bit it holds XORs in the
+newer vector's combination, so any vector can come to combine any examined slot. A form
+without that back-elimination would need a reduction that runs through the basis one vector
+at a time.
+
+Unit testbench
+^^^^^^^^^^^^^^
+
+The unit testbench (``dv/unit/post``) compares every result with an elimination written in
+the testbench from the rules above. That model keeps an echelon basis keyed by each
+vector's highest bit and tracks combinations as variable sets. It runs random legal tables,
+residuals and levels on both sides with jobs back to back and apart, flushes and resets at
+three points of a job, each followed by a job in the first cycle after, and directed cases
+for a single detector explained by a data and by a measurement variable, equal levels, a
+lower level at a higher index, a dependent candidate, a final round whose detector only a
+measurement variable meets, and, in the shipped build, a case that the candidate limit
+leaves unsolved.
+
 Checkers
 --------
 
@@ -1947,8 +2445,9 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        pulses, and no soft clear while one is busy. A ring setting write while the ring is
        not idle gets ``pslverr``, a restart only on an accepted ring write while idle, an
        error clear only on a write of ERR_STATUS bit 6 that no new error meets. FEATURES
-       reads the build options, and STATUS bits 5 and 6 follow the memory-3 flags of the
-       banks. ``irq`` follows status and enable.
+       reads the build options with bit 2 set, STATUS bits 5 and 6 follow the memory-3
+       flags of the banks and bit 7 the active post-processor enable. ``irq`` follows
+       status and enable.
    * - ``cq_cfg_tables_checker``
      - ``cq_cfg_tables``
      - A swap only while pending, the active bank stable outside a swap, pending and busy
@@ -1958,7 +2457,9 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        The active memory-3 flag on ``cfg_core_active`` and equal to whether the active
        table has a coupling-3 entry, the shadow flag equal to the checked table while a swap
        is pending, both flags exchanged at a swap, and the shadow flag changed only by a
-       check or a swap.
+       check or a swap. The post-processor settings 0 after reset, the active ones on
+       ``cfg_core_active`` and STATUS, exchanged at a swap and stable outside it, and the
+       shadow ones changed only by a POST_CFG write, to the value written.
    * - ``cq_store_checker``
      - ``cq_store``
      - Every request, write, fold and shift inside the window. A write-back only to a
@@ -2027,7 +2528,10 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        five records per result, credits returned only for queued results. Abort transfers
        carry no flips and no final flag, and each taken transfer returns one credit.
        During a soft clear no result taken, nothing formed and no record offered, and after
-       its flush the unit idle with an empty record queue.
+       its flush the unit idle with an empty record queue. An unsolved side always
+       post-processed, the flags of a round and fault record equal to its result's, none in
+       an end or error record, and the side events equal to the flags of a taken round and
+       0 otherwise.
    * - ``cq_fifo_checker``
      - ``cq_fifo_ctrl``
      - Bound to the pointer control of every queue, the round queue included. No push when
@@ -2082,6 +2586,15 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
        old round's Z capture. The scoreboard equals the reads owed a write-back. A FRESH
        read of a soft measurement block is processor 0's, from a layer at position 0, and
        finds its own round's bins.
+   * - ``cq_post_checker``
+     - ``cq_post``
+     - Jobs only on an idle side and with a nonzero residual, their fields held while busy,
+       busy after a job and only with one. One result per job within
+       ``POST_RESULT_LIMIT`` cycles. A correction only on candidates, and a solved one that
+       gives the job's residual through H0 (the checker's own product). An unsolved result
+       with no correction, and only after 32 candidates or all of them. No result in a flush
+       cycle and no busy side after it. Its ``FORMAL`` branch gives the same rules as
+       immediate assertions, which no proof task reads yet.
    * - ``cq_axi_master_checker``
      - ``cq_result_dma``
      - ``awvalid``, ``wvalid`` and ``bready`` low in reset, ``bready`` high out of it. Every
@@ -2094,6 +2607,6 @@ Concurrent assertions live in bound checker modules under ``rtl/checkers``, list
 
 The binds are grouped by area in ``cq_binds_common.sv``, ``cq_binds_frontend.sv``,
 ``cq_binds_store.sv``, ``cq_binds_proc.sv``, ``cq_binds_chain.sv``, ``cq_binds_dma.sv``,
-``cq_binds_axi.sv``, ``cq_binds_props.sv`` and ``cq_binds_boundary.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
+``cq_binds_axi.sv``, ``cq_binds_props.sv``, ``cq_binds_boundary.sv`` and ``cq_binds_post.sv``. The RAM wrappers, reset synchronizer and prior lookup have no checker of
 their own.
 

@@ -9,6 +9,14 @@ package cq_cfg_slot_pkg;
   localparam int unsigned STALL_W = 6;
   localparam int unsigned REACH_W = ((OFFSET_W > COUPLING_W) ? OFFSET_W : COUPLING_W) + 1;
 
+  // A bank that enables the post-processor is bounded by max(A + R, POST_D_LIMIT) + max(B, F),
+  // with F = POST_RELEASE_SHIFT_CYCLES, because the next shift waits for the correction walk that
+  // the phase-A barrier releases. Where the retired round's fold targets span two processors
+  // (the reduced build), phase A finishes on them before d is released, and phase B then waits a
+  // drain and a d walk more (R). Elsewhere R is 0.
+  localparam int unsigned POST_PHASE_A_WAIT =
+      (SPAN >= COUPLING) ? 0 : PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES;
+
   typedef cq_slot_entry_t [LAYER_MAX-1:0] cq_slot_row_t;
 
   // A live layer as the memory-3 terms keep it
@@ -58,5 +66,28 @@ package cq_cfg_slot_pkg;
         (entry_a.col_block == entry_b.col_block);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Compare the bound with the budget. The post-processor's bound is split into four compares
+  // with constants to keep one adder deep: A + B > K - R, A > K - R - F, B > K - D, D + F > K.
+  function automatic logic bound_over(input logic post, input logic [SLOT_SUM_W-1:0] largest_a,
+                                      input logic [SLOT_SUM_W-1:0] largest_b);
+    logic [SLOT_SUM_W-1:0] sum;
+    logic sum_over;
+    logic phase_a_over;
+    logic walk_over;
+    logic floor_over;
+    sum = largest_a + largest_b;
+    if (!post) begin
+      return sum > SLOT_SUM_W'(SLOT_BUDGET);
+    end
+    sum_over = (POST_PHASE_A_WAIT > SLOT_BUDGET) ||
+        (sum > SLOT_SUM_W'(SLOT_BUDGET - POST_PHASE_A_WAIT));
+    phase_a_over = (POST_PHASE_A_WAIT + POST_RELEASE_SHIFT_CYCLES > SLOT_BUDGET) ||
+        (largest_a > SLOT_SUM_W'(SLOT_BUDGET - POST_PHASE_A_WAIT - POST_RELEASE_SHIFT_CYCLES));
+    walk_over = (POST_D_LIMIT > SLOT_BUDGET) ||
+        (largest_b > SLOT_SUM_W'(SLOT_BUDGET - POST_D_LIMIT));
+    floor_over = POST_D_LIMIT + POST_RELEASE_SHIFT_CYCLES > SLOT_BUDGET;
+    return sum_over || phase_a_over || walk_over || floor_over;
+  endfunction
 
 endpackage

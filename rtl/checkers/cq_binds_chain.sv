@@ -46,6 +46,16 @@ bind cq_top cq_commit_checker u_commit_checker (
     .seq_commit_drain_x       (seq_commit_drain_x),
     .commit_seq_shift_ready   (commit_seq_shift_ready),
     .commit_proc_fold_hold    (commit_proc_fold_hold),
+    .commit_proc_post_hold    (commit_proc_post_hold),
+    .seq_commit_post_release  (seq_commit_post_release),
+    .post_enable              (cfg_core_active.post.enable),
+    .cfg_row                  (cfg_core_active.row),
+    .seq_proc_window          (seq_proc_ctrl.window),
+    .commit_post_job          (u_commit.commit_post_job),
+    .post_commit_result       (u_commit.post_commit_result),
+    .correction_owed          (u_commit.correction_owed),
+    .correction_pending       (u_commit.correction_due_q | u_commit.correction_walking_q),
+    .fold_correction          (u_commit.u_commit_walk.out_correct_q),
     .commit_store_capture_bank(commit_store_capture_bank),
     .commit_store_fold        (commit_store_fold),
     .commit_store_block_valid (commit_store_block_valid),
@@ -57,7 +67,11 @@ bind cq_top cq_commit_checker u_commit_checker (
     .syn_copy                 (u_commit.syn_copy),
     .capture_z                (u_commit.capture_z),
     .capture_x                (u_commit.capture_x),
-    .walk_done                (u_commit.walk_done)
+    .walk_done                (u_commit.walk_done),
+    .walk_start               (u_commit.u_commit_walk.engine_walk_start),
+    .walk_correction_start    (u_commit.u_commit_walk.engine_walk_correction_start),
+    .walk_live                (u_commit.u_commit_walk.live_q),
+    .walk_target_slot         (u_commit.u_commit_walk.target_slot_q)
 );
 
 bind cq_obs_frame cq_obs_frame_checker u_obs_frame_checker (
@@ -82,5 +96,12 @@ bind cq_obs_frame cq_obs_frame_checker u_obs_frame_checker (
     .record_wanted        (record_wanted),
     .record_full          (record_full),
     .record_push          (record_push),
-    .record_push_last     (record_push_last)
+    .record_push_last     (record_push_last),
+    .push_record_type     (record_push_data.header.record_type),
+    .push_post_processed  (record_push_data.header.post_processed),
+    .push_unsolved        (record_push_data.header.unsolved),
+    .result_post_processed(result_q.post_processed),
+    .result_unsolved      (result_q.unsolved),
+    .event_post_processed (obs_regs_event.side_post_processed),
+    .event_unsolved       (obs_regs_event.side_unsolved)
 );
