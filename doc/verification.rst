@@ -1671,7 +1671,7 @@ and 5 survived.
    * - M77
      - engine, default decode entry
      - ``post``
-     - survived
+     - survived, then left the table when its line was rewritten
    * - M78
      - engine, correction reset at a start
      - ``post``
@@ -1745,14 +1745,14 @@ breaks the rule even where no output differs. No test has shown an output that d
 the model for M83 or M89. A FRESH block is not expected to hold a candidate at a capture, but
 that argument has not been proved.
 
-M77 is still open, and ``make mutants-ci`` fails on it. It puts an all-ones entry on a decode
-position that takes no list entry. The position's taken flag is clear and gates the block
-match, so the entry cannot reach the correction. An eqy proof of the engine and its basis
-with the SAT strategy at depth 1 proved its first two candidate partitions in about four
-minutes each and was stopped. With the basis as a black box, the proof has 48 candidate
-partitions, and the first was still open after five minutes when it was stopped. Either
-would run far past the runner's proof time limit of 30 minutes, so the proof file is not in
-the table. A narrower proof is still needed.
+M77 put an all-ones entry on a decode position that takes no list entry. The position's
+taken flag is clear and gates the block match, so the entry could not reach the correction.
+An eqy proof of the engine with the SAT strategy at depth 1 has about 6,500 partitions and
+did not finish within the runner's limit of 30 minutes, with or without the basis as a black
+box. The correction decode was then rewritten as an indexed read of the list padded to whole
+groups, which removed M77's line, so the row left the table under its rule. The replacement
+draw took the width cast of the decode's block compare, whose mutant can only survive, and it
+was not added, so no replacement stands for M77 (table header of ``dv/mutants/mutants.tsv``).
 
 Not covered yet
 ---------------

@@ -33,72 +33,74 @@ module cq_post_engine
     ENGINE_BUILD = 2'd2
   } cq_post_state_e;
 
-  cq_post_state_e                                                 state_q;
-  logic                                                           start;
+  cq_post_state_e                                                   state_q;
+  logic                                                             start;
 
   // H0 entries by row and column block
-  logic           [  BLOCK_ROWS-1:0][ LAYER_MAX-1:0]              entry_h0;
-  logic           [  BLOCK_ROWS-1:0][COL_BLOCKS-1:0]              h0_present;
-  logic           [  BLOCK_ROWS-1:0][COL_BLOCKS-1:0][SHIFT_W-1:0] h0_shift;
+  logic           [  BLOCK_ROWS-1:0][   LAYER_MAX-1:0]              entry_h0;
+  logic           [  BLOCK_ROWS-1:0][  COL_BLOCKS-1:0]              h0_present;
+  logic           [  BLOCK_ROWS-1:0][  COL_BLOCKS-1:0][SHIFT_W-1:0] h0_shift;
 
   // Candidates and pick words
-  logic           [        VARS-1:0]                              candidate;
-  logic           [        VARS-1:0]                              candidate_q;
-  logic           [       WORDS-1:0]                              word_any;
-  logic           [       WORDS-1:0]                              word_pending_q;
-  logic           [       WORDS-1:0]                              word_first;
-  logic           [      LEVELS-1:0]                              fetch_levels;
-  logic           [  COL_BLOCKS-1:0]                              fetch_blocks;
-  logic           [     LEVEL_W-1:0]                              fetch_level;
-  logic           [        CB_W-1:0]                              fetch_block;
-  logic           [        CIRC-1:0]                              fetch_word;
-  logic                                                           fetch;
+  logic           [        VARS-1:0]                                candidate;
+  logic           [        VARS-1:0]                                candidate_q;
+  logic           [       WORDS-1:0]                                word_any;
+  logic           [       WORDS-1:0]                                word_pending_q;
+  logic           [       WORDS-1:0]                                word_first;
+  logic           [      LEVELS-1:0]                                fetch_levels;
+  logic           [  COL_BLOCKS-1:0]                                fetch_blocks;
+  logic           [     LEVEL_W-1:0]                                fetch_level;
+  logic           [        CB_W-1:0]                                fetch_block;
+  logic           [        CIRC-1:0]                                fetch_word;
+  logic                                                             fetch;
 
   // Word being picked from and the word after it
-  logic                                                           head_valid_q;
-  logic           [        CIRC-1:0]                              head_word_q;
-  logic           [        CB_W-1:0]                              head_block_q;
-  logic                                                           next_valid_q;
-  logic           [        CIRC-1:0]                              next_word_q;
-  logic           [        CB_W-1:0]                              next_block_q;
-  logic                                                           head_end;
-  logic                                                           exhausted;
+  logic                                                             head_valid_q;
+  logic           [        CIRC-1:0]                                head_word_q;
+  logic           [        CB_W-1:0]                                head_block_q;
+  logic                                                             next_valid_q;
+  logic           [        CIRC-1:0]                                next_word_q;
+  logic           [        CB_W-1:0]                                next_block_q;
+  logic                                                             head_end;
+  logic                                                             exhausted;
 
   // Pick stage
-  logic           [        CIRC-1:0]                              lane_first;
-  logic           [     SHIFT_W-1:0]                              pick_lane;
-  logic                                                           pick_done;
-  logic                                                           pick;
-  logic           [LIST_COUNT_W-1:0]                              pick_count_q;
-  logic                                                           pick_valid_q;
-  logic           [  BLOCK_ROWS-1:0]                              pick_present_q;
-  logic           [  BLOCK_ROWS-1:0][   SHIFT_W-1:0]              pick_lanes_q;
-  logic           [ LIST_SLOT_W-1:0]                              pick_slot_q;
-  logic           [        LIST-1:0][     VAR_W-1:0]              list_q;
+  logic           [        CIRC-1:0]                                lane_first;
+  logic           [     SHIFT_W-1:0]                                pick_lane;
+  logic                                                             pick_done;
+  logic                                                             pick;
+  logic           [LIST_COUNT_W-1:0]                                pick_count_q;
+  logic                                                             pick_valid_q;
+  logic           [  BLOCK_ROWS-1:0]                                pick_present_q;
+  logic           [  BLOCK_ROWS-1:0][     SHIFT_W-1:0]              pick_lanes_q;
+  logic           [ LIST_SLOT_W-1:0]                                pick_slot_q;
+  logic           [        LIST-1:0][       VAR_W-1:0]              list_q;
 
   // Column of the pick, one check lane per block row
-  logic           [  BLOCK_ROWS-1:0]                              column_present;
-  logic           [  BLOCK_ROWS-1:0][   SHIFT_W-1:0]              column_lane;
-  logic                                                           column_valid_q;
+  logic           [  BLOCK_ROWS-1:0]                                column_present;
+  logic           [  BLOCK_ROWS-1:0][     SHIFT_W-1:0]              column_lane;
+  logic                                                             column_valid_q;
 
   // Basis
-  logic                                                           basis_busy;
-  logic                                                           residual_zero;
-  logic           [        LIST-1:0]                              residual_comb;
+  logic                                                             basis_busy;
+  logic                                                             residual_zero;
+  logic           [        LIST-1:0]                                residual_comb;
 
   // Correction
-  logic           [     GROUP_W-1:0]                              group_q;
-  logic           [      GROUPS-1:0]                              group_any;
-  logic                                                           group_last;
-  logic           [DECODE_WIDTH-1:0][     VAR_W-1:0]              decode_entry;
-  logic           [DECODE_WIDTH-1:0]                              decode_taken;
-  logic           [DECODE_WIDTH-1:0][COL_BLOCKS-1:0]              decode_block;
-  logic           [DECODE_WIDTH-1:0][      CIRC-1:0]              decode_lane;
-  logic           [        VARS-1:0]                              group_correction;
-  logic           [        VARS-1:0]                              correction_q;
-  logic                                                           result_valid_q;
-  logic                                                           result_solved_q;
-  logic                                                           unsolved;
+  logic           [     GROUP_W-1:0]                                group_q;
+  logic           [      GROUPS-1:0]                                group_any;
+  logic                                                             group_last;
+  logic           [      GROUPS-1:0][DECODE_WIDTH-1:0][  VAR_W-1:0] list_groups;
+  logic           [      GROUPS-1:0][DECODE_WIDTH-1:0]              taken_groups;
+  logic           [DECODE_WIDTH-1:0][       VAR_W-1:0]              decode_entry;
+  logic           [DECODE_WIDTH-1:0]                                decode_taken;
+  logic           [DECODE_WIDTH-1:0][  COL_BLOCKS-1:0]              decode_block;
+  logic           [DECODE_WIDTH-1:0][        CIRC-1:0]              decode_lane;
+  logic           [        VARS-1:0]                                group_correction;
+  logic           [        VARS-1:0]                                correction_q;
+  logic                                                             result_valid_q;
+  logic                                                             result_solved_q;
+  logic                                                             unsolved;
 
   // Lowest set bit as a one-hot mask, through a log-depth prefix OR
   function automatic logic [FIRST_W-1:0] first_set(input logic [FIRST_W-1:0] value);
@@ -370,26 +372,19 @@ module cq_post_engine
       .basis_engine_residual_comb(residual_comb)
   );
 
+  // Pad the list to whole groups. A padded slot is never taken.
+  assign list_groups  = (GROUPS * DECODE_WIDTH * VAR_W)'(list_q);
+  assign taken_groups = (GROUPS * DECODE_WIDTH)'(residual_comb);
+
   // Turn the residual's combination into variables, one group of list entries a cycle
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      group_any[group] = 1'b0;
-      for (int slot = group * DECODE_WIDTH; slot < (group + 1) * DECODE_WIDTH; slot++) begin
-        if (slot < LIST) begin
-          group_any[group] |= residual_comb[slot];
-        end
-      end
+      group_any[group] = (taken_groups[group] != '0);
     end
     group_correction = '0;
     for (int position = 0; position < DECODE_WIDTH; position++) begin
-      decode_entry[position] = '0;
-      decode_taken[position] = 1'b0;
-      for (int group = 0; group < GROUPS; group++) begin
-        if ((GROUP_W'(group) == group_q) && (group * DECODE_WIDTH + position < LIST)) begin
-          decode_entry[position] = list_q[group*DECODE_WIDTH+position];
-          decode_taken[position] = residual_comb[group*DECODE_WIDTH+position];
-        end
-      end
+      decode_entry[position] = list_groups[group_q][position];
+      decode_taken[position] = taken_groups[group_q][position];
       for (int block = 0; block < COL_BLOCKS; block++) begin
         decode_block[position][block] = decode_taken[position] &&
             (decode_entry[position][VAR_W-1:SHIFT_W] == (VAR_W - SHIFT_W)'(block));
