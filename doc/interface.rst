@@ -729,8 +729,8 @@ A bank that sets ``POST_CFG.enable`` adds the post-processor's terms to either b
    * - ``D``
      - Latest time after a shift at which the correction folds of the round that the shift
        retired have landed on both sides
-     - 85
-     - 45
+     - 86
+     - 46
    * - ``F``
      - Least phase B part, because the next shift waits for a correction walk that the end
        of phase A can release
@@ -742,8 +742,8 @@ A bank that sets ``POST_CFG.enable`` adds the post-processor's terms to either b
      - 0
      - 16
 
-For example, a bank with ``A`` = 20 and ``B`` = 18 in the shipped build has a bound of 85 +
-19 = 104 cycles. The check still refuses a bound over 320 cycles and takes the same time as
+For example, a bank with ``A`` = 20 and ``B`` = 18 in the shipped build has a bound of 86 +
+19 = 105 cycles. The check still refuses a bound over 320 cycles and takes the same time as
 for the bank with the enable clear.
 
 Errors

@@ -975,8 +975,8 @@ Post-processor banks
 ^^^^^^^^^^^^^^^^^^^^
 
 A bank that enables the post-processor is bounded by ``max(A + R, D) + max(B, F)``, with
-``A`` and ``B`` the phase figures of either bank kind, ``D`` = ``POST_D_LIMIT`` (85 cycles,
-45 in the reduced build), ``F`` = ``POST_RELEASE_SHIFT_CYCLES`` (19 cycles, 13 in the
+``A`` and ``B`` the phase figures of either bank kind, ``D`` = ``POST_D_LIMIT`` (86 cycles,
+46 in the reduced build), ``F`` = ``POST_RELEASE_SHIFT_CYCLES`` (19 cycles, 13 in the
 reduced build) and ``R`` = ``POST_PHASE_A_WAIT`` of ``cq_cfg_slot_pkg`` (0, and
 ``PROC_DRAIN_LIMIT + POST_D_WALK_CYCLES`` in the reduced build). Each term comes from a wait
 on the commit unit's correction walk (Post-processor, Timing constants):

@@ -918,6 +918,12 @@ covers.
        held. The largest slot time must be within 320 cycles and within the table check's
        bound for a bank with the post-processor on, and the added latency within 64 cycles
      - P1, P3
+   * - ``top_post_short_phase_b``, ``top_post_reduced_short_phase_b``
+     - ``slot_post_short`` (one block row, H0 and H2 on data block 0) and
+       ``reduced_post_short`` (one H0 entry a side), whose phase B figure is below ``F``, so
+       that the post-processor's term decides the slot-time bound (105 and 59 cycles). The
+       largest slot time must stay within that bound, and some sides must be solved
+     - table check
    * - ``top_post_late_z``, ``top_post_reduced_late_z``
      - ``small`` and ``reduced`` with the Z side's H1 entries moved to H3, so that Z has H2
        and H3 entries and no H1, at the nominal rate and then as a backlog, with the slot
