@@ -859,7 +859,7 @@ module tb_model;
   function automatic void expect_memory3(string label, bit active, bit shadow);
     bit known;
     bit [31:0] value = model.apb_read_expect(REG_STATUS, known);
-    expect_equal({label, ": STATUS known bits"}, {known, model.known_bits}, {1'b0, 32'hE0});
+    expect_equal({label, ": STATUS known bits"}, {known, model.known_bits}, {1'b0, 32'hFFFF_FFE0});
     expect_equal({label, ": STATUS memory-3 bits"}, value[6:5], {shadow, active});
   endfunction
 
