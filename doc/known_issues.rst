@@ -15,9 +15,12 @@ Features not built
 
    * - Issue
      - Reason
-   * - The post-processor (``cq_post``) is not finished.
-     - It is the feature being added (Microarchitecture document, Post-processor), and its
-       results are not yet measured.
+   * - The post-processor (``cq_post``) is built and runs in every test, but its sign-off is
+       not complete.
+     - Its layouts (``make pnr`` of the reduced build and the processor, and the shipped
+       build), their equivalence proofs, the engine's own proof at the formal build's size
+       and the proofs of ordering and isolation with the enable on are not done. Each miss is
+       listed below.
    * - Merged windows for two code blocks and two chains in parallel are not built.
      - They are later work, after the post-processor.
 
@@ -33,6 +36,29 @@ Targets missed or met without margin
    * - CI misses its aim of about half an hour.
      - The last run of ``.ci/run`` took 54.9 minutes, 29 of them in ``make coverage``, which
        runs every test again under Verilator.
+   * - The post-processor and its capture path take 12.0 % of the block's cell area, over
+       the 8 % target (16,042 of 134,124 µm² in ``make synth``, against 118,082 µm² for the
+       tree without it).
+     - Each side's elimination basis holds 32 vectors of 80 check bits and 32 combination
+       bits, about 4,000 flops with their XOR updates, and the reduced echelon form that the
+       one-step reduce needs lets every vector combine any examined candidate, so the
+       combinations cannot be made triangular. Sharing one engine between the sides misses
+       the 64-cycle added latency.
+   * - ``make synth`` misses the clock with the post-processor in the block: setup slack
+       -150.8 ps with an ideal clock, worst in processor 3's read stage (the memory-term
+       product into ``prior_scaled_r1_q``), and -56 ps in the table check's bound compare.
+       The synthesis estimate of the layout meets the clock by 5 ps. The same run on the tree
+       without the post-processor gives +16.4 ps.
+     - The worst paths lie outside the engine, whose own paths have margin, and they move
+       between runs as the design grows, so synthesis trades the paths' time for area
+       differently. The RTL fix (a register stage in the memory-term product and in the
+       bound compare) is not made yet.
+   * - With the post-processor on, the fixed-point against floating-point ratio at the rate
+       of use case 3 (p = 0.003) is 1.286, over 1.25 (9 against 7 failures in 2,000).
+     - With so few failures the two 95 % intervals overlap almost entirely. At p = 0.008,
+       where the floating-point model fails 4.1 %, the ratio is 1.098. With it on, the
+       fixed-point failure rate falls from 3.35 % to 0.45 % and the rounds left with
+       unsatisfied detectors from 333 to 0 of 32,000 (``make accuracy``).
    * - With write responses slower than about 170 cycles, the end record of a final round
        with idle input misses the 3,840-cycle budget of use case 2.
      - Its burst address is issued about 3,670 cycles after the final round enters, which
@@ -131,6 +157,21 @@ Argued but not proven
 
    * - Issue
      - Reason
+   * - With the post-processor enabled in a bank, the chain proofs hold only to 40 cycles
+       from reset (task ``post_path``), and the safety and flush tasks assume it off.
+     - Closing the induction with the enable free needs invariants for correction rows in
+       the walk's stages and for the job and correction flags, which are not written. The
+       chain and commit checkers assert ordering, isolation, the correction-owed bound and
+       the fold timing in every test.
+   * - The engine's solved and unsolved rules (a solved side's correction explains its
+       residual, an unsolved residual lies outside the span of the examined columns) are
+       asserted in simulation (``cq_post_checker``, the engine's unit test) but not proven.
+     - A proof harness was written for an earlier form of the engine and reads internal
+       names that the pick rewrite removed. It is not in the tree.
+   * - The post-processor's term of the slot-time bound (``F`` = ``POST_RELEASE_SHIFT_CYCLES``)
+       is argued from the commit unit's cycle sequence, not proven.
+     - The tables of ``top_post_short_phase_b`` and ``top_post_reduced_short_phase_b`` are
+       decided by the term and measure well under it (43 of 105 and 26 of 59 cycles).
    * - Three steps of the slot-time bound's derivation (Interface document, Slot-time
        bound) are argued: a stall delays later reads by at most its own length, a phase
        start waits on no neighbour's write-back, and slots at experiment boundaries are not
@@ -184,6 +225,24 @@ Verification gaps
 
    * - Issue
      - Reason
+   * - The reference model and the NumPy models take the post-processor's rule from the same
+       text, and the NumPy models know only the shipped sizes.
+     - A misreading common to both would not show against each other. The directed cases
+       of the model's self-test were derived by hand, and the reduced build's
+       post-processor is checked against the reference model alone.
+   * - The testbench measures the added latency from a walk end that it infers from the
+       documented timing.
+     - No walk-done signal is visible at the ports. The commit checker's
+       ``a_post_added_latency`` asserts the limit on the real walk end in every test.
+   * - ``top_post_m3_clear_sweep`` places its clears 30 to 60 cycles after a shift, while a
+       correction's folds may land up to 86 cycles after it.
+     - The sweep was not extended to the end of the correction walk.
+   * - A FRESH block is not expected to hold a candidate at a capture, which is argued, not
+       shown.
+     - The store checker asserts that a FRESH block captures level 0 (mutant M89).
+   * - The layouts in the README are of the RTL before the post-processor and the merges of
+       repeated logic.
+     - ``make pnr`` was not run on the present RTL in this round.
    * - Removing the hold of a retired bank until its capture changes no decoded output.
      - The new round's write-back still lands after the capture. Without the X bank's hold
        (mutant M45 of release 1.0, whose line coupling memory 3 rewrote), 17 tests failed
@@ -283,19 +342,13 @@ Behaviour and code left as is
        check, the model's table window decode, the testbench's CTRL word, the table
        assumptions of the two block proof harnesses and the review tests' copies of the
        ring and memory-3 steps were each merged into one piece.
-   * - Repeated logic found by reading the RTL is not merged.
-     - The RTL was frozen for the layout of the shipped build. It covers the hand-written
-       queue pointers and levels of ``cq_proc_read.sv``, ``cq_proc_walk.sv``,
-       ``cq_window_proc.sv``, ``cq_commit.sv`` and ``cq_result_dma.sv`` (the first two could
-       run on ``cq_fifo_ctrl``, while the others have extra read pointers, read the whole
-       queue or pop late), ``sat_post`` and ``sat_prior`` in ``cq_pkg.sv``, two copies of the
-       coupling and column block match loop and of the shadow table read in
-       ``cq_cfg_tables.sv``, the END record body in the error record of ``cq_obs_frame.sv``,
-       and the size check of ``cq_ram_1r1w.sv`` and ``cq_ram_1r2w.sv``.
-   * - The write-back rank rule is written in ``cq_proc_walk.sv``, ``cq_cfg_slot_check.sv``
-       and ``cq_cfg_slot_memory3.sv``.
-     - No shared function exists yet, so the slot-time bound could drift from the
-       processor's order. The table runs compare the bound with the measured slot time.
+   * - The drain queue of ``cq_window_proc.sv``, the descriptor queue of ``cq_commit.sv`` and
+       the record buffer and burst queue of ``cq_result_dma.sv`` keep their own pointers.
+     - The drain queue is a two-register shift queue with no pointers. The descriptor queue
+       keeps two drain pointers beside its head, reads its newest entry at the tail less
+       one and clears every pointer to 0. A result DMA pointer moves by a whole burst, a
+       discard rewinds one, and the burst queue has three pointers. The processor walk's
+       layer queue and the read stages' finish queue run on ``cq_fifo_ctrl``.
    * - Two bound checkers each build the entering window position, and two each define
        ``bank_index()``.
      - Each checker stands alone.

@@ -7,8 +7,9 @@ AXI4-Stream, keeps a window of twelve rounds, and runs one layered, normalized
 min-sum iteration with 5-bit messages on four pipelined window processors each
 time a round enters. The oldest round leaves the window as hard decisions, and
 the decoder reports the logical-observable flips of every round within thirteen
-rounds of its arrival. Rounds can be hard or soft, and codes can have coupling
-memory up to 3.
+rounds of its arrival. Rounds can be hard or soft, codes can have coupling
+memory up to 3, and a post-processor can explain the detectors that a leaving round leaves
+unsatisfied.
 
 ## Block diagram
 
@@ -68,8 +69,12 @@ memory up to 3.
   tables and registers.
 - APB4 registers, interrupts, error status and counters, with the register header
   `sw/cq_regs.h`.
-- The post-processor (`cq_post`) described in the Microarchitecture document
-  (Post-processor) is the feature being added. Its results are not yet given below.
+- An on-chip post-processor (`cq_post`), enabled per bank in `POST_CFG` (0x028) and off at
+  reset. When the round leaving the window has unsatisfied detectors on a side, it examines
+  up to 32 of the round's own variables in order of their posterior level and index, and
+  commits the set that explains the residual. Its folds into the later rounds land between
+  the phases of the next slot. Records flag post-processed and unsolved sides, and two
+  counters count them. A bank with it off decodes as before, bit for bit and cycle for cycle.
 
 ## Building and testing
 
