@@ -1446,10 +1446,24 @@ reaches something that no other listed test reaches.
      - the second arm of the read address guard in both RAM wrappers
    * - ``window_proc``
      - one branch of the processor's read stage that none of the other 78 tests reached
+   * - ``post``
+     - the post-processor engine's lines, its flushes and resets during jobs
+   * - ``top_post_directed``
+     - the post-processor's cover points of the shipped build, among them the candidate
+       limit and the limit that changes the result
+   * - ``top_post_reduced_directed``
+     - the reduced build's post-processor cases, jobs of both sides at once among them
+   * - ``top_post_reduced_every_round``
+     - ``cov_post_owed_hold``
+   * - ``top_post_random_01``
+     - ``cov_post_z_capture_behind_correction``, which needs the shipped build's memory-2
+       Z capture
 
-The list reaches 2,975 of 2,982 lines (99.8 %), 1,509 of 1,519 branches (99.3 %) and all 42
-cover points, the same figures as the whole regression and the union of the 79 tests
-(``make coverage``). When you add a cover point, or RTL that the listed tests do not reach,
+The first twelve were picked before the post-processor, when they reached 2,975 of 2,982
+lines, 1,509 of 1,519 branches and all 42 cover points, the same figures as the whole
+regression. With the five post-processor tests the list reaches 3,328 of 3,345 lines
+(99.5 %), 1,706 of 1,720 branches (99.2 %) and all 54 cover points (``make coverage``). The
+whole regression was not measured under coverage with the post-processor in the block. When you add a cover point, or RTL that the listed tests do not reach,
 add a test that reaches it to the list. ``make coverage COVERAGE_LIST=dv/tests.list`` runs
 every test of the regression instead.
 

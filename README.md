@@ -163,19 +163,30 @@ responses delayed up to 300 cycles.
 | Same, soft rounds at p = 0.008 | at most 1.25 | 1.224 (4.10 % against 3.35 %) | `make accuracy` |
 | Soft against hard rounds, fixed point, p = 0.003 | soft lower | 0.70 % against 3.60 % | `make accuracy` |
 | Same as the first, memory-3 code under its circuit-level model, p = 0.005 | at most 1.25 | 1.164 (3.20 % against 2.75 %) | `make accuracy` |
-| Message, posterior and prior storage | at most 131,072 bits | 128,996 bits (arrays and soft prior tables 125,504) | `make synth`, with the rest counted in the Decoder document (Storage) |
+| Post-processor on, every round leaving detectors on both sides, half the rounds as a backlog: slot time against the table check's bound | at most 320 cycles and the bound | 306 of 306 (`largest`), 306 of 309 (`largest_m3`), 54 of 78 (`reduced`), 58 of 86 (`reduced_m3`); 60 of 60 rounds post-processed on both sides in the shipped tests | `make test` (`top_post_every_round`, `top_post_m3_every_round`, `top_post_reduced_every_round`, `top_post_reduced_m3_every_round`) |
+| Post-processor, job to result and added latency from a round's last walk to its result | at most 64 cycles added | job to result 42 cycles worst (14 reduced); added latency 44 cycles worst over every post-processor test | `make test` (`top_post_*`, `top_stim_post_*`) |
+| Post-processor on, every decoded output and record against the reference model and the NumPy model's files, hard, soft and memory-3 banks, aborts, swaps, soft clears and resets | bit-exact | every output matched | `make test` (`top_post_*`, `top_stim_post_*`) |
+| Post-processor on, 20 random codes (10 memory-2, 10 memory-3) | at most 320 cycles, bit-exact | 303 to 311 cycles, every output matched | `make test` (`top_post_random_*`, `top_post_m3_random_*`) |
+| Post-processor active on the final round, fault records on, memory-3 bank, half-rate bus | at most 3,840 cycles | 3,745 cycles worst | `make test` (`top_post_m3_flush_latency`) |
+| Boundary costs with the post-processor on | as without it | 220 cycles worst in a flush slot (bound 308), 53 at the nominal rate, 0 extra back to back | `make test` (`top_post_boundary_costs`) |
+| Table with a short phase B, bound decided by the post-processor's term | slot time within the bound | 43 of 105 (shipped), 28 of 59 (reduced) | `make test` (`top_post_short_phase_b`, `top_post_reduced_short_phase_b`) |
+| Fixed-point against floating-point failure rate with the post-processor on, p = 0.003 | at most 1.25 | 1.286 (9 against 7 failures, missed, see known issues) | `make accuracy` |
+| Same at p = 0.008, where the floating-point model fails 4.1 % | at most 1.25 | 1.098 (90 against 82) | `make accuracy` |
+| Fixed-point failures and rounds left with unsatisfied detectors, post-processor on against off, p = 0.003 | on lower | 0.45 % against 3.35 %, 0 against 333 of 32,000 rounds | `make accuracy` |
+| Message, posterior and prior storage | at most 131,072 bits | 129,994 bits, the post-processor's levels and settings included (arrays and soft prior tables 125,504) | `make synth`, with the rest counted in the Decoder document (Storage) |
 | Reliability bins, input data | listed apart | 480-bit assembly register, 7,680-bit bin queue in 11 macros, 1,920-bit bin buffer | `make synth` |
-| Cell and macro area | reported | 118,422.2 µm² of cells, 906.5 µm² of macros (11 `fakeregfile_32x46`) | `make synth` |
-| Setup slack, slow corner, ideal clock of 2,083 ps | no negative slack | +66.5 ps | `make synth` |
+| Cell and macro area | reported | 134,124.0 µm² of cells, 906.5 µm² of macros (11 `fakeregfile_32x46`) | `make synth` |
+| Post-processor and its capture path | at most 8 % of the cell area | 12.0 % (16,042 µm² over the 118,081.8 µm² of the same tree without it, missed) | `make synth` |
+| Setup slack, slow corner, ideal clock of 2,083 ps | no negative slack | -150.8 ps (missed, worst in processor 3's read stage); the synthesis estimate of the layout meets the clock by 5 ps; +16.4 ps on the same tree without the post-processor | `make synth` |
 | Synthesized reduced build from unknown flops | passes, control outputs known | `top_reduced_smoke_ports` passed | `make pnr` (`make gate`) |
-| Chain and ingest proofs | proven | 48 and 24 assertions proven unbounded | `make formal` |
-| Processor proofs | proven | 21 assertions proven unbounded, 4 bounded at 20 cycles | `make formal` |
-| Line and branch coverage of `rtl/*.sv` | at least 90 % each | 99.8 % of lines (2,975 of 2,982), 99.3 % of branches (1,509 of 1,519) | `make coverage` |
-| Test plan cover points | every one hit | 42 of 42 | `make coverage` |
+| Chain and ingest proofs | proven | 49 chain assertions (post-processor off in `safety`, `flush_local` and `flush`, free in `clear`) and 24 ingest assertions proven unbounded; the post-processor's enabled path in `post_path` bounded at 40 cycles (3 assertions) | `make formal` |
+| Processor proofs | proven | 23 assertions proven unbounded, 6 bounded at 20 cycles | `make formal` |
+| Line and branch coverage of `rtl/*.sv`, from the 17 tests of `dv/coverage/coverage.list` | at least 90 % each | 99.5 % of lines (3,328 of 3,345), 99.2 % of branches (1,706 of 1,720) | `make coverage` |
+| Test plan cover points | every one hit | 54 of 54 | `make coverage` |
 | Mutants (50 rows) | killed or proven equivalent, at most two waived | 44 killed, 4 equivalent (M21, M30, M59, M61), 2 waived (M26, M27) | `make mutants` |
 | CI run on 8 cores | about half an hour | 54.9 minutes | `.ci/run` |
 
-The layouts below are those of the present memory-3 RTL, at the slow (WC) and fast (BC)
+The layouts below are those of the memory-3 RTL before the post-processor and the merges of repeated logic (not run again on the present RTL), at the slow (WC) and fast (BC)
 corners with a 2,083 ps clock. Each routed netlist was proven equal to its RTL. The
 shipped build's port delays were read by running the layout check again on its folder,
 because that run's copy of the check did not yet hold the port delay check.
