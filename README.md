@@ -183,7 +183,7 @@ responses delayed up to 300 cycles.
 | Processor proofs | proven | 23 assertions proven unbounded, 6 bounded at 20 cycles | `make formal` |
 | Line and branch coverage of `rtl/*.sv`, from the 17 tests of `dv/coverage/coverage.list` | at least 90 % each | 99.5 % of lines (3,328 of 3,345), 99.2 % of branches (1,706 of 1,720) | `make coverage` |
 | Test plan cover points | every one hit | 54 of 54 | `make coverage` |
-| Mutants (50 rows) | killed or proven equivalent, at most two waived | 44 killed, 4 equivalent (M21, M30, M59, M61), 2 waived (M26, M27) | `make mutants` |
+| Mutants (67 rows: 50 before the post-processor and 17 on its lines) | killed or proven equivalent, at most two waived | 60 killed, 5 proven equivalent (M21, M30, M59, M61, M87), 2 waived (M26, M27) | `make mutants` |
 | CI run on 8 cores | about half an hour | 54.9 minutes | `.ci/run` |
 
 The layouts below are those of the memory-3 RTL before the post-processor and the merges of repeated logic (not run again on the present RTL), at the slow (WC) and fast (BC)
