@@ -36,23 +36,24 @@ Targets missed or met without margin
    * - CI misses its aim of about half an hour.
      - The last run of ``.ci/run`` took 54.9 minutes, 29 of them in ``make coverage``, which
        runs every test again under Verilator.
-   * - The post-processor and its capture path take 12.0 % of the block's cell area, over
-       the 8 % target (16,042 of 134,124 µm² in ``make synth``, against 118,082 µm² for the
-       tree without it).
+   * - The post-processor and its capture path take 11.8 % of the block's cell area, over
+       the 8 % target (15,864.6 of 133,946.4 µm² in ``make synth``, against 118,081.8 µm²
+       for the tree without it).
      - Each side's elimination basis holds 32 vectors of 80 check bits and 32 combination
        bits, about 4,000 flops with their XOR updates, and the reduced echelon form that the
        one-step reduce needs lets every vector combine any examined candidate, so the
        combinations cannot be made triangular. Sharing one engine between the sides misses
        the 64-cycle added latency.
    * - ``make synth`` misses the clock with the post-processor in the block: setup slack
-       -150.8 ps with an ideal clock, worst in processor 3's read stage (the memory-term
-       product into ``prior_scaled_r1_q``), and -56 ps in the table check's bound compare.
-       The synthesis estimate of the layout meets the clock by 5 ps. The same run on the tree
-       without the post-processor gives +16.4 ps.
-     - The worst paths lie outside the engine, whose own paths have margin, and they move
-       between runs as the design grows, so synthesis trades the paths' time for area
-       differently. The RTL fix (a register stage in the memory-term product and in the
-       bound compare) is not made yet.
+       -48.9 ps with an ideal clock, worst in the table check's bound compare
+       (``largest_b_q``). The synthesis estimate of the layout meets the clock by 7 ps. The
+       same run on the tree without the post-processor gives +16.4 ps, and two runs on
+       earlier forms of the post-processor gave -93.6 and -150.8 ps with their worst paths
+       in the processors' read stage and the ingest.
+     - The worst paths lie outside the engine and move between runs as the design grows,
+       because synthesis trades the paths' time for area differently. The RTL fix (a
+       register stage in the bound compare and in the memory-term product of the read
+       stage) is not made yet.
    * - With the post-processor on, the fixed-point against floating-point ratio at the rate
        of use case 3 (p = 0.003) is 1.286, over 1.25 (9 against 7 failures in 2,000).
      - With so few failures the two 95 % intervals overlap almost entirely. At p = 0.008,
