@@ -33,9 +33,21 @@ Targets missed or met without margin
 
    * - Issue
      - Reason
-   * - CI misses its aim of about half an hour.
-     - The last run of ``.ci/run`` took 54.9 minutes, 29 of them in ``make coverage``, which
-       runs every test again under Verilator.
+   * - CI misses its aims of about half an hour on 8 cores and under 100 minutes on 2.
+     - A clean run took 51.4 minutes held to 6 cores while a second run held the other 2,
+       of which ``make test`` (247 tests) took about 23 minutes, ``make coverage`` 9, the
+       mutants 7 and the four 20,000-round tests 10. The run held to 2 cores needed about
+       55 minutes for ``make test`` alone and was not finished. The post-processor added 44
+       tests and a fifth long test. The long tests now build apart, which saves the 5
+       minutes that they waited for the first of them in that run.
+   * - The release tests draw a different random stimulus than before the post-processor's
+       testbench additions, so their measured figures moved slightly (for example the
+       20,000-round latency from 5,725 to 5,728 cycles).
+     - The RTL with the post-processor off is cycle for cycle the same: the earlier
+       testbench gave the same figures on it as on the tree without the post-processor
+       (``top_ring_flush_latency_slow_bus``, ``top_ring_flush_latency``,
+       ``top_continuous``). The new watch process is started inside an existing process to
+       keep the main stream, but other draws of the added code still shift it.
    * - The post-processor and its capture path take 11.8 % of the block's cell area, over
        the 8 % target (15,864.6 of 133,946.4 µm² in ``make synth``, against 118,081.8 µm²
        for the tree without it).

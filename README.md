@@ -139,15 +139,15 @@ responses delayed up to 300 cycles.
 | Table check at the 320-cycle limit | bound 320 accepted, above refused | slowest accepted table measures 320, bounds of 321, 326 and 336 refused with the active table kept | `make test` (`top_slot_accepted`, `top_slot_refused`, `top_slot_review_shared`, `top_slot_worst`) |
 | Experiments across 8 swaps between random codes | bit-exact | every output matched, slot time 185 to 263 cycles | `make test` (`top_mixed_swaps_*`) |
 | Round acceptance, 20,000 rounds | within 480 cycles | 7 cycles worst, mean 3 | `make test-long` |
-| Observable latency after the last beat, 20,000 rounds | at most 6,080 cycles | 5,725 cycles worst, mean 5,418 | `make test-long` |
-| Records of 20,000 rounds through the ring | bit-exact, none lost | 80,861 records in 21,309 bursts (476 split at 4 KiB), all matched | `make test-long` |
+| Observable latency after the last beat, 20,000 rounds | at most 6,080 cycles | 5,728 cycles worst, mean 5,421 | `make test-long` |
+| Records of 20,000 rounds through the ring | bit-exact, none lost | 80,848 records in 21,290 bursts (466 split at 4 KiB), all matched | `make test-long` |
 | Final round with idle input to the end record's write response, half-rate bus | at most 3,840 cycles | 3,729 cycles | `make test` (`top_ring_flush_latency`) |
 | Same, write responses delayed up to 150 cycles | at most 3,840 cycles | 3,836 cycles | `make test` (`top_ring_flush_latency_slow_bus`) |
 | Boundary cost, first round arriving during a flush slot | the rest of that slot | 220 cycles worst over 8 arrival points | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round at the nominal rate after a final round | at most one slot time (308 cycles) | 53 cycles | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round after the flush has stopped | none beyond the 4-cycle path of any round | 0 extra cycles | `make test` (`top_boundary_costs`) |
 | Boundary cost, back to back with no idle input | none | 301-cycle entry gap at the boundary, 304 inside | `make test` (`top_boundary_costs`) |
-| Soft rounds, 20,000 rounds: slot time, acceptance, latency and records | 320, 480 and 6,080 cycles, records bit-exact | 306, 24 and 5,729 cycles worst, 80,856 records matched | `make test-long` (`top_soft_continuous_long`) |
+| Soft rounds, 20,000 rounds: slot time, acceptance, latency and records | 320, 480 and 6,080 cycles, records bit-exact | 306, 25 and 5,728 cycles worst, 80,872 records matched | `make test-long` (`top_soft_continuous_long`) |
 | Soft rounds, both sides, backpressure up to 50 % | 320, 480 and 6,080 cycles | 306, 22 and 5,717 cycles worst | `make test` (`top_soft_continuous`) |
 | Soft and mixed rounds against the NumPy model's files | bit-exact | every commit matched | `make test` (`top_stim_soft`, `top_stim_mixed`, `top_stim_meas_shift`) |
 | Memory-3 codes with hard and soft rounds, aborts, swaps, resets and soft clears | bit-exact | every output matched in the 68 `top_m3_*` tests | `make test` (`top_m3_*`) |
@@ -156,7 +156,8 @@ responses delayed up to 300 cycles.
 | Slot time, 20 random memory-3 codes | at most 320 cycles | 303 to 312 cycles, bounds 308 to 318 | `make test` (`top_m3_random_*`) |
 | Slot time with a backlog (`random_m3_03`, `random_m3_07`, `reduced_m3`) | at most 320 cycles and the bound | 313 of 318, 312 of 312, 58 of 70 | `make test` (`top_m3_review_slot_*`, `top_m3_reduced_review_slot_bound`) |
 | Memory-3 tables at the slot-time bound | accepted up to 320, refused above | bound 320 accepted (316 measured), 321 refused | `make test` (`top_slot_m3_accepted`, `top_slot_m3_refused`) |
-| Memory-3 code, 20,000 rounds, a quarter soft: acceptance, latency and records | 480 and 6,080 cycles, records bit-exact | 22 and 5,761 cycles worst, 80,833 records matched | `make test-long` (`top_m3_continuous_long`) |
+| Memory-3 code, 20,000 rounds, a quarter soft: acceptance, latency and records | 480 and 6,080 cycles, records bit-exact | 23 and 5,760 cycles worst, 80,849 records matched | `make test-long` (`top_m3_continuous_long`) |
+| Post-processor on and active, memory-3 code, 20,000 rounds, a quarter soft: slot time, acceptance, latency and records | 320, 480 and 6,080 cycles, records bit-exact | 306, 22 and 5,793 cycles worst, 80,840 records matched; every round post-processed, 19,910 on both sides, 35,135 sides solved and 4,775 unsolved | `make test-long` (`top_post_continuous_long`) |
 | Memory-3 final round with idle input | at most 3,840 cycles | 3,688 cycles | `make test` (`top_m3_flush_latency`) |
 | Memory-3 boundary costs, flush slot and back to back | the rest of the slot, and none | 199 cycles (bound 307), and 0 extra | `make test` (`top_m3_boundary_costs`) |
 | Fixed-point against floating-point failure rate, p = 0.003 | at most 1.25 | 1.031 (3.35 % against 3.25 %) | `make accuracy` |
@@ -184,7 +185,7 @@ responses delayed up to 300 cycles.
 | Line and branch coverage of `rtl/*.sv`, from the 17 tests of `dv/coverage/coverage.list` | at least 90 % each | 99.5 % of lines (3,328 of 3,345), 99.2 % of branches (1,706 of 1,720) | `make coverage` |
 | Test plan cover points | every one hit | 54 of 54 | `make coverage` |
 | Mutants (67 rows: 50 before the post-processor and 17 on its lines) | killed or proven equivalent, at most two waived | 60 killed, 5 proven equivalent (M21, M30, M59, M61, M87), 2 waived (M26, M27) | `make mutants` |
-| CI run on 8 cores | about half an hour | 54.9 minutes | `.ci/run` |
+| CI run (`.ci/run` on a fresh clone, empty HOME) | about 30 minutes on 8 cores, under 100 on 2 | 51.4 minutes (3,082 s, exit 0) held to 6 cores by `taskset -c 2-7`, while a second clean run held to 2 cores (`taskset -c 0,1`) and for ten minutes a synthesis run shared the machine; the 2-core run had reached test 240 of 247 of `make test` after 53 minutes and was stopped unfinished. Both missed (known issues) | `.ci/run` |
 
 The layouts below are those of the memory-3 RTL before the post-processor and the merges of repeated logic (not run again on the present RTL), at the slow (WC) and fast (BC)
 corners with a 2,083 ps clock. Each routed netlist was proven equal to its RTL. The
