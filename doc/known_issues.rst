@@ -35,8 +35,8 @@ Targets missed or met without margin
      - Reason
    * - CI misses its aims of about half an hour on 8 cores and under 100 minutes on 2.
      - A clean run took 51.4 minutes held to 6 cores while a second run held the other 2,
-       of which ``make test`` (247 tests) took about 23 minutes, ``make coverage`` 9, the
-       mutants 7 and the four 20,000-round tests 10. The run held to 2 cores needed about
+       of which ``make test`` (247 tests) took about 20 minutes, ``make coverage`` 9, the
+       mutants 7 and the four 20,000-round tests 12. The run held to 2 cores needed about
        55 minutes for ``make test`` alone and was not finished. The post-processor added 44
        tests and a fifth long test. The long tests now build apart, which saves the 5
        minutes that they waited for the first of them in that run.
