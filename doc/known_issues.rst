@@ -37,7 +37,7 @@ Targets missed or met without margin
      - A clean run took 51.4 minutes held to 6 cores while a second run held the other 2,
        of which ``make test`` (247 tests) took about 20 minutes, ``make coverage`` 9, the
        mutants 7 and the four 20,000-round tests 12. The run held to 2 cores needed about
-       55 minutes for ``make test`` alone and was not finished. The post-processor added 44
+       55 minutes for ``make test`` alone and was not finished. The post-processor added 42
        tests and a fifth long test. The long tests now build apart, which saves the 5
        minutes that they waited for the first of them in that run.
    * - The release tests draw a different random stimulus than before the post-processor's
