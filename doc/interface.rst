@@ -362,12 +362,17 @@ and sets ``IRQ_STATUS.record written``. The records written counter counts those
 For a response handshaken in cycle ``c``, ``RING_TAIL`` changes at the end of cycle
 ``c + 1``, and the counter and the status bit at the end of cycle ``c + 2``.
 
-With idle input after a final round, the end record's burst address is issued about 3,670
-cycles after the shift at which the final round entered the window (``make test``,
-``top_ring_flush_latency``). The end record's write response therefore arrives within the
-12 x 320 = 3,840 cycles of use case 2 only when the bus takes the burst's beats and returns
-its response within about 170 cycles of the address. A slower bus moves the response later
-by the same amount.
+With idle input after a final round and the post-processor off, the end record's burst
+address is issued 3,668 to 3,669 cycles after the shift at which the final round entered the
+window (``make test``, ``top_ring_flush_latency`` and ``top_ring_flush_latency_slow_bus``).
+With the post-processor active on the final round, the address can come up to 64 cycles
+later, the limit of the post-processor's added latency (``top_post_m3_flush_latency``
+measured 3,659 to 3,671 cycles on a memory-3 code). The end record's write response
+therefore arrives within the 12 x 320 = 3,840 cycles of use case 2 only when the bus takes
+the burst's beats and returns its response within 171 cycles of the address with the
+post-processor off, and within 107 cycles with it active. The second allowance is derived
+from the first and the 64-cycle limit, and no test measures it. A slower bus moves the
+response later by the same amount.
 
 The buffer holds 16 records, four full bursts. The frame unit's record queue also holds
 16, and the sequencer lets a round move into the oldest window position only while five

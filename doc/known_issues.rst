@@ -72,11 +72,14 @@ Targets missed or met without margin
        where the floating-point model fails 4.1 %, the ratio is 1.098. With it on, the
        fixed-point failure rate falls from 3.35 % to 0.45 % and the rounds left with
        unsatisfied detectors from 333 to 0 of 32,000 (``make accuracy``).
-   * - With write responses slower than about 170 cycles, the end record of a final round
-       with idle input misses the 3,840-cycle budget of use case 2.
-     - Its burst address is issued about 3,670 cycles after the final round enters, which
-       leaves the bus about 170 cycles (Interface document, Write bursts). With answers
-       delayed up to 150 cycles, ``top_ring_flush_latency_slow_bus`` meets it by 4 cycles.
+   * - The end record of a final round with idle input misses the 3,840-cycle budget of use
+       case 2 when the bus takes more than 171 cycles from its burst address to its write
+       response, or more than 107 cycles with the post-processor active on the final round.
+     - Its burst address is issued 3,668 to 3,669 cycles after the final round enters with
+       the post-processor off, and up to 64 cycles later with it active (Interface document,
+       Write bursts). With answers delayed up to 150 cycles and the post-processor off,
+       ``top_ring_flush_latency_slow_bus`` meets it by 4 cycles. No test runs the slow bus
+       with the post-processor active, so the second allowance is derived, not measured.
    * - With the memory term off, the largest reference code misses the accuracy limit
        (ratio 1.43, from ``python3 dv/scripts/cq_accuracy.py --code
        dv/tests/cases/largest_nomem.json``).

@@ -1791,7 +1791,7 @@ The dropped count takes a record that leaves the frame unit in the cycle that an
 ``ERR_STATUS`` write clears the response error as dropped. The end record's answer in
 ``top_ring_flush_latency`` is timed with answers delayed by at most 24 cycles, and
 ``top_ring_flush_latency_slow_bus`` with answers delayed by up to 150 cycles, which meets the
-bound by 4 cycles. A bus slower than about 170 cycles misses it. The top-level tests
+bound by 4 cycles. A bus slower than :doc:`interface` allows (Write bursts) misses it. The top-level tests
 have not produced a burst issued in the cycle after a failing answer. The tests of a swap
 request that meets a held first round need the model's round queue held until the request,
 because the model cannot tell when such a round enters. The reduced build has no comparison with the NumPy

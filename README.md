@@ -142,7 +142,7 @@ responses delayed up to 300 cycles.
 | Observable latency after the last beat, 20,000 rounds | at most 6,080 cycles | 5,728 cycles worst, mean 5,421 | `make test-long` |
 | Records of 20,000 rounds through the ring | bit-exact, none lost | 80,848 records in 21,290 bursts (466 split at 4 KiB), all matched | `make test-long` |
 | Final round with idle input to the end record's write response, half-rate bus | at most 3,840 cycles | 3,729 cycles | `make test` (`top_ring_flush_latency`) |
-| Same, write responses delayed up to 150 cycles | at most 3,840 cycles | 3,836 cycles | `make test` (`top_ring_flush_latency_slow_bus`) |
+| Same, post-processor off, write responses delayed up to 150 cycles | at most 3,840 cycles | 3,836 cycles. The end record's address comes at 3,668 to 3,669, which leaves the bus 171 cycles from the address to the response, and 107 with the post-processor active on the final round (derived, see known issues) | `make test` (`top_ring_flush_latency_slow_bus`, `top_ring_flush_latency`) |
 | Boundary cost, first round arriving during a flush slot | the rest of that slot | 220 cycles worst over 8 arrival points | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round at the nominal rate after a final round | at most one slot time (308 cycles) | 53 cycles | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round after the flush has stopped | none beyond the 4-cycle path of any round | 0 extra cycles | `make test` (`top_boundary_costs`) |
