@@ -421,9 +421,9 @@ ring before it sets ``CTRL.enable``. ``RING_HEAD`` may be written at any time. A
 frees room is used by the burst decisions from the second cycle after the write completes,
 and a value that claims more records than were written gives undefined ring contents.
 The host must advance ``RING_HEAD`` past every record that it has read, not only at the end
-of a round's records. A round with fault records gives five records, more than a ring of
-``RING_SIZE`` 2 can hold unread, so a host that waits for whole rounds would stop the
-chain.
+of a round's records. A round with fault records gives four records, and a final round
+five, more than a ring of ``RING_SIZE`` 2 can hold unread, so a host that waits for whole
+rounds would stop the chain.
 
 Registers
 ---------
