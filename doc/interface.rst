@@ -290,14 +290,15 @@ Word 0 is the header and words 1 to 3 form a 192-bit body ``B``.
      - ``B[15:0]`` frame X, ``B[31:16]`` frame Z, ``B[47:32]`` rounds committed in the experiment
 
 Each committed round gives a round record and, while ``CTRL.fault_record_enable`` is set
-at the round's commit, its three fault records. The fault records repeat the round
-record's header fields apart from type and part. The end record follows the final round's
-records and carries that round's experiment and sequence numbers with only the final flag
-set. An aborted experiment gets one error record when its marker reaches window position
-11. It carries the experiment number, the sequence number of the last good round (0 if
-there is none), the abort flag and the cause. The end and error record bodies carry the
-frame and round count of the table above. All header and body bits that this section does
-not name are 0.
+at the round's commit, its three fault records. A round's records leave in the order round
+record, fault parts 0, 1 and 2, and for a final round the end record. The fault records
+repeat the round record's header fields apart from type and part. The end record carries
+the final round's experiment and sequence numbers with only the final flag set. An aborted
+experiment gets one error record when its marker reaches window position 11. It carries the
+experiment number, the sequence number of the last good round (0 if there is none), the
+abort flag and the cause. The end and error record bodies carry the frame and round count
+of the table above. All header and body bits that this section does not name are 0. In the reduced build every field keeps its shipped bit position, and the
+bits above the build's sizes are 0.
 
 Bits 11 to 14 describe the post-processor's work on the round (:doc:`decoder`). A side's
 post-processed bit is set when the active bank enables the post-processor and the side had a
@@ -341,7 +342,8 @@ records that are not yet in a burst. Its limit ``L`` is the smallest of these:
 
 With ``k`` such records buffered, the address is issued with ``n = L`` records when ``k``
 is at least ``L``, and with ``n = k`` records when ``k`` is below ``L`` and the newest of
-them is the last record of a committed round or aborted experiment. So a record never waits
+them is the last record of a committed round (for a final round, its end record) or the
+error record of an aborted experiment. So a record never waits
 for a later round's commit. Which of the two happens depends on when the records arrive, so
 a result can leave in one burst or be split at any of its records, and a testbench should
 accept every split that keeps to these rules. With no free room (``L = 0``) the DMA waits
@@ -386,17 +388,20 @@ the chain resumes once records have left the queue.
 Write errors
 ~~~~~~~~~~~~
 
-A write response other than OKAY (SLVERR or DECERR) sets ``ERR_STATUS.DMA response error``
-and ``IRQ_STATUS.error`` at the end of the cycle after its handshake. ``RING_TAIL`` is
-frozen at the record of the failed burst. The records of every burst in flight at that
-moment, the failed one and one whose address is issued but not yet accepted included, are
-counted as dropped together. The buffered records not yet in a burst are discarded and
-counted one cycle later. While the error bit is set, every new record is taken from the
-record queue at once, dropped and counted, and ``ERR_STATUS.records dropped`` is set with
-each drop. The later responses of bursts issued before the error do not move
-``RING_TAIL``, and their records are not counted again. A later failing response sets both
-error bits again and counts nothing more. The records dropped counter can therefore grow by
-up to 17 in one cycle.
+A write response other than OKAY (SLVERR or DECERR) handshaken in cycle ``c`` sets
+``ERR_STATUS.DMA response error`` and ``IRQ_STATUS.error`` at the end of cycle ``c + 1``.
+``RING_TAIL`` is frozen at the record of the failed burst. The records of every burst in
+flight at that moment, the failed one and one whose address is issued but not yet accepted
+included, are dropped together. At the end of cycle ``c + 2`` the records dropped counter
+counts them, and ``ERR_STATUS.records dropped`` and ``IRQ_STATUS.error`` are set again. The
+buffered records not yet in a burst are discarded, counted and flagged in the same way at
+the end of cycle ``c + 3``, and with none buffered nothing changes in that cycle. While the
+error bit is set, every new record is taken from the record queue at once, dropped and
+counted, and ``ERR_STATUS.records dropped`` is set with each drop. The later responses of
+bursts issued before the error do not move ``RING_TAIL``, and their records are not counted
+again. A later failing response sets ``ERR_STATUS.DMA response error`` and
+``IRQ_STATUS.error`` again and drops nothing. The records dropped counter can therefore grow
+by up to 17 in one cycle.
 
 Software clears the error by writing 1 to ``ERR_STATUS`` bit 6. From then on new records
 are buffered again, but the DMA issues no address until every burst issued before the
@@ -433,7 +438,8 @@ every access has wait states: one for the control, status, ring and counter regi
 for unmapped addresses, two for the table space (CODE_DIM to POST_CFG and the three
 windows), and four for a table-space write whose strobes are not all set. Software and
 testbenches should rely only on ``pready``. Reserved bits read 0. An access to an unmapped address completes with ``pslverr`` and
-reads 0.
+reads 0. A read returns the value that the register holds in the cycle before ``pready`` is
+high. A write to a read-only register completes without ``pslverr`` and changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -457,7 +463,7 @@ reads 0.
    * - 0x00C
      - CODE_DIM
      - RW, shadow
-     - [2:0] block rows, [11:8] data blocks, [18:16] measurement blocks, [28:24] observables
+     - [2:0] block rows, [11:8] data blocks, [18:16] measurement blocks, [28:24] observables. Block rows and observables are not used by the block, which uses every valid entry and observable row as written
    * - 0x010
      - NORM
      - RW, shadow
@@ -521,11 +527,11 @@ reads 0.
    * - 0x054
      - FEATURES
      - RO
-     - [0] soft rounds supported, [1] coupling memory 3 supported, [2] post-processor supported, [7:4] largest coupling memory; reads 0x0000_0037, writes are ignored
+     - [0] soft rounds supported, [1] coupling memory 3 supported, [2] post-processor supported, [7:4] largest coupling memory; reads 0x0000_0037
    * - 0x080 + 4n
      - counters
      - RO
-     - n = 0 rounds accepted, 1 rounds committed, 2 experiments ended, 3 experiments aborted, 4 gaps, 5 short rounds, 6 long rounds, 7 dropped rounds, 8 records written, 9 records dropped, 10 largest slot time in cycles, 11 post-processed sides, 12 unsolved sides; 32 bits, saturating
+     - n = 0 rounds queued for the window (those that the checks of Ingest in :doc:`decoder` do not drop), 1 rounds committed, 2 experiments ended, 3 experiments aborted, 4 gaps, 5 short rounds, 6 long rounds, 7 dropped rounds, 8 records written, 9 records dropped, 10 largest slot time in cycles, 11 post-processed sides, 12 unsolved sides; 32 bits, saturating
    * - 0x400
      - CIRC window
      - RW, shadow
@@ -540,6 +546,15 @@ reads 0.
      - see below
 
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+The ingest decides each of its events on one beat of a round. A gap, an early first round
+and a dropped round are decided on the round's first beat, where a first round also takes a
+new experiment number. A short or long round is decided on the beat that shows it (the beat
+with an early ``tlast``, or the last beat of the flagged length without ``tlast``), and a
+queued round on its last beat. For a deciding beat handshaken in cycle ``c``, counters 0 and
+4 to 7, ``ERR_STATUS`` bits 0 to 4 and, for an error, ``IRQ_STATUS.error`` change at the end
+of cycle ``c + 3``. An event stays counted when a soft clear then drops its round, and a
+beat handshaken in the cycle that completes the CTRL write of a soft clear decides nothing.
 
 The circulant window holds one word per side, block row and issue position, at offset
 ``0x400 + 4 * ((side * 8 + row) * 16 + position)``. Rows 0 to 4 and positions 0 to 9 are
@@ -857,6 +872,8 @@ Where requests meet
      - the write is accepted, and the record is the first of the new ring
    * - soft clear while a swap is pending, or while a DMA response error is set
      - the swap stays pending, and the error stays set
+   * - soft clear while the table check runs
+     - the check finishes, and a bank that passes becomes a pending swap
    * - soft clear that reaches the sequencer (the cycle after the CTRL write completes) in
        the cycle that a pending swap would take effect
      - the clear wins, the banks do not swap, and the swap stays pending
