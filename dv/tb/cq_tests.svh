@@ -144,6 +144,17 @@ class cq_tests;
     return table_image;
   endfunction
 
+  // Split a comma-separated plusarg into its items
+  static function void split_list(string text, ref string items[$]);
+    int start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > start) items.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
   // Hold rst_n low for some cycles, asserted away from the clock edge
   task apply_reset(int unsigned cycles);
     @(posedge env.probe.clk);

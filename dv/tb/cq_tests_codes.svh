@@ -16,17 +16,6 @@ class cq_code_tests extends cq_tests;
     endcase
   endtask
 
-  // Split a comma-separated plusarg into the code paths
-  function void read_paths(string text);
-    int start = 0;
-    for (int i = 0; i <= text.len(); i++) begin
-      if (i == text.len() || text[i] == ",") begin
-        if (i > start) paths.push_back(text.substr(start, i - 1));
-        start = i + 1;
-      end
-    end
-  endfunction
-
   // Run experiments on each code in turn, the last one of each running back to back into a
   // swap to the next code, and go round the list twice
   task code_swaps();
@@ -36,7 +25,7 @@ class cq_code_tests extends cq_tests;
     bit accepted;
     void'($value$plusargs("codes=%s", list));
     void'($value$plusargs("passes=%d", passes));
-    read_paths(list);
+    split_list(list, paths);
     if (paths.size() < 2) begin
       env.fail("code_swaps needs +codes= with two or more code files");
       return;
