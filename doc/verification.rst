@@ -940,6 +940,29 @@ covers.
        retired. Then 60 rounds with a quarter soft and 20 % of the experiments ending in an
        input error
      -
+   * - ``top_post_abort_fold``, ``top_post_m3_abort_fold``, ``top_post_reduced_abort_fold``
+     - An experiment of one window of rounds, queued as a backlog, of which only the first
+       round has events, broken off by an early first round, a sequence gap, a short round and
+       a long round in turn. Its first round is the last to commit and owes a correction whose
+       targets the marker clears. The next experiment, three rounds without events, is queued
+       at once, or sent a set time after the shift that lets the marker in (for an early first
+       round, after the shift that takes the first round to the oldest position): 200 and
+       2,000 cycles in the shipped build, 200 and 700 in the reduced build, whose flush ends
+       sooner (``+fold_delays``). Two more cases put one and two short first rounds between
+       the experiments, so that the next first round takes the slot of the H2 and then the H3
+       target. The banks (``+fold_banks``) have NORM 0 and no memory term, and the events
+       move between side X, side Z and both, with side X in every case queued at once. ``h1``
+       and ``h23`` have block 0 in H0 and H1, or in H0, H2 and H3, of row 0. ``h1_heavy`` and
+       ``h23_heavy`` have H0 entries on blocks 0 to 3 (0 and 1 in the reduced build) of every
+       row and H1, or H2 and H3, entries on the last of them, at random shifts, and the events
+       of the three last variables of the last block. The last two blocks take a prior under
+       the first threshold, so the job examines most of their variables before it is
+       solved. ``top_post_abort_fold``
+       runs ``h1`` and ``h1_heavy``, ``top_post_m3_abort_fold`` runs ``h23_heavy`` (a
+       memory-3 bank), and the reduced test runs all four. Each case fails unless the model
+       solved the round on every side with events with a correction that reaches the younger
+       rounds through each of those couplings
+     -
    * - ``top_post_m3_clear_sweep``, ``top_post_reduced_m3_clear_sweep``
      - a soft clear at every cycle from +30 (+10 in the reduced build) after a backlogged
        shift to two cycles past the last fold after it, which includes the d walk. Each

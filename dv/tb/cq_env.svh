@@ -98,6 +98,9 @@ class cq_env;
   cq_expected_round expected_rounds[bit [31:0]];
   bit expected_loaded = 0;
 
+  // Last round that the model committed in each experiment
+  cq_commit_t model_last_round[int];
+
   // Measurements
   cq_stat acceptance;
   cq_stat latency;
@@ -258,6 +261,7 @@ class cq_env;
     records_from_commit.delete();
     record_flags_checked.delete();
     rounds_of_experiment.delete();
+    model_last_round.delete();
     history_experiment = -1;
     aborts_seen = 0;
     rounds_accepted_sent = 0;
@@ -796,6 +800,7 @@ class cq_env;
       cq_commit_t expected = model.commit_expected.pop_front();
       expected_post_sides += $countones(expected.post_processed);
       expected_unsolved_sides += $countones(expected.unsolved);
+      if (expected.round_valid) model_last_round[int'(expected.experiment)] = expected;
       if (seen !== expected) begin
         mismatches++;
         fail($sformatf("commit %0d differs from the model:\n%s", commit_matched, commit_diff(seen, expected)));

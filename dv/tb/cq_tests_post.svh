@@ -32,6 +32,7 @@ class cq_post_tests extends cq_review_tests;
       "post_directed": directed();
       "post_late_z": late_z_side();
       "post_boundaries": boundaries();
+      "post_abort_fold": abort_fold();
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
     env.finish();
@@ -390,6 +391,239 @@ class cq_post_tests extends cq_review_tests;
     wanted = '{"solved", "unsolved"};
     if (!MEM2_Z_AFTER_A) wanted.push_back("both_sides");
     require_cases(wanted);
+    env.finish_checks();
+  endtask
+
+  // Entry of the circulant window
+  static function bit [31:0] entry_word(int unsigned coupling, int unsigned block, int unsigned shift);
+    bit [31:0] word = '0;
+    word[31] = 1'b1;
+    word[9:8] = 2'(coupling);
+    word[7:4] = 4'(block);
+    word[3:0] = 4'(shift);
+    return word;
+  endfunction
+
+  // A bank of the test code's dimensions with no entry yet, NORM 0 and no memory term, so that
+  // min-sum flips nothing and a round's residual is its own events
+  function cq_code_table quiet_bank(string label);
+    cq_code_table bank = new(label);
+    bank.scalar[0] = code(cfg.code_file).scalar[0];
+    bank.scalar[1] = 0;
+    bank.scalar[3] = StrongPriors;
+    bank.scalar[4] = StrongPriors;
+    bank.set_post(PostOn);
+    return bank;
+  endfunction
+
+  // Banks of the abort tests, each with the events of a round whose correction reaches the
+  // younger rounds through the couplings listed in parts
+  function cq_code_table fold_bank(string kind, output bit [CHECKS-1:0] events[NUM_SIDES],
+                                   output int unsigned parts[$]);
+    case (kind)
+      "h1": parts = '{1};
+      "h23": parts = '{2, 3};
+      "h1_heavy": parts = '{1};
+      "h23_heavy": parts = '{2, 3};
+      default: begin
+        env.fail($sformatf("unknown bank %s", kind));
+        env.finish();
+      end
+    endcase
+    if (kind == "h1_heavy" || kind == "h23_heavy") return heavy_bank(parts, events);
+    return single_bank(parts, events);
+  endfunction
+
+  // Variable 0 of block 0 on check 0 of row 0 through H0 and the couplings of parts
+  function cq_code_table single_bank(int unsigned parts[$], output bit [CHECKS-1:0] events[NUM_SIDES]);
+    cq_code_table bank = quiet_bank($sformatf("block 0 in H0 and H%0d of row 0", parts[parts.size()-1]));
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      bit [31:0] entries[$];
+      entries.push_back(entry_word(0, 0, 0));
+      foreach (parts[i]) entries.push_back(entry_word(parts[i], 0, i));
+      bank.set_row(s, 0, entries);
+      bank.obs_word[s][0][0] = 32'h1;
+      events[s] = one_check(0);
+    end
+    return bank;
+  endfunction
+
+  // Every row with H0 entries on blocks 0 to 3 and entries of the couplings of parts on the last
+  // blocks that the row and side limits leave room for, all at random shifts, and the events of
+  // the three last variables of block 3. Blocks 2 and 3 take a prior below the first threshold,
+  // so that their variables are the first candidates and the job examines most of them before it
+  // is solved, which puts the correction walk late in the slot.
+  function cq_code_table heavy_bank(int unsigned parts[$], output bit [CHECKS-1:0] events[NUM_SIDES]);
+    cq_code_table bank;
+    int unsigned blocks = (DATA_BLOCKS < 4) ? DATA_BLOCKS : 4;
+    int unsigned room = (LAYER_MAX < SIDE_CIRC_MAX / BLOCK_ROWS) ? LAYER_MAX : SIDE_CIRC_MAX / BLOCK_ROWS;
+    int unsigned later_blocks = (room - blocks) / parts.size();
+    int unsigned observables;
+    observables = code(cfg.code_file).scalar[0][28:24];
+    if (later_blocks > blocks) later_blocks = blocks;
+    bank = quiet_bank($sformatf("blocks 0 to %0d in H0 and %0d to %0d in H%0d of every row, random shifts", blocks - 1,
+                                blocks - later_blocks, blocks - 1, parts[parts.size()-1]));
+    bank.scalar[2] = (32'd1 << (2 * (blocks - 1))) | (32'd1 << (2 * (blocks - 2)));
+    bank.scalar[3] = 32'h1F1F_021F;
+    bank.scalar[4] = 32'h1F1F_021F;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      bit [VARS-1:0] faults = '0;
+      for (int b = 0; b < BLOCK_ROWS; b++) begin
+        bit [31:0] entries[$];
+        for (int c = 0; c < blocks; c++) entries.push_back(entry_word(0, c, $urandom_range(CIRC - 1)));
+        foreach (parts[i]) begin
+          for (int c = blocks - later_blocks; c < blocks; c++) begin
+            entries.push_back(entry_word(parts[i], c, $urandom_range(CIRC - 1)));
+          end
+        end
+        bank.set_row(s, b, entries);
+      end
+      for (int o = 0; o < observables; o++) begin
+        bank.obs_word[s][o][0] = $urandom;
+        bank.obs_word[s][o][1] = $urandom;
+      end
+      faults[blocks*CIRC-1-:3] = 3'b111;
+      events[s] = bank.apply(s, 0, faults);
+    end
+    return bank;
+  endfunction
+
+  // Experiment A of one window of rounds, of which only the first has events, broken off by
+  // the cause, and a quiet experiment B of three rounds. B is queued at once for a delay of 0,
+  // and otherwise sent that many cycles after the shift that lets the marker in. An early first
+  // round is its own abort, so there the delay counts from the shift that takes A's first round
+  // to the oldest position. Short first rounds between A and B each add a marker of their own,
+  // so that B's first round takes the slot of A's third or fourth round.
+  task abort_fold_case(cq_code_table bank, cq_cause_e cause, int unsigned delay,
+                       bit [CHECKS-1:0] events[NUM_SIDES], int unsigned parts[$], int unsigned short_firsts = 0);
+    longint base;
+    longint shift_tick;
+    int experiment_a;
+    wait_no_shift(2);
+    base = shifts_seen;
+    $display("[tb] %0d: %s, events on side%s, abort by %s, next experiment %s", env.cycle, bank.name,
+             events[SIDE_X] == '0 ? " Z" : events[SIDE_Z] == '0 ? " X" : "s X and Z",
+             short_firsts != 0 ? $sformatf("%0d short first rounds", short_firsts) : cause_text(cause),
+             delay == 0 ? "queued at once" : $sformatf("sent %0d cycles after the marker's shift", delay));
+
+    // Queue A and its abort
+    gen.asap = 1;
+    for (int unsigned i = 0; i < WINDOW; i++) begin
+      void'(event_round(i == 0, 0, i == 0 ? events[SIDE_X] : '0, i == 0 ? events[SIDE_Z] : '0));
+    end
+    experiment_a = gen.experiment;
+    case (cause)
+      CAUSE_GAP: void'(gen.error_round(ROUND_GAP));
+      CAUSE_SHORT: void'(gen.error_round(ROUND_SHORT));
+      CAUSE_LONG: void'(gen.error_round(ROUND_LONG));
+      default: ;
+    endcase
+    repeat (short_firsts) void'(gen.malformed_first(ROUND_SHORT));
+
+    // Hold B back for the delay
+    if (delay != 0) begin
+      env.send_and_wait();
+      wait_shift(base + WINDOW + (cause == CAUSE_EARLY_FIRST ? 0 : 1), shift_tick);
+      while (tick < shift_tick + delay) @(negedge env.probe.clk);
+    end
+    void'(event_round(1, 0, '0, '0));
+    void'(event_round(0, 0, '0, '0));
+    void'(event_round(0, 1, '0, '0));
+    gen.asap = 0;
+    stream_rounds();
+    env.drain();
+    check_owed_correction(bank, experiment_a, events, parts);
+  endtask
+
+  static function string cause_text(cq_cause_e cause);
+    case (cause)
+      CAUSE_GAP: return "a sequence gap";
+      CAUSE_SHORT: return "a short round";
+      CAUSE_LONG: return "a long round";
+      default: return "an early first round";
+    endcase
+  endfunction
+
+  // A's last committed round must be solved on every side with events, with a correction that
+  // reaches the younger rounds through each coupling of parts. NORM 0 leaves min-sum no fault,
+  // so the committed faults are the correction.
+  function void check_owed_correction(cq_code_table bank, int experiment, bit [CHECKS-1:0] events[NUM_SIDES],
+                                      int unsigned parts[$]);
+    cq_commit_t last;
+    if (!env.model_last_round.exists(experiment)) begin
+      env.fail($sformatf("no round of exp %0d committed before its abort", experiment));
+      return;
+    end
+    last = env.model_last_round[experiment];
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      if (events[s] == '0) continue;
+      if (!last.post_processed[s] || last.unsolved[s]) begin
+        env.fail($sformatf("exp %0d seq %0d side %0d was not solved, so it owed no correction", experiment, last.seq,
+                           s));
+      end
+      foreach (parts[i]) begin
+        if (bank.apply(s, parts[i], last.faults[s]) == '0) begin
+          env.fail($sformatf("the correction of exp %0d seq %0d side %0d has no H%0d part", experiment, last.seq, s,
+                             parts[i]));
+        end
+      end
+    end
+    $display("[tb] %0d: exp %0d seq %0d committed last, corrections X %h Z %h", env.cycle, experiment, last.seq,
+             last.faults[SIDE_X], last.faults[SIDE_Z]);
+  endfunction
+
+  // Aborts of every cause right behind a round that owes a correction, on the banks and with the
+  // delays of the plusargs. The events move between side X, side Z and both from case to case.
+  task abort_fold();
+    string bank_names[$];
+    string delay_texts[$];
+    string banks_text = "h1";
+    string delays_text = "0,200,2000";
+    cq_cause_e causes[4] = '{CAUSE_EARLY_FIRST, CAUSE_GAP, CAUSE_SHORT, CAUSE_LONG};
+    int unsigned cases = 0;
+    void'($value$plusargs("fold_banks=%s", banks_text));
+    void'($value$plusargs("fold_delays=%s", delays_text));
+    split_list(banks_text, bank_names);
+    split_list(delays_text, delay_texts);
+    cfg.defaults(LargestCode, 0, 0);
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = 0;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    apply_reset(8);
+    env.setup_ring();
+
+    foreach (bank_names[n]) begin
+      bit [CHECKS-1:0] events[NUM_SIDES];
+      int unsigned parts[$];
+      cq_code_table bank;
+      bank = fold_bank(bank_names[n], events, parts);
+      gen.code = bank;
+      swap_to(bank);
+      if (n == 0) env.set_ctrl(1, 1);
+      foreach (causes[c]) begin
+        foreach (delay_texts[d]) begin
+          bit [CHECKS-1:0] case_events[NUM_SIDES];
+          int unsigned sides = (c + d) % 3;
+          if (delay_texts[d].atoi() == 0 && sides == 1) sides = 2;
+          case_events[SIDE_X] = (sides == 1) ? '0 : events[SIDE_X];
+          case_events[SIDE_Z] = (sides == 0) ? '0 : events[SIDE_Z];
+          abort_fold_case(bank, causes[c], delay_texts[d].atoi(), case_events, parts);
+          cases++;
+        end
+      end
+
+      // Let B's first round take the slot of the H2 and then the H3 target
+      for (int unsigned short_firsts = 1; short_firsts <= 2; short_firsts++) begin
+        bit [CHECKS-1:0] case_events[NUM_SIDES];
+        case_events[SIDE_X] = (short_firsts == 2) ? '0 : events[SIDE_X];
+        case_events[SIDE_Z] = events[SIDE_Z];
+        abort_fold_case(bank, CAUSE_EARLY_FIRST, 0, case_events, parts, short_firsts);
+        cases++;
+      end
+    end
+    env.drain();
+    $display("[tb] %0d: %0d aborts behind a round that owes a correction", env.cycle, cases);
     env.finish_checks();
   endtask
 endclass
