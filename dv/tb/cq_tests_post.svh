@@ -499,12 +499,17 @@ class cq_post_tests extends cq_review_tests;
     longint base;
     longint shift_tick;
     int experiment_a;
+    string sides_text = "sides X and Z";
+    string abort_text = cause_text(cause);
+    string next_text = "queued at once";
+    if (events[SIDE_X] == '0) sides_text = "side Z";
+    else if (events[SIDE_Z] == '0) sides_text = "side X";
+    if (short_firsts != 0) abort_text = $sformatf("%0d short first rounds", short_firsts);
+    if (delay != 0) next_text = $sformatf("sent %0d cycles after the marker's shift", delay);
     wait_no_shift(2);
     base = shifts_seen;
-    $display("[tb] %0d: %s, events on side%s, abort by %s, next experiment %s", env.cycle, bank.name,
-             events[SIDE_X] == '0 ? " Z" : events[SIDE_Z] == '0 ? " X" : "s X and Z",
-             short_firsts != 0 ? $sformatf("%0d short first rounds", short_firsts) : cause_text(cause),
-             delay == 0 ? "queued at once" : $sformatf("sent %0d cycles after the marker's shift", delay));
+    $display("[tb] %0d: %s, events on %s, abort by %s, next experiment %s", env.cycle, bank.name, sides_text,
+             abort_text, next_text);
 
     // Queue A and its abort
     gen.asap = 1;
