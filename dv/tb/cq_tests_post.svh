@@ -452,40 +452,59 @@ class cq_post_tests extends cq_review_tests;
   // blocks that the row and side limits leave room for, all at random shifts, and the events of
   // the three last variables of block 3. Blocks 2 and 3 take a prior below the first threshold,
   // so that their variables are the first candidates and the job examines most of them before it
-  // is solved, which puts the correction walk late in the slot.
+  // is solved, which puts the correction walk late in the slot. The shifts are drawn again until
+  // the elimination gives each side a correction with every part.
   function cq_code_table heavy_bank(int unsigned parts[$], output bit [CHECKS-1:0] events[NUM_SIDES]);
     cq_code_table bank;
     int unsigned blocks = (DATA_BLOCKS < 4) ? DATA_BLOCKS : 4;
     int unsigned room = (LAYER_MAX < SIDE_CIRC_MAX / BLOCK_ROWS) ? LAYER_MAX : SIDE_CIRC_MAX / BLOCK_ROWS;
     int unsigned later_blocks = (room - blocks) / parts.size();
     int unsigned observables;
+    cq_side_levels_t level = '1;
     observables = code(cfg.code_file).scalar[0][28:24];
     if (later_blocks > blocks) later_blocks = blocks;
-    bank = quiet_bank($sformatf("blocks 0 to %0d in H0 and %0d to %0d in H%0d of every row, random shifts", blocks - 1,
-                                blocks - later_blocks, blocks - 1, parts[parts.size()-1]));
-    bank.scalar[2] = (32'd1 << (2 * (blocks - 1))) | (32'd1 << (2 * (blocks - 2)));
-    bank.scalar[3] = 32'h1F1F_021F;
-    bank.scalar[4] = 32'h1F1F_021F;
-    for (int s = 0; s < NUM_SIDES; s++) begin
-      bit [VARS-1:0] faults = '0;
-      for (int b = 0; b < BLOCK_ROWS; b++) begin
-        bit [31:0] entries[$];
-        for (int c = 0; c < blocks; c++) entries.push_back(entry_word(0, c, $urandom_range(CIRC - 1)));
-        foreach (parts[i]) begin
-          for (int c = blocks - later_blocks; c < blocks; c++) begin
-            entries.push_back(entry_word(parts[i], c, $urandom_range(CIRC - 1)));
+    level[(blocks-2)*CIRC+:2*CIRC] = '0;
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      bit usable = 1;
+      bank = quiet_bank($sformatf("blocks 0 to %0d in H0 and %0d to %0d in H%0d of every row, random shifts",
+                                  blocks - 1, blocks - later_blocks, blocks - 1, parts[parts.size()-1]));
+      bank.scalar[2] = (32'd1 << (2 * (blocks - 1))) | (32'd1 << (2 * (blocks - 2)));
+      bank.scalar[3] = 32'h1F1F_021F;
+      bank.scalar[4] = 32'h1F1F_021F;
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        bit [VARS-1:0] faults = '0;
+        cq_post_outcome_t outcome;
+        for (int b = 0; b < BLOCK_ROWS; b++) begin
+          bit [31:0] entries[$];
+          for (int c = 0; c < blocks; c++) entries.push_back(entry_word(0, c, $urandom_range(CIRC - 1)));
+          foreach (parts[i]) begin
+            for (int c = blocks - later_blocks; c < blocks; c++) begin
+              entries.push_back(entry_word(parts[i], c, $urandom_range(CIRC - 1)));
+            end
           end
+          bank.set_row(s, b, entries);
         end
-        bank.set_row(s, b, entries);
+        for (int o = 0; o < observables; o++) begin
+          bank.obs_word[s][o][0] = $urandom;
+          bank.obs_word[s][o][1] = $urandom;
+        end
+        faults[blocks*CIRC-1-:3] = 3'b111;
+        events[s] = bank.apply(s, 0, faults);
+        outcome = eliminate(h0_columns(bank, s), events[s], level, 0);
+        if (!outcome.solved) usable = 0;
+        foreach (parts[i]) if (bank.apply(s, parts[i], outcome.correction) == '0) usable = 0;
       end
-      for (int o = 0; o < observables; o++) begin
-        bank.obs_word[s][o][0] = $urandom;
-        bank.obs_word[s][o][1] = $urandom;
-      end
-      faults[blocks*CIRC-1-:3] = 3'b111;
-      events[s] = bank.apply(s, 0, faults);
+      if (usable) return bank;
     end
+    env.fail("no draw of shifts gives a heavy correction with every part");
     return bank;
+  endfunction
+
+  // H0 column of every variable of a side
+  static function cq_columns_t h0_columns(cq_code_table bank, int side);
+    cq_columns_t column;
+    for (int v = 0; v < VARS; v++) column[v] = bank.h0_column(side, v);
+    return column;
   endfunction
 
   // Experiment A of one window of rounds, of which only the first has events, broken off by
