@@ -957,7 +957,8 @@ covers.
        row and H1, or H2 and H3, entries on the last of them, at random shifts, and the events
        of the three last variables of the last block. The last two blocks take a prior under
        the first threshold, so the job examines most of their variables before it is
-       solved. ``top_post_abort_fold``
+       solved, and the shifts are drawn until the testbench's elimination gives a correction
+       with every wanted part. ``top_post_abort_fold``
        runs ``h1`` and ``h1_heavy``, ``top_post_m3_abort_fold`` runs ``h23_heavy`` (a
        memory-3 bank), and the reduced test runs all four. Each case fails unless the model
        solved the round on every side with events with a correction that reaches the younger
