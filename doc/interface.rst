@@ -104,12 +104,20 @@ synchronizer and takes the register whose name sorts first
    * - Ports
      - Minimum delay
      - Maximum delay
+     - Drive or load
    * - every input but ``clk``, ``rst_n`` included
      - 50 ps after the clock at the reference register
      - 625 ps after the clock at the reference register
+     - driven by ``BUFx2_ASAP7_75t_R`` (pin ``Y``), the RVT buffer of the ASAP7 INVBUF library
    * - every output
      - 50 ps before the clock at the reference register
      - 625 ps before the clock at the reference register
+     - 4 fF
+
+The drive and load are those of a neighbouring ASAP7 block, whose port buffer is a
+``BUFx2`` like the ones the layout places at this block's ports. The 4 fF stands for the
+input of such a buffer and about 20 um of signal wire at 0.17 fF/um. The budgets below hold
+for that drive and load, so you must recompute them for a weaker driver or a heavier load.
 
 A clock uncertainty of 50 ps applies to setup and hold on every path, the port paths
 included. With it, an input may change from 50 ps after the clock reaches the reference
@@ -130,9 +138,12 @@ where the reference changes nothing, so it counts the delays from the clock pin.
 ``rst_n`` drives only the two registers of the reset synchronizer, whose reset it asserts
 asynchronously. A release inside the input window of the table reaches ``rst_n_sync`` at the
 second rising edge after it. You can release ``rst_n`` at any other time as well, and the
-block then leaves reset two or three edges later. Before placement the reset input and the
-synchronized reset are not timed, because the reset tree is only buffered in the layout.
-The layout times recovery and removal of the synchronized reset at every register.
+block then leaves reset two or three edges later. Before placement the paths from
+``rst_n`` and ``rst_n_sync`` to the asynchronous clears of the registers are not timed,
+because the reset tree is only buffered in the layout. The layout times recovery and removal
+of the synchronized reset at every register. The outputs ``s_axis_tready`` and
+``m_axi_bready`` and the record handshake inside the block also depend on ``rst_n_sync``,
+and these paths are timed at every step.
 
 Syndrome stream
 ---------------

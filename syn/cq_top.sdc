@@ -16,6 +16,14 @@ set output_delay_min 50
 
 set data_inputs [all_inputs -no_clocks]
 
+# Port load and drive, in the units of the ASAP7 libraries (fF)
+# A neighbouring block is taken to drive each input through the RVT buffer BUFx2 of the
+# INVBUF library, which the layout puts on block ports, and to load each output with 4 fF,
+# the input of such a buffer and about 20 um of signal wire at 0.17 fF/um.
+set port_driving_cell BUFx2_ASAP7_75t_R
+set port_driving_pin Y
+set port_load 4.0
+
 # The port delays count from the clock at one register of the block, because the neighbours
 # of a placed block launch and capture on the same balanced tree, not at the clock pin. The
 # first register of the reset synchronizer is taken. A design without one (a processor alone)
@@ -61,13 +69,19 @@ set_input_delay -min $input_delay_min -clock core_clk {*}$reference_option $data
 set_output_delay -max $output_delay_max -clock core_clk {*}$reference_option [all_outputs]
 set_output_delay -min $output_delay_min -clock core_clk {*}$reference_option [all_outputs]
 
-# Time data pins only before placement, because the reset tree is not buffered
-# until then. Synthesis sets CQ_PRE_PLACEMENT; the layout times reset recovery.
-# A design without the reset synchronizer (a processor alone) has no rst_n_sync.
+# Port load and drive
+set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin $data_inputs
+set_load $port_load [all_outputs]
+
+# Leave the asynchronous clears untimed before placement, because the reset tree is only
+# buffered in the layout, which times recovery and removal. The data uses of the
+# synchronized reset (s_axis_tready, m_axi_bready and the DMA's record handshake) stay
+# timed. A design without the reset synchronizer (a processor alone) has no rst_n_sync.
 if {$pre_placement} {
-  set_false_path -from [get_ports $reset_port]
+  set clears [all_registers -async_pins]
+  set_false_path -from [get_ports $reset_port] -to $clears
   set synchronized_reset [get_nets -quiet rst_n_sync]
   if {[llength $synchronized_reset] > 0} {
-    set_false_path -through $synchronized_reset
+    set_false_path -through $synchronized_reset -to $clears
   }
 }
