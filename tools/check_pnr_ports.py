@@ -50,6 +50,10 @@ port_count = None
 inputs = {}
 outputs = {}
 other_arrivals = []
+drives = {}
+loads = {}
+slews = {}
+port_cells = {"input": {}, "output": {}}
 setup_count = {}
 setup_missing = {"input": [], "output": []}
 port_ended = False
@@ -92,6 +96,26 @@ if os.path.isfile(port_report):
         match = re.fullmatch(r"port_(input|output)_other (\S+) (\S+) (.+)", text)
         if match:
             other_arrivals.append(match.groups())
+            continue
+        match = re.fullmatch(r"port_drive (\S+) (\S+) (\S+)", text)
+        if match:
+            drives[match.group(1)] = f"{match.group(2)}/{match.group(3)}"
+            continue
+        match = re.fullmatch(r"port_drive_line (\S+)", text)
+        if match:
+            problems.append(f"{port_report}:{number}: driving cell line not read '{match.group(1)}'")
+            continue
+        match = re.fullmatch(r"port_load (\S+) (-?[0-9]+\.[0-9]+)", text)
+        if match:
+            loads[match.group(1)] = float(match.group(2))
+            continue
+        match = re.fullmatch(r"port_slew (\S+) (-?[0-9]+\.[0-9]+)", text)
+        if match:
+            slews[match.group(1)] = float(match.group(2))
+            continue
+        match = re.fullmatch(r"port_cell (input|output) (\S+) (\S+)", text)
+        if match:
+            port_cells[match.group(1)][match.group(2)] = match.group(3)
             continue
         match = re.fullmatch(r"port_setup_count (input|output) ([0-9]+)", text)
         if match:
@@ -232,6 +256,42 @@ for corner in port_scenes:
 
 for kind, scene, name, arrival in other_arrivals:
     port_failure(f"{kind}s with an arrival from no clock or another edge ({arrival.split()[0]})", name)
+
+# Require a driving cell on every input and a load on every output
+input_names = {name for _, name in inputs}
+output_names = {name for _, name in outputs}
+for name in sorted(input_names - set(drives)):
+    port_failure("inputs without a driving cell", name)
+if input_names:
+    counts = {}
+    for name in input_names & set(drives):
+        counts[drives[name]] = counts.get(drives[name], 0) + 1
+    print("pnr: input driving cells = " + (", ".join(f"{cell} on {count} inputs"
+                                                     for cell, count in sorted(counts.items())) or "none"))
+    values = [slews[name] for name in input_names if name in slews]
+    print("pnr: input slews at the ports = " + (f"{min(values):.3f} to {max(values):.3f} ps" if values else "none"))
+values = []
+for name in sorted(output_names):
+    if loads.get(name, 0) <= 0:
+        port_failure("outputs without a load", name)
+    else:
+        values.append(loads[name])
+if output_names:
+    print("pnr: output loads = " + (f"{min(values):.3f} to {max(values):.3f} fF" if values else "none"))
+
+# Count the cells that drive the outputs and that the inputs drive
+for kind, names, meaning in (("output", output_names, "cells driving the outputs"),
+                             ("input", input_names, "cells driven by the inputs")):
+    counts = {}
+    for name in names:
+        cells = port_cells[kind].get(name)
+        if cells is None:
+            port_failure(f"{kind}s whose port cells were not read", name)
+            continue
+        counts[cells] = counts.get(cells, 0) + 1
+    if names:
+        print(f"pnr: {meaning} = " + ", ".join(f"{cells} {count}" for cells, count in
+                                               sorted(counts.items(), key=lambda item: -item[1])))
 
 # Count the ports with delays but no timed path
 print(f"pnr: inputs with delays but no timed path = {len(untimed_inputs)}"

@@ -207,6 +207,45 @@ foreach port $outputs {
   }
 }
 
+# Read the driving cell of each input as the flow wrote it into the constraints
+set handle [open $results/6_final.sdc]
+foreach line [split [read $handle] "\n"] {
+  if {![string match {set_driving_cell *} $line]} {
+    continue
+  }
+  if {[regexp -- {-lib_cell (\S+) .*-pin \{?([^ \}]+)\}? .*\[get_ports \{([^\}]+)\}\]$} $line -> cell pin names]
+      || [regexp -- {-lib_cell (\S+) .*-pin \{?([^ \}]+)\}? .*\[get_ports ([^ \{\}]+)\]$} $line -> cell pin names]} {
+    foreach name $names {
+      puts $report "port_drive $name $cell $pin"
+    }
+  } else {
+    puts $report "port_drive_line [string map {{ } _} $line]"
+  }
+}
+close $handle
+
+# Name the cells on a port net, which are the port buffers of the layout
+proc port_cells {port direction} {
+  set cells {}
+  foreach pin [get_pins -quiet -of_objects [get_nets -quiet [get_full_name $port]]] {
+    if {[get_property $pin direction] eq $direction} {
+      lappend cells [get_property [get_cells -of_objects $pin] ref_name]
+    }
+  }
+  return [expr {[llength $cells] > 0 ? [join [lsort $cells] ,] : "none"}]
+}
+
+# Give the load outside each output in fF, and the cells and slews at the ports
+foreach port $outputs {
+  set load [expr {[sta::port_ext_pin_cap $port max] + [sta::port_ext_wire_cap $port max]}]
+  puts $report "port_load [get_full_name $port] [format %.3f [sta::capacitance_sta_ui $load]]"
+  puts $report "port_cell output [get_full_name $port] [port_cells $port output]"
+}
+foreach port $inputs {
+  puts $report "port_cell input [get_full_name $port] [port_cells $port input]"
+  puts $report "port_slew [get_full_name $port] [format %.3f [get_property $port slew_max]]"
+}
+
 # Ask the timer's own constraint check for ports without a delay
 sta::with_output_to_variable text {
   check_setup -verbose -no_input_delay -no_output_delay

@@ -24,7 +24,7 @@ ELAB_LINT = gatesyn --run-record $(3)/elab.run.json lint \
 SYNTH = gatesyn $(TOOLS_DIR)/synth.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1; \
 	status=$$?; tail -n 40 $(4)/synth.log; \
 	if grep -n 'SDC-002' $(4)/synth.log; then echo "constraints not applied"; status=1; fi; \
-	estimate=$$(grep -m 1 'FLOW-04[02]' $(4)/synth.log | sed -e 's/^.*] //'); \
+	estimate=$$(grep -m 1 '\[FLOW-04[02]\]' $(4)/synth.log | sed -e 's/^.*] //'); \
 	if [ -z "$$estimate" ]; then echo "no timing estimate in the log"; status=1; fi; \
 	printf '\nLayout estimate: %s\n' "$$estimate" >> $(4)/summary.rpt; \
 	test $$status -eq 0
