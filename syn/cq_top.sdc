@@ -16,10 +16,10 @@ set output_delay_min 50
 
 set data_inputs [all_inputs -no_clocks]
 
-# Port load and drive, in the units of the ASAP7 libraries (fF)
-# A neighbouring block is taken to drive each input through the RVT buffer BUFx2 of the
-# INVBUF library, which the layout puts on block ports, and to load each output with 4 fF,
-# the input of such a buffer and about 20 um of signal wire at 0.17 fF/um.
+# Drive and load of a neighbouring block, in fF as the ASAP7 libraries give capacitance
+# A neighbouring ASAP7 block is taken to drive each input through the RVT buffer BUFx2 of the
+# INVBUF library, which the layout also places at block ports, and to load each output with
+# 4 fF, the input of such a buffer and about 20 um of signal wire at 0.17 fF/um.
 set port_driving_cell BUFx2_ASAP7_75t_R
 set port_driving_pin Y
 set port_load 4.0
