@@ -91,6 +91,11 @@ module cq_commit
   logic [COUPLING-1:0] head_live;
   logic [NUM_SIDES-1:0][CHECKS-1:0] residual_d;
 
+  // Correction live bits
+  logic [DESC_DEPTH-1:0][COUPLING-1:0] desc_correction_live_q;
+  logic [COUPLING-1:0] retire_correction_live;
+  logic [COUPLING-1:0] head_correction_live;
+
   // Post-processing of the head round
   cq_side_levels_t [NUM_SIDES-1:0] levels_q;
   logic [NUM_SIDES-1:0][VARS-1:0] correction_q;
@@ -106,6 +111,7 @@ module cq_commit
   logic [NUM_SIDES-1:0] post_pending;
   logic [NUM_SIDES-1:0] correction_start;
   logic [NUM_SIDES-1:0] correction_done;
+  logic [NUM_SIDES-1:0] correction_dropped;
   logic [NUM_SIDES-1:0] correction_owed;
   logic head_retired;
   logic head_late;
@@ -349,6 +355,25 @@ module cq_commit
     head_desc.fold_live_3 && memory3, head_desc.fold_live_2, head_desc.fold_live_1
   };
 
+  // Note the correction targets of the descriptor before each pushed one. A correction folds
+  // after the shift that retires its round, where an entering marker has already cleared the
+  // targets, so the rule takes the flags of the round that this shift brought to position 11.
+  assign retire_correction_live = {
+    seq_commit_retire.fold_live_2 && !seq_commit_retire.first_round,
+    seq_commit_retire.fold_live_1 && !seq_commit_retire.first_round,
+    seq_commit_retire.valid && !seq_commit_retire.first_round
+  };
+
+  always_ff @(posedge clk) begin
+    if (seq_commit_retire_push) begin
+      desc_correction_live_q[newest] <= retire_correction_live;
+    end
+  end
+
+  assign head_correction_live = {
+    desc_correction_live_q[head_q][2] && memory3, desc_correction_live_q[head_q][1:0]
+  };
+
   cq_commit_walk u_commit_walk (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -357,6 +382,7 @@ module cq_commit
       .engine_walk_start           (walk_start),
       .engine_walk_slot            (head_desc.slot),
       .engine_walk_live            (head_live),
+      .engine_walk_correction_live (head_correction_live),
       .engine_walk_faults          (faults_q),
       .engine_walk_correction_start(correction_start),
       .engine_walk_corrections     (correction_q),
@@ -417,7 +443,7 @@ module cq_commit
         end
         if (post_result[side] && post_commit_result[side].solved && (head_live != '0)) begin
           correction_due_q[side] <= 1'b1;
-        end else if (correction_start[side]) begin
+        end else if (correction_start[side] || correction_dropped[side]) begin
           correction_due_q[side] <= 1'b0;
         end
         if (correction_start[side]) begin
@@ -448,7 +474,9 @@ module cq_commit
   always_comb begin
     for (int side = 0; side < NUM_SIDES; side++) begin
       correction_start[side] = correction_due_q[side] && head_retired &&
-          (seq_commit_post_release[side] || head_late);
+          (head_correction_live != '0) && (seq_commit_post_release[side] || head_late);
+      correction_dropped[side] = correction_due_q[side] && head_retired &&
+          (head_correction_live == '0);
     end
   end
 
@@ -459,7 +487,7 @@ module cq_commit
     head_targets = '0;
     for (int k = 1; k <= COUPLING; k++) begin
       for (int slot = 0; slot < WINDOW; slot++) begin
-        if (head_live[k-1] && (slot_add(head_desc.slot, k) == SLOT_W'(slot))) begin
+        if (head_correction_live[k-1] && (slot_add(head_desc.slot, k) == SLOT_W'(slot))) begin
           head_targets[slot] = 1'b1;
         end
       end
@@ -468,7 +496,7 @@ module cq_commit
 
   always_comb begin
     for (int side = 0; side < NUM_SIDES; side++) begin
-      correction_owed[side] = post_enable && head_retired && (head_live != '0) &&
+      correction_owed[side] = post_enable && head_retired && (head_correction_live != '0) &&
           (!desc_walked_q[side][head_q] || post_due_q[side] || post_busy_q[side] ||
            correction_due_q[side] || correction_walking_q[side]);
       commit_proc_post_hold[side] =

@@ -12,6 +12,7 @@ module cq_commit_walk
     input logic [NUM_SIDES-1:0]           engine_walk_start,
     input logic [   SLOT_W-1:0]           engine_walk_slot,
     input logic [ COUPLING-1:0]           engine_walk_live,
+    input logic [ COUPLING-1:0]           engine_walk_correction_live,
     input logic [NUM_SIDES-1:0][VARS-1:0] engine_walk_faults,
     input logic [NUM_SIDES-1:0]           engine_walk_correction_start,
     input logic [NUM_SIDES-1:0][VARS-1:0] engine_walk_corrections,
@@ -79,6 +80,7 @@ module cq_commit_walk
 
   // Walked round
   logic           [    COUPLING-1:0]                 live_q;
+  logic           [    COUPLING-1:0]                 correction_live_q;
   logic           [    COUPLING-1:0][    SLOT_W-1:0] target_slot_q;
 
   logic                                              unused_cfg;
@@ -138,13 +140,19 @@ module cq_commit_walk
     end
   end
 
-  // Latch the fold targets of the walked round
+  // Latch the fold targets of the walked round. A correction walk keeps live bits of its own,
+  // because it can overlap the other side's fault walk of the same round.
   always_ff @(posedge clk) begin
     if ((engine_walk_start != '0) || (engine_walk_correction_start != '0)) begin
-      live_q <= engine_walk_live;
       for (int k = 1; k <= COUPLING; k++) begin
         target_slot_q[k-1] <= slot_add(engine_walk_slot, k);
       end
+    end
+    if (engine_walk_start != '0) begin
+      live_q <= engine_walk_live;
+    end
+    if (engine_walk_correction_start != '0) begin
+      correction_live_q <= engine_walk_correction_live;
     end
   end
 
@@ -268,7 +276,8 @@ module cq_commit_walk
 
   always_comb begin
     for (int k = 1; k <= COUPLING; k++) begin
-      commit_store_fold[k-1].valid = out_valid_q && out_present_q[k] && live_q[k-1];
+      commit_store_fold[k-1].valid = out_valid_q && out_present_q[k] &&
+          (out_correct_q ? correction_live_q[k-1] : live_q[k-1]);
       commit_store_fold[k-1].bank.side = out_side_q;
       commit_store_fold[k-1].bank.slot = target_slot_q[k-1];
       commit_store_fold[k-1].row = out_row_q;
