@@ -71,6 +71,7 @@ bind cq_top cq_commit_checker u_commit_checker (
     .walk_start               (u_commit.u_commit_walk.engine_walk_start),
     .walk_correction_start    (u_commit.u_commit_walk.engine_walk_correction_start),
     .walk_live                (u_commit.u_commit_walk.live_q),
+    .walk_correction_live     (u_commit.u_commit_walk.correction_live_q),
     .walk_target_slot         (u_commit.u_commit_walk.target_slot_q)
 );
 

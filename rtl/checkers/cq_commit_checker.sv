@@ -41,6 +41,7 @@ module cq_commit_checker
     input logic            [NUM_SIDES-1:0]                 walk_start,
     input logic            [NUM_SIDES-1:0]                 walk_correction_start,
     input logic            [ COUPLING-1:0]                 walk_live,
+    input logic            [ COUPLING-1:0]                 walk_correction_live,
     input logic            [ COUPLING-1:0][    SLOT_W-1:0] walk_target_slot
 );
 
@@ -110,6 +111,7 @@ module cq_commit_checker
   logic        [NUM_SIDES-1:0][WINDOW-1:0] hold_expected;
   logic                                    flushed_q;
   logic        [   COUPLING:1]             history_live         [  HISTORY];
+  logic        [   COUPLING:1]             history_post_live    [  HISTORY];
 
   // Phase starts and processor drains since the last reset or flush
   int unsigned                             start_count_q;
@@ -159,6 +161,18 @@ module cq_commit_checker
     return {live_3 && bank_memory3, live_2, live_1};
   endfunction
 
+  // A correction folds after the next shift, so its targets follow the live-edge rule at
+  // positions 12 - k after that shift, which the next descriptor's flags give
+  function automatic logic [COUPLING:1] correction_folds(
+      input logic next_valid, input logic next_first, input logic next_live_1,
+      input logic next_live_2, input logic bank_memory3);
+    return {
+      next_live_2 && !next_first && bank_memory3,
+      next_live_1 && !next_first,
+      next_valid && !next_first
+    };
+  endfunction
+
   function automatic logic [WINDOW-1:0] fold_targets(input logic [SLOT_W-1:0] slot,
                                                      input logic [COUPLING:1] live);
     logic [WINDOW-1:0] targets;
@@ -179,6 +193,13 @@ module cq_commit_checker
         history_q[index].fold_live_1,
         history_q[index].fold_live_2,
         history_q[index].fold_live_3,
+        cfg_memory3
+      );
+      history_post_live[index] = correction_folds(
+        history_q[(index+1)%HISTORY].valid,
+        history_q[(index+1)%HISTORY].first_round,
+        history_q[(index+1)%HISTORY].fold_live_1,
+        history_q[(index+1)%HISTORY].fold_live_2,
         cfg_memory3
       );
     end
@@ -531,6 +552,23 @@ module cq_commit_checker
   assert property (@(posedge clk) disable iff (!checking) commit_proc_fold_hold == hold_expected)
   else $error("commit: fold hold differs from the fold-owed bits and the owing round's targets");
 
+  // A round that an abort marker has cleared takes no correction fold, so no hold names it
+  logic [WINDOW-1:0] valid_slots;
+
+  always_comb begin
+    valid_slots = '0;
+    for (int pos = 0; pos < WINDOW; pos++) begin
+      if (seq_proc_window[pos].valid) begin
+        valid_slots[seq_proc_window[pos].slot] = 1'b1;
+      end
+    end
+  end
+
+  a_post_hold_valid :
+  assert property (@(posedge clk) disable iff (!checking)
+      ((commit_proc_post_hold[SIDE_X] | commit_proc_post_hold[SIDE_Z]) & ~valid_slots) == '0)
+  else $error("commit: correction hold names a slot that holds no valid round");
+
   // Post-processing
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_post_side
     a_post_solved_explains :
@@ -616,7 +654,8 @@ module cq_commit_checker
         fold.valid |->
         (walk_found[fold.bank.side] || fold_correction) && history_z_done_q[walker%HISTORY] &&
         ((fold.bank.side == 1'(SIDE_Z)) || history_x_done_q[walker%HISTORY]) &&
-        history_live[walker%HISTORY][k] &&
+        (fold_correction ? (push_count_q > walker + 1) && history_post_live[walker%HISTORY][k]
+                         : history_live[walker%HISTORY][k]) &&
         (fold.bank.slot == slot_after(
         history_q[walker%HISTORY].slot, k
     )))
@@ -734,6 +773,17 @@ module cq_commit_checker
       walk_targets
   ))
   else $error("commit: walk targets changed without a walk start");
+
+  // The live bits of a correction walk move only in the cycle after a correction walk start
+  a_walk_correction_live_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      walk_correction_start != '0
+  ) && !$isunknown(
+      $past(walk_correction_live)
+  ) |-> $stable(
+      walk_correction_live
+  ))
+  else $error("commit: correction walk live bits changed without a correction walk start");
 
   a_history_depth :
   assert property (@(posedge clk) disable iff (!checking) push_count_q - report_next_q < HISTORY)
