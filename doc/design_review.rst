@@ -579,3 +579,25 @@ Later.
        ``top_m3_backlog`` on a copy of the RTL whose Z capture does not wait for its drain
        pulse, and in ``top_m3_row_h3``, ``top_m3_row_h3_flush`` and ``top_m3_swaps_soft`` on
        the copy of Memory C1 that captures after processor 3's drain alone
+   * - Later L3
+     - An experiment is aborted right behind a round whose residual the post-processor
+       solved with a correction that has an H1 part (early first round, gap, short or long
+       round). The marker enters at the shift that retires that round and clears the
+       correction's targets, but the correction walk, the correction-owed bit and the post
+       hold took the targets from the round's own ``fold_live_k``, which describe the window
+       before that shift. A cleared target owes no Z capture or syndrome copy, so nothing held
+       the shift that gave its slot to the next experiment's first round, and the fold landed
+       there. In the reduced build that round left the feed-forward port with X flips and
+       frame 0x0001. In the shipped build its record carried flags 0x2901 and a nonzero X
+       residual, also when that round came 200 or 2,000 cycles later.
+     - High
+     - The commit unit keeps three correction live bits per descriptor, written from the
+       flags of the descriptor pushed at the retiring shift (valid, ``fold_live_1`` and
+       ``fold_live_2``, each without the first flag), and the correction walk, the
+       correction-owed bit and the post hold take the targets from them. A retired round with
+       none of them set drops its correction without a walk (Microarchitecture document,
+       Post-processor).
+     - ``top_post_abort_fold``, ``top_post_m3_abort_fold`` and
+       ``top_post_reduced_abort_fold``, and the commit checker's ``a_fold_from_walk``, which
+       takes a correction's targets by the rule after the retiring shift, and
+       ``a_post_hold_valid``

@@ -422,8 +422,8 @@ last two are ``a_post_owed_bound`` and ``a_correction_after_phase_a`` of
      - While a side's correction-owed bit and its release are both set, the bit has been set
        for at most ``POST_D_LIMIT - 2`` cycles (43 in the reduced build) or the release for
        at most ``POST_D_WALK_CYCLES + 1`` (9). The bit is set from the shift that retires a
-       round with live folds until the side's job finds no correction or its correction
-       walk ends.
+       round with a live correction target until the side's job finds no correction or its
+       correction walk ends.
    * - ``p_correction_after_phase_a``
      - A correction fold of the round that left at the last shift lands in a round whose
        rows a processor reads in phase A only after that processor has issued its phase A

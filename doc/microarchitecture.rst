@@ -1462,6 +1462,10 @@ refused.
      - 2 x (1 + 2 + 12)
      - 30
      - yes
+   * - Correction live bits, per descriptor and in the walk
+     - 4 x 3 + 3
+     - 15
+     - no
    * - Walk pipeline
      - issue, select, rotate and out stages
      - 408
@@ -2037,7 +2041,7 @@ The commit unit keeps the post-processing state of the head round only, per side
      - The result's flags, 0 unless a job ran
    * - ``correction_due_q``
      - Set by a solved result when the round has a live fold, cleared when the correction
-       walk starts
+       walk starts or when the retired round's correction live bits are all clear
    * - ``correction_walking_q``
      - Set when the correction walk starts, cleared when it ends
 
@@ -2061,15 +2065,44 @@ Correction walk
 The row walk serves correction walks beside the fault walks. Each request carries its kind
 through the four stages. A correction walk reads the kept correction in place of the faults
 and drops its H0 sums, because the post-processor has already cleared the residual that they
-explain. Its H1 to H3 sums leave as folds under the round's ``fold_live_k``, exactly as the
-fault walk's do. The walk latches the round's live bits and fold target slots in the cycle
-of a fault-walk or correction-walk start and holds them until the next start. Fault walks go
-first, then Z ahead of X. A side's correction walk starts
-only when all of the following hold:
+explain. Its H1 to H3 sums leave as folds under the round's correction live bits, which the
+next paragraph defines. The walk latches the fold target slots at either kind of start, the
+fault walk's live bits only at a fault-walk start and the correction's live bits only at a
+correction-walk start, and holds each until its next such start. The two sets are kept
+apart because the correction walk of one side can overlap the fault walk of the other. Fault
+walks go first, then Z ahead of X.
+
+The correction folds after the shift that retires its round, into the rounds at positions
+``12 - k``. An abort marker that enters at that shift has already cleared them, so the
+round's own ``fold_live_k``, which describe positions ``11 - k`` before that shift, can name
+a target that takes no fold. The commit unit therefore keeps three correction live bits per
+descriptor (``desc_correction_live_q``). They are written when the next descriptor is
+pushed, from that descriptor's flags, and are read through the same head pointer as the
+descriptor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Coupling
+     - Correction live bit, from the next descriptor
+   * - H1
+     - ``valid`` and not ``first_round``
+   * - H2
+     - ``fold_live_1`` and not ``first_round``
+   * - H3
+     - ``fold_live_2`` and not ``first_round``, with a memory-3 bank only
+
+Without an abort between the two pushes they equal the round's ``fold_live_k``. A side's
+correction walk starts only when all of the following hold:
 
 * the side's result was solved and the round has a live fold;
 * the round has retired, which means that a newer descriptor is queued behind it;
+* one of the round's correction live bits is set;
 * ``seq_commit_post_release`` of the side is set, or a second newer descriptor is queued.
+
+A retired round whose correction live bits are all clear drops its due correction without a
+walk.
 
 The sequencer raises the release of a side once every processor that reads a correction
 target's check rows of that side in phase A has passed the phase-A issue barrier of the
@@ -2086,22 +2119,31 @@ captures can start before the correction walk of the round before it has ended. 
 memory-2 bank in the shipped build the Z correction walk therefore goes ahead of the next
 round's Z capture, which follows processor 3's phase-A drain.
 
+The same wait keeps the H1 target's slot from being reused before the correction lands
+there, and the H2 and H3 targets' slots are reused later still. The shift after the retiring
+one gives the H1 target's slot to the entering round, and it waits for the target's syndrome
+copy (memory-3 bank) or Z capture (memory-2 bank), which come only after the pop. A target
+that is not valid sets no such wait, but then every correction live bit of the round is
+clear, so no fold is owed.
+
 Owed bits and the finish hold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The owed bit of a side (``correction_owed``) is set while the active bank enables the
-post-processor, the head round is valid, retired and has a live fold, and that side has not
-yet walked, has a job due or busy, or has its correction walk due or running. It therefore
-rises at the shift that retires the round, stays set across later shifts until the side is
-settled, and falls once the side's residual was zero, its result was unsolved or its
-correction walk has ended. The flush and reset clear it with the state above.
+post-processor, the head round is valid and retired, one of its correction live bits is set,
+and that side has not yet walked, has a job due or busy, or has its correction walk due or
+running. It therefore rises at the shift that retires the round, stays set across later
+shifts until the side is settled, and falls once the side's residual was zero, its result
+was unsolved or its correction walk has ended. The flush and reset clear it with the state
+above.
 
-``commit_proc_post_hold`` shows the round's live targets on a side while its owed bit is set
-and the side is released (or a second newer descriptor is queued). Each processor ORs it with
-``commit_proc_fold_hold``, so a finish on a target waits until the correction has landed. The
-release spares the phase-A layers of the slot that the retiring shift starts, which must
-finish without the correction, and whose finish the correction walk itself waits for. The
-fold-owed bit keeps its memory-3 meaning and never counts the correction.
+``commit_proc_post_hold`` shows the targets of the round's correction live bits on a side
+while its owed bit is set and the side is released (or a second newer descriptor is queued).
+Each processor ORs it with ``commit_proc_fold_hold``, so a finish on a target waits until
+the correction has landed. The release spares the phase-A layers of the slot that the
+retiring shift starts, which must finish without the correction, and whose finish the
+correction walk itself waits for. The fold-owed bit keeps its memory-3 meaning and never
+counts the correction.
 
 Timing constants
 ~~~~~~~~~~~~~~~~
