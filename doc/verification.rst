@@ -1498,7 +1498,13 @@ sequencer, store and processor), half of each set in control logic. M64 is writt
 It removes the hold of the retired Z bank of a memory-3 bank until its Z capture, as M45 did
 for the X bank. M71 is written by hand too. It removes the issue barrier's wait for the
 message rows of the check round at position 11 (Microarchitecture, Hazards), which no draw
-took and which no output of the older tests showed. Coupling memory 3 rewrote the lines of M05 and M45, so both left the table
+took and which no output of the older tests showed. M90 is written by hand as well. It sets
+the H1 correction live bit of a retired round whenever the round behind it is not a first
+round (Microarchitecture, Post-processor), so that a correction owed at an abort folds into
+the round that the marker cleared. Its line is newer than every draw. The 15 rows of the
+commit unit, M90 included, were run on the RTL with the correction live bits and the abort
+fold tests (``make mutants-ci JOBS=2 MUTANT_UNITS=commit``), and every one was killed.
+Coupling memory 3 rewrote the lines of M05 and M45, so both left the table
 and M54 and M55 were drawn in the commit unit in their place. The rows are deliberate
 test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in CI, and
 ``make mutants-ci`` runs only the rows of the units that have their own testbench. Its
@@ -1635,6 +1641,14 @@ the same results, and the proofs of M30 and M61 now read ``cq_fifo_ctrl.sv`` as 
        ``top_m3_review_oldest_markers``, ``top_review_oldest_markers`` and
        ``top_m3_review_oldest_flush`` also fail on it, with commits, feed-forward transfers
        and records that differ from the model
+   * - M90
+     - commit, H1 correction live bit, written by hand
+     - ``top_post_reduced_abort_fold``
+     - killed
+     - commit checker (``a_post_hold_valid``, ``a_fold_from_walk``, ``a_fold_in_time``),
+       chain and boundary property checkers (``a_fold_isolated``). The next experiment's
+       first round also leaves the feed-forward port with X flips and frame 1 where the model
+       gives 0
 
 M61 drives the soft prior word of the processors other than processor 0, which only a FRESH
 read of a soft measurement block uses, and only processor 0 makes such reads. Those
@@ -1746,9 +1760,9 @@ COUPLING to 3, so ``dv/mutants/M87.eqy`` proves it equal to the unmutated regist
 same proof file fails on the M88 mutant, as it should. Three of the other four survivors are
 now killed:
 
-* M83 latches the walk's live bits and fold targets in every cycle without a correction
-  start. The Microarchitecture document (Post-processor) states that the walk latches them
-  only at a fault-walk or correction-walk start, and the commit checker's
+* M83 latches the walk's fold target slots in every cycle without a correction start. The
+  Microarchitecture document (Post-processor) states that the walk latches them only at a
+  fault-walk or correction-walk start, and the commit checker's
   ``a_walk_targets_held`` asserts that they change only in the cycle after such a start. The
   head descriptor moves on once its walks are done, so the mutant changes them between walks
   and the assertion fails in ``top_post_every_round``.
