@@ -849,10 +849,12 @@ past position 11, and processors 0 to 2 over every entry. The table check comput
 this bound and refuses the bank above 320 cycles. :doc:`interface` (Table swap, Slot-time
 bound) states it for software. The check runs after the entry walk passes, one layer a
 cycle (``cq_cfg_slot_check``), over the 15 layers of each of eight walks (two sides, two
-phases, every entry or those of processor 3), in five stages: the row select and the
+phases, every entry or those of processor 3), in six stages: the row select and the
 walk's two previous live layers, the word comparisons and write-back keys, the counts, ranks
-and first three reads, the three stalls, and the sums. The bound is known about 125 cycles
-after the entry walk, so the check takes about 230 cycles.
+and first three reads, the three stalls, the sums, and the compare of each walk's figure
+with the largest of its phase. The figure is registered before the compare because the sum
+and the compare do not fit in one clock cycle together. The bound is known 126 cycles after
+the start of the layer walk, so the check takes about 230 cycles.
 
 The bound rests on three points that are argued here and checked by simulation, not
 proven. A stall of one layer delays every later read by at most as much, because every
@@ -967,9 +969,9 @@ Because the ranks of one layer differ, the latest rank that a read meets is take
 mask of the ranks met rather than by comparing them. Two running maxima, one for each phase,
 take the walk totals, and the bound is compared with the budget a cycle after the last walk.
 The pass starts two cycles before the sum of the last walk is known, because the first pair
-that reads the last walk comes eight steps in. A memory-3 bank therefore takes 30 cycles
+that reads the last walk comes eight steps in. A memory-3 bank therefore takes 29 cycles
 longer to check than a memory-2 bank (155 cycles from the start pulse of the layer walk to
-the result, against 125).
+the result, against 126).
 
 Post-processor banks
 ^^^^^^^^^^^^^^^^^^^^

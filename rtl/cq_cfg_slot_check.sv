@@ -139,6 +139,13 @@ module cq_cfg_slot_check
   logic            [   STALL_W-1:0]                last_backlog_next;
   logic                                            last_end_wait_next;
   logic            [SLOT_SUM_W-1:0]                phase_figure;
+
+  // Stage 5
+  // verilator lint_off UNUSEDSIGNAL
+  // The compare stage needs only the phase, the walk end and the check end
+  cq_check_ctrl_t                                  ctrl_s5_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [SLOT_SUM_W-1:0]                phase_figure_s5_q;
   logic            [SLOT_SUM_W-1:0]                largest_a_q;
   logic            [SLOT_SUM_W-1:0]                largest_b_q;
   logic                                            done_q;
@@ -465,34 +472,56 @@ module cq_cfg_slot_check
       phase_sum_q <= '0;
       last_backlog_q <= '0;
       last_end_wait_q <= 1'b0;
+    end else if (cfg_slot_start) begin
+      phase_sum_q <= '0;
+      last_backlog_q <= '0;
+      last_end_wait_q <= 1'b0;
+    end else if (ctrl_s4_q.valid) begin
+      if (ctrl_s4_q.sequence_end) begin
+        phase_sum_q <= '0;
+        last_backlog_q <= '0;
+        last_end_wait_q <= 1'b0;
+      end else begin
+        phase_sum_q <= phase_sum_next;
+        last_backlog_q <= last_backlog_next;
+        last_end_wait_q <= last_end_wait_next;
+      end
+    end
+  end
+
+  // Register the figure of each walk before the compare, because the sum and the compare
+  // together do not fit in one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_s5_q <= '0;
+      phase_figure_s5_q <= '0;
+    end else begin
+      ctrl_s5_q <= cfg_slot_start ? '0 : ctrl_s4_q;
+      if (ctrl_s4_q.valid && ctrl_s4_q.sequence_end) begin
+        phase_figure_s5_q <= phase_figure;
+      end
+    end
+  end
+
+  // Keep the largest figure of each phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       largest_a_q <= '0;
       largest_b_q <= '0;
       done_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (cfg_slot_start) begin
-        phase_sum_q <= '0;
-        last_backlog_q <= '0;
-        last_end_wait_q <= 1'b0;
         largest_a_q <= '0;
         largest_b_q <= '0;
-      end else if (ctrl_s4_q.valid) begin
-        if (ctrl_s4_q.sequence_end) begin
-          phase_sum_q <= '0;
-          last_backlog_q <= '0;
-          last_end_wait_q <= 1'b0;
-          if (!ctrl_s4_q.phase_b && (phase_figure > largest_a_q)) begin
-            largest_a_q <= phase_figure;
-          end
-          if (ctrl_s4_q.phase_b && (phase_figure > largest_b_q)) begin
-            largest_b_q <= phase_figure;
-          end
-        end else begin
-          phase_sum_q <= phase_sum_next;
-          last_backlog_q <= last_backlog_next;
-          last_end_wait_q <= last_end_wait_next;
+      end else if (ctrl_s5_q.valid && ctrl_s5_q.sequence_end) begin
+        if (!ctrl_s5_q.phase_b && (phase_figure_s5_q > largest_a_q)) begin
+          largest_a_q <= phase_figure_s5_q;
         end
-        done_q <= ctrl_s4_q.check_end;
+        if (ctrl_s5_q.phase_b && (phase_figure_s5_q > largest_b_q)) begin
+          largest_b_q <= phase_figure_s5_q;
+        end
+        done_q <= ctrl_s5_q.check_end;
       end
     end
   end
@@ -519,7 +548,7 @@ module cq_cfg_slot_check
   assign slot_memory3_walk = {ctrl_s4_q.last_proc, ctrl_s4_q.side, ctrl_s4_q.phase_b};
 
   // Start the pair pass two cycles before the last walk's sum is known, so that a memory-3 bank
-  // still takes 30 cycles longer to check. The first pair that reads the last walk comes eight
+  // takes only 29 cycles longer to check. The first pair that reads the last walk comes eight
   // steps in.
   assign slot_memory3_start = ctrl_s3_q.valid && ctrl_s3_q.check_end && cfg_slot_memory3;
 
