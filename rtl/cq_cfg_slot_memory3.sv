@@ -92,8 +92,9 @@ module cq_cfg_slot_memory3
 
   // Stage 1
   cq_pair_step_t                                     step_x1_q;
-  logic                                              pair_down_x1_q;
-  logic                                              pair_shifted_x1_q;
+  logic           [ RELATIVE_W-1:0]                  pair_reader_base_x1_q;
+  logic           [ RELATIVE_W-1:0]                  pair_tail_base_x1_q;
+  logic           [ RELATIVE_W-1:0]                  pair_before_base_x1_q;
   logic           [    STALL_W-1:0]                  pair_backlog_x1_q;
   logic                                              pair_present_x1_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -330,8 +331,9 @@ module cq_cfg_slot_memory3
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_x1_q <= '0;
-      pair_down_x1_q <= 1'b0;
-      pair_shifted_x1_q <= 1'b0;
+      pair_reader_base_x1_q <= '0;
+      pair_tail_base_x1_q <= '0;
+      pair_before_base_x1_q <= '0;
       pair_backlog_x1_q <= '0;
       pair_present_x1_q <= 1'b0;
       pair_head_x1_q <= '0;
@@ -347,8 +349,14 @@ module cq_cfg_slot_memory3
     end else begin
       step_x1_q <= pair_step;
       if (pair_run_q) begin
-        pair_down_x1_q <= pair_down;
-        pair_shifted_x1_q <= !pair_walk_q[0];
+        // Add the pair's word offsets here, so that the pair flags do not fan out into every
+        // word compare of the next stage
+        pair_reader_base_x1_q <= RELATIVE_W'(head_q[pair_walk_q].offset) +
+            (pair_down ? RELATIVE_W'(SPAN) : '0);
+        pair_tail_base_x1_q <= RELATIVE_W'(tail_q[pair_neighbour].offset) +
+            RELATIVE_W'(!pair_walk_q[0]) + (pair_down ? '0 : RELATIVE_W'(SPAN));
+        pair_before_base_x1_q <= RELATIVE_W'(before_tail_q[pair_neighbour].offset) +
+            RELATIVE_W'(!pair_walk_q[0]) + (pair_down ? '0 : RELATIVE_W'(SPAN));
         pair_backlog_x1_q <= tail_backlog_q[pair_neighbour];
         pair_present_x1_q <= head_q[pair_walk_q].valid && tail_q[pair_neighbour].valid;
         pair_head_x1_q <= head_q[pair_walk_q];
@@ -398,18 +406,13 @@ module cq_cfg_slot_memory3
 
     for (int e = 0; e < LAYER_MAX; e++) begin
       logic [RELATIVE_W-1:0] reader;
-      reader = RELATIVE_W'(pair_head_x1_q.offset) + RELATIVE_W'(pair_head_row_x1_q[e].coupling) +
-          (pair_down_x1_q ? RELATIVE_W'(SPAN) : '0);
+      reader = pair_reader_base_x1_q + RELATIVE_W'(pair_head_row_x1_q[e].coupling);
       pair_before_hit[e] = 1'b0;
       for (int f = 0; f < LAYER_MAX; f++) begin
         logic [RELATIVE_W-1:0] tail_word;
         logic [RELATIVE_W-1:0] before_word;
-        tail_word = RELATIVE_W'(pair_tail_x1_q.offset) +
-            RELATIVE_W'(pair_tail_row_x1_q[f].coupling) + RELATIVE_W'(pair_shifted_x1_q) +
-            (pair_down_x1_q ? '0 : RELATIVE_W'(SPAN));
-        before_word = RELATIVE_W'(pair_before_x1_q.offset) +
-            RELATIVE_W'(pair_before_row_x1_q[f].coupling) + RELATIVE_W'(pair_shifted_x1_q) +
-            (pair_down_x1_q ? '0 : RELATIVE_W'(SPAN));
+        tail_word = pair_tail_base_x1_q + RELATIVE_W'(pair_tail_row_x1_q[f].coupling);
+        before_word = pair_before_base_x1_q + RELATIVE_W'(pair_before_row_x1_q[f].coupling);
         pair_tail_hit[e][f] = pair_head_x1_q.live[e] && pair_tail_x1_q.live[f] &&
             (tail_word == reader) &&
             (pair_tail_row_x1_q[f].col_block == pair_head_row_x1_q[e].col_block);
