@@ -1,8 +1,7 @@
 Known issues
 ============
 
-The block has one known data corruption, a post-processor correction that can fold into the
-next experiment after an abort (Failing tests below), and no known hang. The issues below are
+The block has no known data corruption or hang. The issues below are
 features not yet built, targets that are missed or met with little margin, checks that are limited or
 waived, rules that are argued rather than proven, and code left as it is. Each has one line
 and its reason.
@@ -375,20 +374,4 @@ Failing tests
 
 Tests that fail for a known reason are listed in ``dv/known_issues.list``, one a line with
 the reason, and ``make test`` reports them apart without failing. Each listed test is also
-given here.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``top_post_abort_fold``, ``top_post_reduced_abort_fold``
-     - A correction owed by the round that retires at the shift of an abort marker must not
-       fold into a round that the marker clears (Decoder document, Where the correction takes
-       effect). The block can make that fold after the shift that gives the target's slot to
-       the next round. With the next experiment queued at once, its first round then commits a correction and flips of its own, and the
-       commit, chain and boundary checkers report the fold (``a_fold_in_time``,
-       ``a_fold_isolated``). In the reduced build H2 and H3 folds do the same when short
-       first rounds move that round onto their targets' slots. ``top_post_m3_abort_fold``
-       passes.
+given here. No test is listed at present.
