@@ -31,6 +31,11 @@ Targets missed or met without margin
    :header-rows: 1
    :widths: 35 65
 
+   * - The shipped build, the reduced build and the processor are not laid out on the present
+       RTL and constraints.
+     - The reduced build and the processor were laid out with the port loads and drives on the
+       RTL before the correction fold mend and the table check's new stage, and met timing; no
+       layout, equivalence or synthesis run was made on the merged tree.
    * - Issue
      - Reason
    * - CI misses its aims of about half an hour on 8 cores and under 100 minutes on 2.
