@@ -547,9 +547,8 @@ module cq_cfg_slot_check
   assign slot_memory3_walk_end = !cfg_slot_start && ctrl_s4_q.valid && ctrl_s4_q.sequence_end;
   assign slot_memory3_walk = {ctrl_s4_q.last_proc, ctrl_s4_q.side, ctrl_s4_q.phase_b};
 
-  // Start the pair pass two cycles before the last walk's sum is known, so that a memory-3 bank
-  // takes only 29 cycles longer to check. The first pair that reads the last walk comes eight
-  // steps in.
+  // Start the pair pass two cycles before the last walk's sum is known, because the first pair
+  // that reads the last walk comes eight steps in
   assign slot_memory3_start = ctrl_s3_q.valid && ctrl_s3_q.check_end && cfg_slot_memory3;
 
   cq_cfg_slot_memory3 u_memory3 (

@@ -355,9 +355,8 @@ module cq_commit
     head_desc.fold_live_3 && memory3, head_desc.fold_live_2, head_desc.fold_live_1
   };
 
-  // Note the correction targets of the descriptor before each pushed one. A correction folds
-  // after the shift that retires its round, where an entering marker has already cleared the
-  // targets, so the rule takes the flags of the round that this shift brought to position 11.
+  // Take each round's correction targets from the round pushed behind it, because a marker
+  // entering at the retiring shift clears them (Microarchitecture document, Post-processor)
   assign retire_correction_live = {
     seq_commit_retire.fold_live_2 && !seq_commit_retire.first_round,
     seq_commit_retire.fold_live_1 && !seq_commit_retire.first_round,

@@ -16,10 +16,7 @@ set output_delay_min 50
 
 set data_inputs [all_inputs -no_clocks]
 
-# Drive and load of a neighbouring block, in fF as the ASAP7 libraries give capacitance
-# A neighbouring ASAP7 block is taken to drive each input through the RVT buffer BUFx2 of the
-# INVBUF library, which the layout also places at block ports, and to load each output with
-# 4 fF, the input of such a buffer and about 20 um of signal wire at 0.17 fF/um.
+# Drive and load of a neighbouring block (Interface document, Port timing), load in fF
 set port_driving_cell BUFx2_ASAP7_75t_R
 set port_driving_pin Y
 set port_load 4.0
@@ -73,10 +70,9 @@ set_output_delay -min $output_delay_min -clock core_clk {*}$reference_option [al
 set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin $data_inputs
 set_load $port_load [all_outputs]
 
-# Leave the asynchronous clears untimed before placement, because the reset tree is only
-# buffered in the layout, which times recovery and removal. The data uses of the
-# synchronized reset (s_axis_tready, m_axi_bready and the DMA's record handshake) stay
-# timed. A design without the reset synchronizer (a processor alone) has no rst_n_sync.
+# Leave only the asynchronous clears untimed before placement, because the reset tree is
+# buffered in the layout, which times recovery and removal. A processor alone has no
+# rst_n_sync.
 if {$pre_placement} {
   set clears [all_registers -async_pins]
   set_false_path -from [get_ports $reset_port] -to $clears

@@ -161,8 +161,8 @@ module cq_commit_checker
     return {live_3 && bank_memory3, live_2, live_1};
   endfunction
 
-  // A correction folds after the next shift, so its targets follow the live-edge rule at
-  // positions 12 - k after that shift, which the next descriptor's flags give
+  // Correction targets after the retiring shift, from the next descriptor's flags (Decoder
+  // document, Where the correction takes effect)
   function automatic logic [COUPLING:1] correction_folds(
       input logic next_valid, input logic next_first, input logic next_live_1,
       input logic next_live_2, input logic bank_memory3);
