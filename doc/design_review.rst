@@ -281,7 +281,7 @@ covers it. Test names are those of ``dv/tests.list``.
        list's refusal of a pending word, and the stall rule behind a longer layer.
      - Low
      - Corrected in the README and :doc:`microarchitecture` (Schedule as built).
-     - Reading of the documents
+     - No test, because the fault was in the text alone
    * - V1
      - The plan's budgets assumed a read-to-write latency of three cycles that no synthesis
        run had confirmed.
@@ -591,13 +591,10 @@ Later.
        frame 0x0001. In the shipped build its record carried flags 0x2901 and a nonzero X
        residual, also when that round came 200 or 2,000 cycles later.
      - High
-     - The commit unit keeps three correction live bits per descriptor, written from the
-       flags of the descriptor pushed at the retiring shift (valid, ``fold_live_1`` and
-       ``fold_live_2``, each without the first flag), and the correction walk, the
-       correction-owed bit and the post hold take the targets from them. A retired round with
-       none of them set drops its correction without a walk (Microarchitecture document,
+     - The correction walk, the correction-owed bit and the post hold take the targets from
+       correction live bits that the descriptor pushed at the retiring shift gives, and a
+       retired round with none of them set drops its correction (Microarchitecture document,
        Post-processor).
      - ``top_post_abort_fold``, ``top_post_m3_abort_fold`` and
-       ``top_post_reduced_abort_fold``, and the commit checker's ``a_fold_from_walk``, which
-       takes a correction's targets by the rule after the retiring shift, and
-       ``a_post_hold_valid``
+       ``top_post_reduced_abort_fold``, the commit checker's ``a_fold_from_walk`` and
+       ``a_post_hold_valid``, and mutant M90, which ``top_post_reduced_abort_fold`` kills

@@ -103,23 +103,21 @@ A counterexample is left in the task's ``engine_0`` folder.
      - bounded, 20 cycles from reset
      - 115 s
 
-The run times are from one ``make formal JOBS=4`` on the RTL before the commit unit's
-correction live bits (Microarchitecture document, Post-processor), which took about
-4.5 minutes with other jobs sharing the machine (load average 25 to 29 on 8 cores) and
-proved every assertion. Earlier runs under lighter load took from 4.6 to 6.2 minutes with
-all tasks at once, and ``scoreboard`` has taken up to 441 s, so it is the task closest to
-its limit. Every chain proof but ``post_path`` and the ``ingest``, ``reads`` and
-``scoreboard`` tasks close by k-induction. The ``writes`` and ``post_path`` tasks are
-bounded, and what their depths reach is given under `What these tasks leave open`_ and
-`Post-processor path`_.
+The run times in the table are from one ``make formal JOBS=4`` with other jobs sharing the
+machine (load average 25 to 29 on 8 cores), which proved every assertion in about 4.5
+minutes on an RTL without the commit unit's correction live bits (Microarchitecture
+document, Post-processor). Runs under lighter load took 4.6 to 6.2 minutes with all tasks
+at once, with ``scoreboard`` at up to 441 s.
+Every chain proof but ``post_path`` and the ``ingest``, ``reads`` and ``scoreboard`` tasks
+close by k-induction. The ``writes`` and ``post_path`` tasks are bounded, and what their
+depths reach is given under `What these tasks leave open`_ and `Post-processor path`_.
 
-On the present RTL, with the correction live bits, each of the nine tasks was run once on
-its own with ``sby`` on its proof file, as ``make formal`` starts it, and not through ``make
-formal``. Every task passed, the unbounded ones by k-induction and ``post_path`` and
-``writes`` to their depths. Under a load average of 12 to 22 on 8 cores ``safety`` took 704
-s and ``post_path`` 805 s of wall time (135 s and 226 s of process time), past the runner's
-limit of 540 s, which ``make formal`` would count as a failure. The other tasks took from 8
-s (``ingest``) to 231 s (``scoreboard``).
+``make formal`` has not been run as a whole on the present RTL. Each of the nine tasks was
+run once alone with ``sby`` on its proof file, as ``make formal`` starts it, and every task
+passed, the unbounded ones by k-induction and ``post_path`` and ``writes`` to their depths.
+Under a load average of 12 to 22 on 8 cores ``safety`` took 704 s and ``post_path`` 805 s of
+wall time (135 s and 226 s of process time), past the limit of 540 s, which ``make formal``
+counts as a failure. The other tasks took from 8 s (``ingest``) to 231 s (``scoreboard``).
 
 The proof model
 ---------------
