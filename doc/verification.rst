@@ -1522,13 +1522,13 @@ sequencer, store and processor), half of each set in control logic. M64 is writt
 It removes the hold of the retired Z bank of a memory-3 bank until its Z capture, as M45 did
 for the X bank. M71 is written by hand too. It removes the issue barrier's wait for the
 message rows of the check round at position 11 (Microarchitecture, Hazards), which no draw
-took and which no output of the older tests showed. M90 is written by hand as well. It sets
-the H1 correction live bit of a retired round whenever the round behind it is not a first
-round (Microarchitecture, Post-processor), so that a correction owed at an abort folds into
-the round that the marker cleared. Its line is newer than every draw. The 15 rows of the
-commit unit, M90 included, were run on the RTL with the correction live bits and the abort
-fold tests (``make mutants-ci JOBS=2 MUTANT_UNITS=commit``), and every one was killed.
-Coupling memory 3 rewrote the lines of M05 and M45, so both left the table
+took and which no output of the older tests showed. M90, also written by hand, forces the H1
+correction live bit (Microarchitecture document, Post-processor), and
+``dv/mutants/mutants.tsv`` gives its reason. The 15 rows of the commit unit, M90 among them,
+were run on the present commit unit with ``make mutants-ci MUTANT_UNITS=commit``, and every
+one was killed. The other rows were last run by ``make mutants`` on an RTL without the
+correction live bits and the table check's compare stage. Coupling memory 3 rewrote the
+lines of M05 and M45, so both left the table
 and M54 and M55 were drawn in the commit unit in their place. The rows are deliberate
 test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in CI, and
 ``make mutants-ci`` runs only the rows of the units that have their own testbench. Its
