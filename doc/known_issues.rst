@@ -31,28 +31,33 @@ Targets missed or met without margin
    :header-rows: 1
    :widths: 35 65
 
-   * - The shipped build, the reduced build and the processor are not laid out on the present
-       RTL and constraints.
-     - The reduced build and the processor were laid out with the port loads and drives on the
-       RTL before the correction fold mend and the table check's new stage, and met timing; no
-       layout, equivalence or synthesis run was made on the merged tree.
    * - Issue
      - Reason
+   * - The shipped build, the reduced build and the processor are not laid out on the present
+       RTL and constraints.
+     - The reduced build and the processor were laid out with the port loads and drives, and
+       met timing, on an RTL without the correction live bits and the table check's compare
+       stage. No layout, equivalence or synthesis run was made on the present tree.
    * - CI misses its aims of about half an hour on 8 cores and under 100 minutes on 2.
      - A clean run took 51.4 minutes held to 6 cores while a second run held the other 2,
-       of which ``make test`` (247 tests) took about 20 minutes, ``make coverage`` 9, the
-       mutants 7 and the four 20,000-round tests 12. The run held to 2 cores needed about
-       55 minutes for ``make test`` alone and was not finished. The post-processor added 42
-       tests and a fifth long test. The long tests now build apart, which saves the 5
-       minutes that they waited for the first of them in that run.
-   * - The release tests draw a different random stimulus than before the post-processor's
-       testbench additions, so their measured figures moved slightly (for example the
-       20,000-round latency from 5,725 to 5,728 cycles).
-     - The RTL with the post-processor off is cycle for cycle the same: the earlier
-       testbench gave the same figures on it as on the tree without the post-processor
+       of which ``make test`` (247 tests, three fewer than the 250 of ``dv/tests.list``) took
+       about 20 minutes, ``make coverage`` 9, the mutants 7 and the four 20,000-round tests
+       12. The run held to 2 cores needed about 55 minutes for ``make test`` alone and was
+       not finished. The post-processor's own tests are 45 of the 250, and one of the four
+       long tests. Each long test builds apart, which saves the 5 minutes that the others
+       waited for the first of them in that run.
+   * - The release tests draw a different random stimulus than the testbench without the
+       post-processor, so their figures differ slightly from that tree's (for example
+       5,728 against 5,725 cycles of 20,000-round latency, and 3,738 against 3,729 and 3,704
+       against 3,688 cycles in ``top_ring_flush_latency`` and ``top_m3_flush_latency``).
+     - With the post-processor off the RTL runs cycle for cycle as the tree without it. The
+       testbench without the post-processor gives the same figures on both
        (``top_ring_flush_latency_slow_bus``, ``top_ring_flush_latency``,
-       ``top_continuous``). The new watch process is started inside an existing process to
-       keep the main stream, but other draws of the added code still shift it.
+       ``top_continuous``), and in the two flush tests the end record reaches the result DMA
+       3,664 and 3,630 cycles after the final round enters in both trees. Only the arrival
+       times and the bus's random answers move. The post-processor's watch process is started
+       inside an existing process to keep the main stream, but other draws of its testbench
+       code still shift it.
    * - The post-processor and its capture path take 11.8 % of the block's cell area, over
        the 8 % target (15,864.6 of 133,946.4 µm² in ``make synth``, against 118,081.8 µm²
        for the tree without it).
@@ -156,6 +161,11 @@ Checks limited or waived
        routed one.
      - That is the netlist that ``make gate`` takes, and no gate-level run of a routed
        netlist is made.
+   * - ``make formal`` has not been run as a whole on the present RTL.
+     - Each of its nine tasks passed when run alone with ``sby``, but under a load average of
+       12 to 22 on 8 cores ``safety`` took 704 s and ``post_path`` 805 s of wall time, past
+       the limit of 540 s, which ``make formal`` counts as a failure (Formal proofs document,
+       Running the proofs).
    * - Mutants M26 and M27 (store padding entries past the window) are waived.
      - Their reasons are given in ``dv/mutants/mutants.tsv``. They are the two waivers
        allowed, so no further waiver is left.
@@ -192,7 +202,7 @@ Argued but not proven
    * - The post-processor's term of the slot-time bound (``F`` = ``POST_RELEASE_SHIFT_CYCLES``)
        is argued from the commit unit's cycle sequence, not proven.
      - The tables of ``top_post_short_phase_b`` and ``top_post_reduced_short_phase_b`` are
-       decided by the term and measure well under it (43 of 105 and 26 of 59 cycles).
+       decided by the term and measure well under it (43 of 105 and 28 of 59 cycles).
    * - Three steps of the slot-time bound's derivation (Interface document, Slot-time
        bound) are argued: a stall delays later reads by at most its own length, a phase
        start waits on no neighbour's write-back, and slots at experiment boundaries are not
