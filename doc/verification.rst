@@ -813,7 +813,7 @@ runs passed.
      - 6,080 cycles
    * - Final round's entry to its end record's write answer, idle input
      - ``top_m3_flush_latency``
-     - at most 3,688 cycles
+     - at most 3,704 cycles
      - 3,840 cycles
    * - Last beat of a final round to its transfer, idle input
      - ``top_m3_back_to_back``, ``top_m3_row_h3_flush``

@@ -141,7 +141,7 @@ responses delayed up to 300 cycles.
 | Round acceptance, 20,000 rounds | within 480 cycles | 7 cycles worst, mean 3 | `make test-long` |
 | Observable latency after the last beat, 20,000 rounds | at most 6,080 cycles | 5,728 cycles worst, mean 5,421 | `make test-long` |
 | Records of 20,000 rounds through the ring | bit-exact, none lost | 80,848 records in 21,290 bursts (466 split at 4 KiB), all matched | `make test-long` |
-| Final round with idle input to the end record's write response, half-rate bus | at most 3,840 cycles | 3,729 cycles | `make test` (`top_ring_flush_latency`) |
+| Final round with idle input to the end record's write response, half-rate bus | at most 3,840 cycles | 3,738 cycles | `make test` (`top_ring_flush_latency`) |
 | Same, post-processor off, write responses delayed up to 150 cycles | at most 3,840 cycles | 3,836 cycles. The end record's address comes at 3,668 to 3,669, which leaves the bus 171 cycles from the address to the response, and 107 with the post-processor active on the final round (derived, see known issues) | `make test` (`top_ring_flush_latency_slow_bus`, `top_ring_flush_latency`) |
 | Boundary cost, first round arriving during a flush slot | the rest of that slot | 220 cycles worst over 8 arrival points | `make test` (`top_boundary_costs`) |
 | Boundary cost, first round at the nominal rate after a final round | at most one slot time (308 cycles) | 53 cycles | `make test` (`top_boundary_costs`) |
@@ -158,7 +158,7 @@ responses delayed up to 300 cycles.
 | Memory-3 tables at the slot-time bound | accepted up to 320, refused above | bound 320 accepted (316 measured), 321 refused | `make test` (`top_slot_m3_accepted`, `top_slot_m3_refused`) |
 | Memory-3 code, 20,000 rounds, a quarter soft: acceptance, latency and records | 480 and 6,080 cycles, records bit-exact | 23 and 5,760 cycles worst, 80,849 records matched | `make test-long` (`top_m3_continuous_long`) |
 | Post-processor on and active, memory-3 code, 20,000 rounds, a quarter soft: slot time, acceptance, latency and records | 320, 480 and 6,080 cycles, records bit-exact | 306, 22 and 5,793 cycles worst, 80,840 records matched; every round post-processed, 19,910 on both sides, 35,135 sides solved and 4,775 unsolved | `make test-long` (`top_post_continuous_long`) |
-| Memory-3 final round with idle input | at most 3,840 cycles | 3,688 cycles | `make test` (`top_m3_flush_latency`) |
+| Memory-3 final round with idle input | at most 3,840 cycles | 3,704 cycles | `make test` (`top_m3_flush_latency`) |
 | Memory-3 boundary costs, flush slot and back to back | the rest of the slot, and none | 199 cycles (bound 307), and 0 extra | `make test` (`top_m3_boundary_costs`) |
 | Fixed-point against floating-point failure rate, p = 0.003 | at most 1.25 | 1.031 (3.35 % against 3.25 %) | `make accuracy` |
 | Same, soft rounds at p = 0.008 | at most 1.25 | 1.224 (4.10 % against 3.35 %) | `make accuracy` |
@@ -184,8 +184,8 @@ responses delayed up to 300 cycles.
 | Processor proofs | proven | 23 assertions proven unbounded, 6 bounded at 20 cycles | `make formal` |
 | Line and branch coverage of `rtl/*.sv`, from the 17 tests of `dv/coverage/coverage.list` | at least 90 % each | 99.5 % of lines (3,328 of 3,345), 99.2 % of branches (1,706 of 1,720) | `make coverage` |
 | Test plan cover points | every one hit | 54 of 54 | `make coverage` |
-| Mutants (67 rows: 50 before the post-processor and 17 on its lines) | killed or proven equivalent, at most two waived | 60 killed, 5 proven equivalent (M21, M30, M59, M61, M87), 2 waived (M26, M27) | `make mutants` |
-| CI run (`.ci/run` on a fresh clone, empty HOME) | about 30 minutes on 8 cores, under 100 on 2 | 51.4 minutes (3,082 s, exit 0) held to 6 cores by `taskset -c 2-7`, while a second clean run held to 2 cores (`taskset -c 0,1`) and for ten minutes a synthesis run shared the machine; the 2-core run had passed `make lint` and `make test` (247 of 247) after 54 minutes and was stopped unfinished in `make coverage`. Both aims missed (known issues) | `.ci/run` |
+| Mutants (68 rows: 50 before the post-processor, 17 on its lines and the hand-written M90 on the correction live bits) | killed or proven equivalent, at most two waived | 61 killed, 5 proven equivalent (M21, M30, M59, M61, M87), 2 waived (M26, M27). The commit unit's 15 rows, M90 among them, were run on the present RTL, and the others on an RTL without the correction live bits and the table check's compare stage | `make mutants`, `make mutants-ci MUTANT_UNITS=commit` |
+| CI run (`.ci/run` on a fresh clone, empty HOME) | about 30 minutes on 8 cores, under 100 on 2 | 51.4 minutes (3,082 s, exit 0) held to 6 cores by `taskset -c 2-7`, while a second clean run held to 2 cores (`taskset -c 0,1`) and for ten minutes a synthesis run shared the machine; the 2-core run had passed `make lint` and `make test` (247 of 247, three fewer than the 250 of `dv/tests.list`) after 54 minutes and was stopped unfinished in `make coverage`. Both aims missed (known issues) | `.ci/run` |
 
 The layouts below are those of the memory-3 RTL before the post-processor and the merges of repeated logic (not run again on the present RTL), at the slow (WC) and fast (BC)
 corners with a 2,083 ps clock. Each routed netlist was proven equal to its RTL. The
