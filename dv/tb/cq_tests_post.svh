@@ -1,5 +1,56 @@
 // Post-processor tests
 
+// End of an experiment in the random fold test
+typedef enum int {
+  FOLD_FINAL,
+  FOLD_GAP,
+  FOLD_SHORT,
+  FOLD_LONG,
+  FOLD_EARLY_FIRST,
+  FOLD_MALFORMED_FIRST,
+  FOLD_CLEAR,
+  FOLD_RESET
+} cq_fold_end_e;
+
+// Arrival of the experiment after it
+typedef enum int {
+  NEXT_AT_ONCE,
+  NEXT_IN_FLUSH,
+  NEXT_AFTER_FLUSH
+} cq_fold_next_e;
+
+// One experiment of the random fold test, as drawn and as it ran
+class cq_fold_plan;
+  cq_fold_end_e ending;
+  cq_fold_next_e next;
+  int unsigned length;
+  bit quiet_lead;
+  bit [NUM_SIDES-1:0] sides;
+  int unsigned empties = 0;
+  int unsigned delay = 0;
+  int experiment;
+  bit [SEQ_W-1:0] first_seq;
+endclass
+
+// A committed round whose correction has an H1, H2 or H3 part
+class cq_fold_owed;
+  cq_fold_plan plan;
+  int unsigned index;
+  bit [COUPLING:1] parts;
+  bit [NUM_SIDES-1:0] sides;
+  bit memory3;
+endclass
+
+// A commit seen at the commit port, for the cuts of the random fold test
+typedef struct {
+  longint tick;
+  longint shifts;
+  int experiment;
+  int unsigned index;
+  bit owing;
+  bit owed_now;
+} cq_fold_commit_t;
+
 class cq_post_tests extends cq_review_tests;
   localparam bit [31:0] PostOn = 32'h1008_0401;
   localparam bit [31:0] PostOff = 32'h1008_0400;
@@ -33,6 +84,7 @@ class cq_post_tests extends cq_review_tests;
       "post_late_z": late_z_side();
       "post_boundaries": boundaries();
       "post_abort_fold": abort_fold();
+      "post_fold_random": fold_random();
       default: env.fail($sformatf("unknown test %s", cfg.test));
     endcase
     env.finish();
@@ -648,6 +700,465 @@ class cq_post_tests extends cq_review_tests;
     end
     env.drain();
     $display("[tb] %0d: %0d aborts behind a round that owes a correction", env.cycle, cases);
+    env.finish_checks();
+  endtask
+
+  // State of the random fold test, and the situations that it met by name
+  cq_fold_plan fold_plans[int];
+  cq_fold_plan fold_history[$];
+  cq_fold_owed fold_owed[$];
+  cq_fold_commit_t fold_commits[$];
+  int unsigned fold_counts[string];
+  longint last_owed_tick = -1;
+  bit owed_at_flush = 0;
+  longint shifts_at_flush = 0;
+
+  function void count_fold(string name);
+    if (!fold_counts.exists(name)) fold_counts[name] = 0;
+    fold_counts[name]++;
+  endfunction
+
+  // A bank of a code with NORM 0 and class priors drawn from 1 to 31. Min-sum then commits no
+  // fault, so every residual goes to the post-processor and every committed fault is part of a
+  // correction, and the drawn priors give the candidates mixed levels.
+  function cq_code_table fold_bank_random(string path);
+    cq_code_table bank = code(path).copy("");
+    bit [31:0] classes = '0;
+    bank.scalar[1] = 0;
+    for (int c = 0; c < COL_BLOCKS; c++) classes[2*c+:2] = 2'($urandom_range(3));
+    bank.scalar[2] = classes;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      bit [31:0] values = '0;
+      for (int n = 0; n < 4; n++) values[8*n+:6] = 6'($urandom_range(31, 1));
+      bank.scalar[3+s] = values;
+    end
+    bank.set_post(PostOn);
+    bank.name = $sformatf("%s with NORM 0, prior classes %h, class priors X %h Z %h", path, classes, bank.scalar[3],
+                          bank.scalar[4]);
+    return bank;
+  endfunction
+
+  // Draw how an experiment ends and when the next one follows. An abort leaves a round of its
+  // experiment committed only after WINDOW good rounds, so most experiments are that long or a
+  // little longer.
+  function cq_fold_plan draw_fold_plan();
+    cq_fold_plan plan = new();
+    int unsigned pick = $urandom_range(99);
+    if (pick < 28) plan.ending = FOLD_FINAL;
+    else if (pick < 40) plan.ending = FOLD_GAP;
+    else if (pick < 52) plan.ending = FOLD_SHORT;
+    else if (pick < 64) plan.ending = FOLD_LONG;
+    else if (pick < 76) plan.ending = FOLD_EARLY_FIRST;
+    else if (pick < 80) plan.ending = FOLD_MALFORMED_FIRST;
+    else if (pick < 90) plan.ending = FOLD_CLEAR;
+    else plan.ending = FOLD_RESET;
+    pick = $urandom_range(99);
+    plan.sides = (pick < 25) ? 2'b01 : (pick < 50) ? 2'b10 : 2'b11;
+    if (plan.ending inside {FOLD_CLEAR, FOLD_RESET}) plan.length = $urandom_range(WINDOW + 4, WINDOW + 1);
+    else if ($urandom_range(9) == 0) plan.length = $urandom_range(WINDOW - 1, 1);
+    else plan.length = $urandom_range(WINDOW + 3, WINDOW);
+
+    // A final round has no measurement candidates, so half of the experiments that end on one
+    // keep the rounds before it free of events, which leaves the final round a residual that
+    // its data variables can explain
+    plan.quiet_lead = plan.ending == FOLD_FINAL && $urandom_range(1) == 1;
+    pick = $urandom_range(99);
+    plan.next = (pick < 35) ? NEXT_AT_ONCE : (pick < 75) ? NEXT_IN_FLUSH : NEXT_AFTER_FLUSH;
+
+    // An early first round is the next experiment's own, so that one follows at once, here at
+    // times after a pause in which the chain waits with the correction due
+    if (plan.ending == FOLD_EARLY_FIRST) plan.next = NEXT_AT_ONCE;
+    if (plan.next == NEXT_IN_FLUSH) plan.empties = $urandom_range(WINDOW - 1);
+    if (plan.next != NEXT_AT_ONCE) plan.delay = $urandom_range(200);
+    if (plan.ending == FOLD_EARLY_FIRST && $urandom_range(1) == 1) plan.delay = $urandom_range(2000, 1);
+    return plan;
+  endfunction
+
+  // Faults of one round and side: none, one or two variables. A final round takes one or two
+  // data variables that reach checks through H0 and later rounds through H1 to H3, so that its
+  // residual can be solved with a correction that has a part for the rounds behind it.
+  static function bit [VARS-1:0] fold_faults(cq_code_table bank, int side, bit final_round);
+    bit [VARS-1:0] faults = '0;
+    if (!final_round) begin
+      repeat ($urandom_range(2)) faults[$urandom_range(VARS - 1)] = 1'b1;
+      return faults;
+    end
+    repeat ($urandom_range(2, 1)) begin
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        bit [VARS-1:0] one = '0;
+        bit later = 0;
+        one[$urandom_range(DATA_VARS - 1)] = 1'b1;
+        for (int k = 1; k <= COUPLING; k++) later |= bank.apply(side, k, one) != '0;
+        if (bank.apply(side, 0, one) == '0 || !later) continue;
+        faults |= one;
+        break;
+      end
+    end
+    return faults;
+  endfunction
+
+  // Queue the rounds of an experiment and its end, and return the window entries that they add.
+  // The events of the plan's sides come from faults through H0 to H3 of the bank, so that most
+  // residuals can be solved, with random events at the test's rate on top.
+  function int unsigned add_fold_experiment(cq_fold_plan plan, bit after_early_first, cq_code_table bank);
+    int unsigned entries = plan.length + (after_early_first ? 1 : 0);
+    bit [VARS-1:0] history[NUM_SIDES][COUPLING+1];
+    plan.first_seq = gen.next_seq;
+    foreach (history[s, k]) history[s][k] = '0;
+    for (int unsigned i = 0; i < plan.length; i++) begin
+      bit final_round = plan.ending == FOLD_FINAL && i == plan.length - 1;
+      bit [CHECKS-1:0] events[NUM_SIDES];
+      bit quiet = plan.quiet_lead && !final_round;
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        events[s] = '0;
+        if (!plan.sides[s]) continue;
+        for (int k = COUPLING; k > 0; k--) history[s][k] = history[s][k-1];
+        history[s][0] = quiet ? '0 : fold_faults(bank, s, final_round);
+        if (!quiet) events[s] = gen.random_events();
+        for (int k = 0; k <= COUPLING; k++) events[s] ^= bank.apply(s, k, history[s][k]);
+      end
+      void'(event_round(i == 0, final_round, events[SIDE_X], events[SIDE_Z]));
+    end
+    plan.experiment = gen.experiment;
+    fold_plans[plan.experiment] = plan;
+    fold_history.push_back(plan);
+    case (plan.ending)
+      FOLD_GAP: void'(gen.error_round(ROUND_GAP));
+      FOLD_SHORT: void'(gen.error_round(ROUND_SHORT));
+      FOLD_LONG: void'(gen.error_round(ROUND_LONG));
+      FOLD_MALFORMED_FIRST: void'(gen.malformed_first($urandom_range(1) ? ROUND_SHORT : ROUND_LONG));
+      default: ;
+    endcase
+    if (plan.ending inside {FOLD_GAP, FOLD_SHORT, FOLD_LONG}) entries++;
+    if (plan.ending == FOLD_MALFORMED_FIRST) entries += 2;
+    return entries;
+  endfunction
+
+  // Note every round commit, and each correction with an H1 to H3 part with its experiment's
+  // plan, and the owed bits at each soft clear's flush
+  task watch_fold_commits();
+    forever begin
+      @(posedge env.probe.clk);
+      if (env.probe.rst_n !== 1'b1) continue;
+      if ((|env.probe.correction_owed) === 1'b1) last_owed_tick = tick;
+      if (env.probe.clear_flush === 1'b1) begin
+        owed_at_flush = (|env.probe.correction_owed) === 1'b1;
+        shifts_at_flush = shifts_seen;
+      end
+      if (env.probe.commit_valid === 1'b1 && env.probe.commit_ready === 1'b1) note_fold_commit(env.probe.commit_data);
+    end
+  endtask
+
+  function void note_fold_commit(cq_commit_t c);
+    bit [31:0] key = {c.experiment, c.seq};
+    cq_fold_commit_t seen;
+    cq_fold_owed owed;
+    cq_code_table bank;
+    if (!c.round_valid || !fold_plans.exists(int'(c.experiment)) || !env.round_by_key.exists(key)) return;
+    bank = env.round_by_key[key].code;
+    owed = new();
+    owed.plan = fold_plans[int'(c.experiment)];
+    owed.index = int'(SEQ_W'(c.seq - owed.plan.first_seq));
+    owed.memory3 = bank.memory3();
+    owed.parts = '0;
+    owed.sides = '0;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      bit solved = c.post_processed[s] && !c.unsolved[s];
+      if (!solved && c.faults[s] != '0) begin
+        env.fail($sformatf("exp %0d seq %0d side %0d commits faults without a correction on a bank with NORM 0",
+                           c.experiment, c.seq, s));
+      end
+      if (!solved) continue;
+      for (int k = 1; k <= COUPLING; k++) begin
+        if (bank.apply(s, k, c.faults[s]) != '0) begin
+          owed.parts[k] = 1'b1;
+          owed.sides[s] = 1'b1;
+        end
+      end
+    end
+    seen.tick = tick;
+    seen.shifts = shifts_seen;
+    seen.experiment = int'(c.experiment);
+    seen.index = owed.index;
+    seen.owing = owed.parts != '0;
+    seen.owed_now = (|env.probe.correction_owed) === 1'b1;
+    fold_commits.push_back(seen);
+    if (fold_commits.size() > 64) void'(fold_commits.pop_front());
+    if (seen.owing) fold_owed.push_back(owed);
+  endfunction
+
+  // Hold the next experiment until the flush has shifted the planned empty rounds in behind the
+  // closing entry, then for the planned delay. A round that arrives late in a flush slot could
+  // meet one more flush shift first, so it waits for that shift. The plan keeps the empty rounds
+  // that came before the round.
+  task hold_in_flush(longint closing, cq_fold_plan plan);
+    longint shift_tick;
+    wait_shift(closing + plan.empties, shift_tick);
+    while (tick < shift_tick + plan.delay) @(negedge env.probe.clk);
+    while (shifts_seen < closing + WINDOW && tick - shift_ticks[shifts_seen-1] > FLUSH_INTERVAL - 64) begin
+      @(negedge env.probe.clk);
+    end
+    if (shifts_seen > closing + WINDOW) begin
+      env.fail($sformatf("%0d shifts after window entry %0d, where the flush gives at most %0d", shifts_seen - closing,
+                         closing, WINDOW));
+    end
+    plan.empties = int'(shifts_seen - closing);
+    if (plan.empties >= WINDOW) plan.next = NEXT_AFTER_FLUSH;
+    $display("[tb] %0d: next experiment sent %0d cycles after flush shift %0d", env.cycle,
+             tick - shift_ticks[shifts_seen-1], plan.empties);
+  endtask
+
+  // Let the flush run out behind the closing entry, which takes exactly WINDOW empty rounds
+  task finish_flush(longint closing);
+    longint shift_tick;
+    env.axis.wait_done();
+    wait_shift(closing + WINDOW, shift_tick);
+    wait_cycles(FLUSH_INTERVAL + 64);
+    if (shifts_seen != closing + WINDOW) begin
+      env.fail($sformatf("%0d shifts after window entry %0d, where the flush gives %0d", shifts_seen - closing,
+                         closing, WINDOW));
+    end
+  endtask
+
+  // Cut an open experiment by a soft clear or rst_n a random time after the commit of one of its
+  // rounds, one whose correction has an H1 to H3 part where there is one, or a few cycles after
+  // the owed bit rises. The correction is owed from the commit until it folds after the shift
+  // that retires its round. A soft clear drops it only if it is still owed at the clear's flush.
+  task cut_fold(cq_fold_plan plan, cq_code_table bank);
+    cq_fold_commit_t chosen;
+    int unsigned skip = $urandom_range(plan.length - WINDOW);
+    int unsigned delay = $urandom_range(2 * POST_D_LIMIT);
+    bit found = 0;
+    bit owed;
+    bit before_shift;
+    longint shifts_then;
+    string kind = (plan.ending == FOLD_CLEAR) ? "soft clear" : "reset";
+    string state;
+    free_register_port();
+    env.send_and_wait();
+
+    // Take the experiment's commits in order, up to its last
+    forever begin
+      while (fold_commits.size() == 0) @(negedge env.probe.clk);
+      chosen = fold_commits.pop_front();
+      if (chosen.experiment != plan.experiment) continue;
+      if (chosen.owing && skip == 0) begin
+        found = 1;
+        break;
+      end
+      if (chosen.owing) skip--;
+      if (chosen.index + WINDOW >= plan.length) break;
+    end
+
+    // Cut a drawn time after the commit, or just after the owed bit rises at the retiring shift
+    if (found && $urandom_range(1) == 1) begin
+      while (!chosen.owed_now && (|env.probe.correction_owed) !== 1'b1 &&
+             tick < chosen.tick + 2 * FLUSH_INTERVAL) begin
+        @(negedge env.probe.clk);
+      end
+      delay = int'(tick - chosen.tick) + $urandom_range(8);
+    end
+    while (tick < chosen.tick + delay) @(negedge env.probe.clk);
+
+    if (plan.ending == FOLD_CLEAR) begin
+      env.request_clear(1);
+      if (env.clear_requested) @(env.clear_done);
+      owed = owed_at_flush;
+      shifts_then = shifts_at_flush;
+    end else begin
+      owed = (|env.probe.correction_owed) === 1'b1;
+      shifts_then = shifts_seen;
+      env.watchdog_on = 0;
+      apply_reset(5);
+    end
+    before_shift = last_owed_tick < chosen.tick && shifts_then == chosen.shifts;
+    if (!found) state = "with no correction of its experiment";
+    else if (owed) state = "while a correction is owed, after its retiring shift";
+    else if (before_shift) state = "while a correction is owed, before its retiring shift";
+    else state = "after the correction folded";
+    count_fold($sformatf("%s %s", kind, state));
+    if (found && state != "after the correction folded") begin
+      count_fold($sformatf("%s while a correction is owed", kind));
+      count_fold($sformatf("%s while a correction is owed, memory-%0d bank", kind, bank.memory3() ? 3 : 2));
+    end
+    $display("[tb] %0d: %s %0d cycles after the commit of exp %0d round %0d, %s", env.cycle, kind, delay,
+             chosen.experiment, chosen.index, state);
+
+    // Bring the block back, with the same bank after a reset
+    if (plan.ending == FOLD_RESET) begin
+      fold_plans.delete();
+      fold_commits.delete();
+      env.setup_ring();
+      env.host_enabled = 1;
+      swap_to(bank);
+      env.set_ctrl(1, 1);
+    end else begin
+      env.host_enabled = 1;
+      check_commit_counter();
+    end
+    wait_no_shift(1);
+  endtask
+
+  static function string fold_end_text(cq_fold_end_e ending);
+    case (ending)
+      FOLD_FINAL: return "a final round";
+      FOLD_GAP: return "a sequence gap";
+      FOLD_SHORT: return "a short round";
+      FOLD_LONG: return "a long round";
+      FOLD_EARLY_FIRST: return "an early first round";
+      FOLD_MALFORMED_FIRST: return "a malformed first round";
+      FOLD_CLEAR: return "a soft clear";
+      default: return "a reset";
+    endcase
+  endfunction
+
+  static function string fold_next_text(cq_fold_next_e next);
+    case (next)
+      NEXT_AT_ONCE: return "at once";
+      NEXT_IN_FLUSH: return "in the flush";
+      default: return "after the flush";
+    endcase
+  endfunction
+
+  static function string fold_sides_text(bit [NUM_SIDES-1:0] sides);
+    return (sides == 2'b01) ? "side X" : (sides == 2'b10) ? "side Z" : "sides X and Z";
+  endfunction
+
+  // Count where each owed correction went, from the plans as they ran
+  function void classify_fold();
+    foreach (fold_history[i]) begin
+      if (fold_history[i].ending == FOLD_FINAL && fold_history[i].next == NEXT_AT_ONCE) count_fold("back-to-back pair");
+    end
+    foreach (fold_owed[i]) begin
+      cq_fold_owed owed = fold_owed[i];
+      cq_fold_plan plan = owed.plan;
+      string where;
+      if (plan.ending == FOLD_FINAL && owed.index + 1 == plan.length) begin
+        where = "final round";
+      end else if (plan.ending inside {FOLD_GAP, FOLD_SHORT, FOLD_LONG, FOLD_EARLY_FIRST, FOLD_MALFORMED_FIRST} &&
+                   owed.index + WINDOW == plan.length) begin
+        where = "abort";
+        count_fold($sformatf("abort by %s", fold_end_text(plan.ending)));
+      end else begin
+        for (int k = 1; k <= COUPLING; k++) begin
+          if (!owed.parts[k]) continue;
+          count_fold($sformatf("H%0d fold %s", k, (owed.index + k < plan.length) ? "into its experiment" :
+                               "past the final round"));
+        end
+        continue;
+      end
+      for (int k = 1; k <= COUPLING; k++) if (owed.parts[k]) count_fold($sformatf("%s, H%0d part", where, k));
+      count_fold($sformatf("%s, %s", where, fold_sides_text(owed.sides)));
+      count_fold($sformatf("%s, memory-%0d bank", where, owed.memory3 ? 3 : 2));
+      count_fold($sformatf("%s, next experiment %s", where, fold_next_text(plan.next)));
+    end
+  endfunction
+
+  // Random experiments that end while a round owes a correction, by a final round, each abort
+  // cause, a soft clear or rst_n. The next experiment is queued at once, sent into the flush
+  // after a drawn number of flush shifts, or sent after the flush, and between experiments that
+  // flush out the bank is swapped between the test's memory-2 and memory-3 codes.
+  task fold_random();
+    cq_code_table banks[2];
+    string paths[2];
+    string wanted[$];
+    int unsigned experiments = 60;
+    int unsigned bank_now = 0;
+    longint base;
+    longint entries = 0;
+    cq_fold_plan previous = null;
+    void'($value$plusargs("experiments=%d", experiments));
+    cfg.defaults(LargestCode, 0, 20);
+    paths[0] = cfg.code_file;
+    paths[1] = (cfg.code2_file == "") ? LargestMemory3 : cfg.code2_file;
+    env.ff.stall_percent = cfg.ff_stall_percent;
+    gen.jitter = 0;
+    env.enforce_acceptance = 0;
+    env.enforce_latency = 0;
+    for (int b = 0; b < 2; b++) banks[b] = fold_bank_random(paths[b]);
+    if (banks[0].memory3() || !banks[1].memory3()) begin
+      env.fail($sformatf("%s must be a memory-2 code and %s a memory-3 code", paths[0], paths[1]));
+    end
+    apply_reset(8);
+    env.setup_ring();
+    gen.code = banks[0];
+    swap_to(banks[0]);
+    env.set_ctrl(1, 1);
+    fork
+      watch_fold_commits();
+    join_none
+    gen.asap = 1;
+    base = shifts_seen;
+
+    for (int n = 0; n <= experiments; n++) begin
+      cq_fold_plan plan = draw_fold_plan();
+      bit after_early_first = previous != null && previous.ending == FOLD_EARLY_FIRST;
+      int unsigned added;
+
+      // End on an experiment that flushes out
+      if (n == experiments) begin
+        plan.ending = FOLD_FINAL;
+        plan.next = NEXT_AFTER_FLUSH;
+      end
+      added = add_fold_experiment(plan, after_early_first, banks[bank_now]);
+
+      // Send it at once, or when the previous experiment's flush or pause allows
+      if (previous != null && previous.next == NEXT_IN_FLUSH) begin
+        hold_in_flush(base + entries, previous);
+        entries += previous.empties;
+      end else if (after_early_first && previous.delay != 0) begin
+        env.axis.wait_done();
+        wait_cycles(previous.delay);
+      end
+      $display("[tb] %0d: exp %0d, %0d rounds with events on %s, memory-%0d bank, ends by %s, next %s", env.cycle,
+               plan.experiment, plan.length, fold_sides_text(plan.sides), bank_now == 1 ? 3 : 2,
+               fold_end_text(plan.ending), plan.ending inside {FOLD_CLEAR, FOLD_RESET} ? "after the cut" :
+               fold_next_text(plan.next));
+      env.send_all();
+      env.watchdog_on = 1;
+      entries += added;
+      previous = plan;
+
+      // Cut it, let it flush out, or go on to the next
+      if (plan.ending inside {FOLD_CLEAR, FOLD_RESET}) begin
+        cut_fold(plan, banks[bank_now]);
+        previous = null;
+      end else if (plan.next == NEXT_AFTER_FLUSH) begin
+        finish_flush(base + entries);
+        previous = null;
+        // Swap to the other bank at once, because no round is queued that the request could
+        // bind to first
+        if (n != experiments) begin
+          longint busy_cycle;
+          bank_now = 1 - bank_now;
+          banks[bank_now] = fold_bank_random(paths[bank_now]);
+          gen.code = banks[bank_now];
+          env.load_table(banks[bank_now]);
+          request_swap_timed(busy_cycle);
+        end
+      end
+      if (previous == null) begin
+        base = shifts_seen;
+        entries = 0;
+      end
+    end
+    gen.asap = 0;
+    env.drain();
+
+    // Report the situations and require each of the test plan
+    classify_fold();
+    foreach (fold_counts[name]) $display("[tb] situation %s: %0d", name, fold_counts[name]);
+    wanted = '{"abort by an early first round", "abort by a sequence gap", "abort by a short round",
+               "abort by a long round", "abort, H1 part", "abort, H2 part", "abort, H3 part", "abort, side X",
+               "abort, side Z", "abort, sides X and Z", "abort, memory-2 bank", "abort, memory-3 bank",
+               "abort, next experiment at once", "abort, next experiment in the flush",
+               "abort, next experiment after the flush", "final round, memory-2 bank", "final round, memory-3 bank",
+               "final round, next experiment at once", "final round, next experiment in the flush",
+               "final round, next experiment after the flush", "soft clear while a correction is owed",
+               "reset while a correction is owed", "back-to-back pair"};
+    foreach (wanted[i]) begin
+      if (!fold_counts.exists(wanted[i])) env.fail($sformatf("the test never reached the situation %s", wanted[i]));
+    end
     env.finish_checks();
   endtask
 endclass
