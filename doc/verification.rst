@@ -964,6 +964,32 @@ covers.
        solved the round on every side with events with a correction that reaches the younger
        rounds through each of those couplings
      -
+   * - ``top_post_fold_random``, ``top_post_reduced_fold_random``
+     - Random experiments on ``largest`` and ``largest_m3`` (``reduced`` and ``reduced_m3``
+       in the reduced build), with a swap to the other bank each time the flush runs out
+       before the next experiment. Both banks have NORM 0 and class priors drawn from 1 to 31,
+       so min-sum commits no fault and every residual goes to the post-processor. The events
+       of side X, side Z or both come from zero to two faults a round through H0 to H3, with
+       random events at ``+event_permille`` on top. A final round takes its faults on data
+       variables with H0 and later entries, and half of the experiments that end on one have
+       no events before it. Most experiments have one window of rounds or up to three more,
+       so that an abort meets a committed round of its own experiment. They end by a final
+       round, a sequence gap, a short or long round, an early first round (at times after a
+       pause with the correction due), a short or long first round, or a soft clear or
+       ``rst_n`` made a drawn time after the commit of a round whose correction has an H1 to
+       H3 part, or a few cycles after the owed bit rises. The next experiment is queued at
+       once, sent 0 to 200 cycles after 0 to ``WINDOW - 1`` flush shifts, or sent once the
+       flush has run out, which must take exactly ``WINDOW`` empty rounds. ``+experiments``
+       sets the count (120 on the shipped build and 400 on the reduced build). For each
+       correction with an H1 to H3 part whose round is the last that its experiment commits,
+       the log counts the abort cause or the final round, the parts, the sides, the bank and
+       the arrival of the next experiment, and it counts every cut as made while a correction
+       was owed (before or after the shift that retires its round) or after it folded. The
+       test fails unless an abort meets every cause, part, side, bank and arrival, a final
+       round meets both banks and every arrival, a soft clear and a reset each meet an owed
+       correction, and a final round is followed back to back. A side that commits a fault
+       without a correction fails it as well
+     -
    * - ``top_post_m3_clear_sweep``, ``top_post_reduced_m3_clear_sweep``
      - a soft clear at every cycle from +30 (+10 in the reduced build) after a backlogged
        shift to two cycles past the last fold after it, which includes the d walk. Each
@@ -1861,3 +1887,11 @@ reads shows either. ``top_post_every_round`` and ``top_post_late_z`` run the bac
 both happen, and their results are checked against the model. The engine's own result limit
 is not checked apart, so the job-to-result figure is held to 64 cycles only, like the added
 latency.
+
+With their committed seeds, ``top_post_fold_random`` and ``top_post_reduced_fold_random``
+meet owed corrections with soft clears only before the shift that retires the correction's
+round. Every clear that came after such a shift found the owed bits (``correction_owed``)
+clear at its flush, so no soft clear has yet dropped the correction of a retired round. A
+reset takes effect at once, and the resets of both tests meet owed corrections before and
+after that shift. The tests tell these cases apart by the owed bits, which are inside the
+block, and they do not count whether a clear met a job or a correction walk in progress.
