@@ -849,11 +849,13 @@ past position 11, and processors 0 to 2 over every entry. The table check comput
 this bound and refuses the bank above 320 cycles. :doc:`interface` (Table swap, Slot-time
 bound) states it for software. The check runs after the entry walk passes, one layer a
 cycle (``cq_cfg_slot_check``), over the 15 layers of each of eight walks (two sides, two
-phases, every entry or those of processor 3), in six stages: the row select and the
-walk's two previous live layers, the word comparisons and write-back keys, the counts, ranks
-and first three reads, the three stalls, the sums, and the compare of each walk's figure
-with the largest of its phase. The figure is registered before the compare because the sum
-and the compare do not fit in one clock cycle together. The bound is known 126 cycles after
+phases, every entry or those of processor 3), in six stages: the walk's two previous live
+layers and the table rows of the layer, of those two and of the layer after the older one,
+the word comparisons and write-back keys, the counts, ranks and first three reads, the three
+stalls, the sums, and the compare of each walk's figure with the largest of its phase. The
+rows are registered ahead of the comparisons, because the side select fans out to every word
+of them. The figure is registered before the compare because the sum and the compare do not
+fit in one clock cycle together. The bound is known 126 cycles after
 the start of the layer walk, so the check takes about 230 cycles.
 
 The bound rests on three points that are argued here and checked by simulation, not

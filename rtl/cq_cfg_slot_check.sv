@@ -64,6 +64,9 @@ module cq_cfg_slot_check
   cq_check_layer_t                                 previous_s0;
   cq_check_layer_t                                 older_s0;
   cq_slot_row_t                                    row_s0;
+  cq_slot_row_t                                    previous_row_s0;
+  cq_slot_row_t                                    older_row_s0;
+  cq_slot_row_t                                    older_next_row_s0;
   logic            [    STEP_W-1:0]                next_step;
 
   // Stage 1
@@ -74,10 +77,10 @@ module cq_cfg_slot_check
   cq_check_layer_t                                 previous_s1_q;
   cq_check_layer_t                                 older_s1_q;
   // verilator lint_on UNUSEDSIGNAL
-  cq_slot_row_t                                    layer_row;
-  cq_slot_row_t                                    previous_row;
-  cq_slot_row_t                                    older_row;
-  cq_slot_row_t                                    older_next_row;
+  cq_slot_row_t                                    layer_row_s1_q;
+  cq_slot_row_t                                    previous_row_s1_q;
+  cq_slot_row_t                                    older_row_s1_q;
+  cq_slot_row_t                                    older_next_row_s1_q;
   logic            [ LAYER_MAX-1:0]                depend;
   logic            [ LAYER_MAX-1:0]                older_shared;
   logic            [ LAYER_MAX-1:0][LAYER_MAX-1:0] older_before;
@@ -224,6 +227,14 @@ module cq_cfg_slot_check
     older_s0 = (position_q == '0) ? '0 : older_q;
   end
 
+  // Select the rows that stage 1 compares here, because the side select fans out to every word
+  // of the four rows and the compares do not fit behind it in one cycle
+  always_comb begin
+    previous_row_s0 = table_row_of(cfg_slot_table, sequence_q[1], previous_s0.row);
+    older_row_s0 = table_row_of(cfg_slot_table, sequence_q[1], older_s0.row);
+    older_next_row_s0 = table_row_of(cfg_slot_table, sequence_q[1], older_s0.next_row);
+  end
+
   // Remember the last two live layers of the walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,12 +257,20 @@ module cq_cfg_slot_check
       layer_s1_q <= '0;
       previous_s1_q <= '0;
       older_s1_q <= '0;
+      layer_row_s1_q <= '0;
+      previous_row_s1_q <= '0;
+      older_row_s1_q <= '0;
+      older_next_row_s1_q <= '0;
     end else begin
       ctrl_s1_q <= ctrl_s0;
       if (running_q) begin
         layer_s1_q <= layer_s0;
         previous_s1_q <= previous_s0;
         older_s1_q <= older_s0;
+        layer_row_s1_q <= row_s0;
+        previous_row_s1_q <= previous_row_s0;
+        older_row_s1_q <= older_row_s0;
+        older_next_row_s1_q <= older_next_row_s0;
       end
     end
   end
@@ -259,28 +278,23 @@ module cq_cfg_slot_check
   // Compare the words of the layer with the two layers before it, and those of the older layer
   // with the layer that followed it in walk order, which decides its write-back order
   always_comb begin
-    layer_row = table_row_of(cfg_slot_table, ctrl_s1_q.side, layer_s1_q.row);
-    previous_row = table_row_of(cfg_slot_table, ctrl_s1_q.side, previous_s1_q.row);
-    older_row = table_row_of(cfg_slot_table, ctrl_s1_q.side, older_s1_q.row);
-    older_next_row = table_row_of(cfg_slot_table, ctrl_s1_q.side, older_s1_q.next_row);
-
-    older_before = writeback_order(older_row, older_s1_q.descending);
+    older_before = writeback_order(older_row_s1_q, older_s1_q.descending);
     for (int j = 0; j < LAYER_MAX; j++) begin
       depend[j] = 1'b0;
       older_shared[j] = 1'b0;
       for (int i = 0; i < LAYER_MAX; i++) begin
         if (layer_s1_q.live[j] && previous_s1_q.live[i] && same_word(
-                previous_s1_q.offset, previous_row[i], layer_s1_q.offset, layer_row[j]
+                previous_s1_q.offset, previous_row_s1_q[i], layer_s1_q.offset, layer_row_s1_q[j]
             )) begin
           depend[j] = 1'b1;
         end
-        if (older_s1_q.next_valid && older_next_row[i].valid && same_word(
-                older_s1_q.next_offset, older_next_row[i], older_s1_q.offset, older_row[j]
+        if (older_s1_q.next_valid && older_next_row_s1_q[i].valid && same_word(
+                older_s1_q.next_offset, older_next_row_s1_q[i], older_s1_q.offset, older_row_s1_q[j]
             )) begin
           older_shared[j] = 1'b1;
         end
         older_match[j][i] = older_s1_q.live[i] &&
-            same_word(older_s1_q.offset, older_row[i], layer_s1_q.offset, layer_row[j]);
+            same_word(older_s1_q.offset, older_row_s1_q[i], layer_s1_q.offset, layer_row_s1_q[j]);
       end
     end
   end
