@@ -93,14 +93,17 @@ module cq_cfg_tables
   logic [2:0] circ_row;
   logic [3:0] circ_entry;
   cq_raw_entry_t circ_read_entry;
+  logic [APB_DATA_W-1:0] circ_rdata;
   logic obs_hit;
   logic obs_used;
   logic [2:0] obs_word;
   logic [OBS_ADDR_W-1:0] obs_apb_addr;
   logic [APB_DATA_W-1:0] obs_shadow_word;
+  logic [APB_DATA_W-1:0] obs_window_rdata;
   logic soft_hit;
   logic soft_side;
   logic [SOFT_BIN_W-1:0] soft_bin;
+  logic [APB_DATA_W-1:0] soft_rdata;
   cq_raw_entry_t write_entry;
   logic table_write_q;
   logic [APB_ADDR_W-1:2] table_addr_q;
@@ -147,15 +150,18 @@ module cq_cfg_tables
   logic [DATA_VARS-1:0] obs_row_q;
   logic [DATA_VARS-1:0] obs_active_row;
 
-  // Read one shadow entry, zero past the table's rows and entries
+  // Read one shadow entry, zero past the table's rows and entries. The entries are ORed under
+  // a one-hot match, so that synthesis builds a tree rather than a chain of selects.
   function automatic cq_raw_entry_t shadow_entry(input logic side, input logic [2:0] row,
                                                  input logic [3:0] entry);
     cq_raw_entry_t result;
     result = '0;
-    for (int unsigned r = 0; r < BLOCK_ROWS; r++) begin
-      for (int unsigned e = 0; e < LAYER_MAX; e++) begin
-        if (row == 3'(r) && entry == 4'(e)) begin
-          result = shadow_table_q[side][r][e];
+    for (int unsigned s = 0; s < NUM_SIDES; s++) begin
+      for (int unsigned r = 0; r < BLOCK_ROWS; r++) begin
+        for (int unsigned e = 0; e < LAYER_MAX; e++) begin
+          if (side == 1'(s) && row == 3'(r) && entry == 4'(e)) begin
+            result = result | shadow_table_q[s][r][e];
+          end
         end
       end
     end
@@ -192,8 +198,25 @@ module cq_cfg_tables
     obs_shadow_word = '0;
     for (int unsigned word = 0; word < OBS_WORDS; word++) begin
       if (obs_word == 3'(word)) begin
-        obs_shadow_word = obs_rdata[!active_obs_bank_q][word];
+        obs_shadow_word = obs_shadow_word | obs_rdata[!active_obs_bank_q][word];
       end
+    end
+  end
+
+  // Form the word of each table window, zero outside it. The windows do not overlap, so the
+  // read below ORs them.
+  always_comb begin
+    circ_rdata = '0;
+    if (circ_used) begin
+      circ_rdata[3:0] = circ_read_entry.shift;
+      circ_rdata[7:4] = circ_read_entry.col_block;
+      circ_rdata[9:8] = circ_read_entry.coupling;
+      circ_rdata[31]  = circ_read_entry.valid;
+    end
+    obs_window_rdata = obs_used ? obs_shadow_word : '0;
+    soft_rdata = '0;
+    if (soft_hit) begin
+      soft_rdata[PRIOR_W-1:0] = shadow_soft_prior_q[soft_side][soft_bin];
     end
   end
 
@@ -229,18 +252,7 @@ module cq_cfg_tables
           access_rdata[8*(level+1)+:LEVEL_THRESHOLD_W] = shadow_scalar_q.post.threshold[level];
         end
       end
-      default: begin
-        if (circ_used) begin
-          access_rdata[3:0] = circ_read_entry.shift;
-          access_rdata[7:4] = circ_read_entry.col_block;
-          access_rdata[9:8] = circ_read_entry.coupling;
-          access_rdata[31]  = circ_read_entry.valid;
-        end else if (obs_used) begin
-          access_rdata = obs_shadow_word;
-        end else if (soft_hit) begin
-          access_rdata[PRIOR_W-1:0] = shadow_soft_prior_q[soft_side][soft_bin];
-        end
-      end
+      default: access_rdata = circ_rdata | obs_window_rdata | soft_rdata;
     endcase
   end
 
