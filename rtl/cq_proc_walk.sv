@@ -33,63 +33,63 @@ module cq_proc_walk
   localparam int unsigned REACH = 1 << REACH_W;
   localparam int unsigned COUPLINGS = 1 << COUPLING_W;
 
-  logic                                          walk_active_q;
-  cq_phase_e                                     phase_q;
-  logic           [    ROW_W-1:0]                row_q;
-  logic           [   STEP_W-1:0]                step_q;
+  logic                                           walk_active_q;
+  cq_phase_e                                      phase_q;
+  logic           [     ROW_W-1:0]                row_q;
+  logic           [BLOCK_ROWS-1:0]                row_select_q;
+  logic           [    STEP_W-1:0]                step_q;
 
-  logic           [ OFFSET_W-1:0]                candidate_offset;
-  logic                                          candidate_side;
+  logic           [  OFFSET_W-1:0]                candidate_offset;
+  logic                                           candidate_side;
   // verilator lint_off UNUSEDSIGNAL
   // Liveness needs only the count, couplings and column blocks
-  cq_row_table_t                                 candidate_table;
+  cq_row_table_t                                  candidate_table;
   // verilator lint_on UNUSEDSIGNAL
-  cq_pos_flags_t  [    REACH-1:0]                reach_flags;
-  logic           [COUPLINGS-1:0]                coupling_live;
-  logic           [COUPLINGS-1:0]                coupling_final;
-  logic           [LAYER_MAX-1:0]                entry_live;
-  logic                                          candidate_any;
-  logic                                          candidate_last;
-  logic                                          candidate_advance;
-  logic           [ OFFSET_W-1:0]                successor_offset;
-  logic           [    ROW_W-1:0]                successor_row;
+  cq_pos_flags_t  [     REACH-1:0]                reach_flags;
+  logic           [ COUPLINGS-1:0]                coupling_live;
+  logic           [ COUPLINGS-1:0]                coupling_final;
+  logic           [ LAYER_MAX-1:0]                entry_live;
+  logic                                           candidate_any;
+  logic                                           candidate_last;
+  logic                                           candidate_advance;
+  logic           [  OFFSET_W-1:0]                successor_offset;
   // verilator lint_off UNUSEDSIGNAL
   // Sharing needs only the count, couplings and column blocks
-  cq_row_table_t                                 successor_table;
+  cq_row_table_t                                  successor_table;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [LAYER_MAX-1:0]                candidate_shared;
-  cq_slot_entry_t [LAYER_MAX-1:0]                candidate_order;
-  logic           [LAYER_MAX-1:0][LAYER_MAX-1:0] candidate_before;
-  cq_word_t       [LAYER_MAX-1:0]                candidate_word;
-  cq_word_t       [LAYER_MAX-1:0]                prior_word;
-  logic           [LAYER_MAX-1:0]                prior_live;
-  logic           [LAYER_MAX-1:0][  ENTRY_W-1:0] prior_rank;
-  logic           [LAYER_MAX-1:0]                candidate_depend;
-  logic           [LAYER_MAX-1:0][  ENTRY_W-1:0] candidate_depend_rank;
+  logic           [ LAYER_MAX-1:0]                candidate_shared;
+  cq_slot_entry_t [ LAYER_MAX-1:0]                candidate_order;
+  logic           [ LAYER_MAX-1:0][LAYER_MAX-1:0] candidate_before;
+  cq_word_t       [ LAYER_MAX-1:0]                candidate_word;
+  cq_word_t       [ LAYER_MAX-1:0]                prior_word;
+  logic           [ LAYER_MAX-1:0]                prior_live;
+  logic           [ LAYER_MAX-1:0][  ENTRY_W-1:0] prior_rank;
+  logic           [ LAYER_MAX-1:0]                candidate_depend;
+  logic           [ LAYER_MAX-1:0][  ENTRY_W-1:0] candidate_depend_rank;
 
-  logic                                          candidate_descending;
-  logic                                          found_valid_q;
-  logic           [LAYER_MAX-1:0]                found_shared_q;
-  logic           [LAYER_MAX-1:0][LAYER_MAX-1:0] found_before_q;
-  cq_layer_t                                     found_q;
-  cq_layer_t                                     found_next;
-  cq_word_t       [LAYER_MAX-1:0]                found_word_q;
-  cq_layer_t                                     ranked_layer;
-  logic                                          found_push;
-  logic                                          found_load;
+  logic                                           candidate_descending;
+  logic                                           found_valid_q;
+  logic           [ LAYER_MAX-1:0]                found_shared_q;
+  logic           [ LAYER_MAX-1:0][LAYER_MAX-1:0] found_before_q;
+  cq_layer_t                                      found_q;
+  cq_layer_t                                      found_next;
+  cq_word_t       [ LAYER_MAX-1:0]                found_word_q;
+  cq_layer_t                                      ranked_layer;
+  logic                                           found_push;
+  logic                                           found_load;
 
-  cq_word_t       [LAYER_MAX-1:0]                previous_word_q;
-  logic           [LAYER_MAX-1:0]                previous_live_q;
-  logic           [LAYER_MAX-1:0][  ENTRY_W-1:0] previous_rank_q;
-  cq_layer_t      [          1:0]                queue_q;
-  logic                                          queue_write;
-  logic                                          queue_write_addr;
-  logic                                          queue_read_addr;
-  logic                                          queue_not_empty;
-  logic                                          queue_full;
-  logic           [          1:0]                queue_free;
-  logic           [          1:0]                queue_level;
-  logic                                          unused_queue;
+  cq_word_t       [ LAYER_MAX-1:0]                previous_word_q;
+  logic           [ LAYER_MAX-1:0]                previous_live_q;
+  logic           [ LAYER_MAX-1:0][  ENTRY_W-1:0] previous_rank_q;
+  cq_layer_t      [           1:0]                queue_q;
+  logic                                           queue_write;
+  logic                                           queue_write_addr;
+  logic                                           queue_read_addr;
+  logic                                           queue_not_empty;
+  logic                                           queue_full;
+  logic           [           1:0]                queue_free;
+  logic           [           1:0]                queue_level;
+  logic                                           unused_queue;
 
   // Take the flags of the rounds that the layers can reach, a position past the window reading
   // as an empty round
@@ -104,8 +104,13 @@ module cq_proc_walk
   // Evaluate the candidate layer
   always_comb begin
     candidate_offset = phase_offset(phase_q, int'(step_q));
-    candidate_side = proc_side(PROC_INDEX, phase_q);
-    candidate_table = table_row(cfg_walk_row[candidate_side], row_q);
+    candidate_side   = proc_side(PROC_INDEX, phase_q);
+    candidate_table  = '0;
+    for (int r = 0; r < BLOCK_ROWS; r++) begin
+      if (row_select_q[r]) begin
+        candidate_table = candidate_table | cfg_walk_row[candidate_side][r];
+      end
+    end
     candidate_descending = (phase_offset(phase_q, (int'(step_q) + 1) % SPAN) > candidate_offset);
 
     // Liveness per coupling from the window flags
@@ -134,10 +139,16 @@ module cq_proc_walk
   // Mark the candidate's words that the next layer in walk order also reads, whether or not that
   // layer turns out live, so that write-back can put them first
   always_comb begin
-    successor_row = row_q + 1'b1;
     successor_offset = phase_offset(phase_q, (step_q == LAST_STEP) ? 0 : int'(step_q) + 1);
-    successor_table = (step_q == LAST_STEP) ?
-        table_row(cfg_walk_row[candidate_side], successor_row) : candidate_table;
+    successor_table  = candidate_table;
+    if (step_q == LAST_STEP) begin
+      successor_table = '0;
+      for (int r = 0; r + 1 < BLOCK_ROWS; r++) begin
+        if (row_select_q[r]) begin
+          successor_table = successor_table | cfg_walk_row[candidate_side][r+1];
+        end
+      end
+    end
     for (int j = 0; j < LAYER_MAX; j++) begin
       candidate_shared[j] = 1'b0;
       for (int i = 0; i < LAYER_MAX; i++) begin
@@ -213,23 +224,27 @@ module cq_proc_walk
   assign candidate_advance = walk_active_q && (!candidate_any || !found_valid_q || found_push);
   assign found_load = candidate_advance && candidate_any;
 
-  // Step through rows and offsets
+  // Step through rows and offsets. The row is also kept one-hot, so that the table select
+  // needs no decode ahead of the liveness and the found-layer load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active_q <= 1'b0;
       phase_q <= PHASE_A;
       row_q <= '0;
+      row_select_q <= BLOCK_ROWS'(1);
       step_q <= '0;
     end else if (seq_walk_ctrl.start) begin
       walk_active_q <= 1'b1;
       phase_q <= seq_walk_ctrl.phase;
       row_q <= '0;
+      row_select_q <= BLOCK_ROWS'(1);
       step_q <= '0;
     end else if (candidate_advance) begin
       if (candidate_last) begin
         walk_active_q <= 1'b0;
       end else if (step_q == LAST_STEP) begin
-        row_q  <= row_q + 1'b1;
+        row_q <= row_q + 1'b1;
+        row_select_q <= row_select_q << 1;
         step_q <= '0;
       end else begin
         step_q <= step_q + 1'b1;
