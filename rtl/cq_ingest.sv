@@ -226,13 +226,15 @@ module cq_ingest
     end
   end
 
+  // Shift the staged entries with the push as the last select, because the push settles late
+  // from the FIFO level and the clear, and fans out to every staged bit
   always_ff @(posedge clk) begin
-    if (stage_kept == '0) begin
-      stage_entry_q[0] <= stage_first;
-      stage_entry_q[1] <= entry_b;
+    if (round_fifo_push) begin
+      stage_entry_q[0] <= (stage_count_q == 2'd1) ? stage_first : stage_entry_q[1];
+      stage_entry_q[1] <= (stage_count_q == 2'd1) ? entry_b : stage_first;
     end else begin
-      stage_entry_q[0] <= round_fifo_push ? stage_entry_q[1] : stage_entry_q[0];
-      stage_entry_q[1] <= stage_first;
+      stage_entry_q[0] <= (stage_count_q == '0) ? stage_first : stage_entry_q[0];
+      stage_entry_q[1] <= (stage_count_q == '0) ? entry_b : stage_first;
     end
   end
 
