@@ -937,8 +937,9 @@ runs the same model with the same assumptions and assumes nothing that the
    * - ``h_phase_agrees``
      - Each processor's open phase matches the sequencer's issue flag, its walk, issue and
        read stages and its finish queue hold work only inside an open phase of the
-       sequencer's current phase, its layer queue pointers agree with the count, and the
-       checker's note of the last accepted read matches the first read stage. In the cycle
+       sequencer's current phase, its layer queue pointers agree with the count, the
+       walk's one-hot copy of its block row agrees with the row, and the checker's note of
+       the last accepted read matches the first read stage. In the cycle
        of a retire push every processor's phase is closed and the phase A start is on its
        way.
    * - ``h_found_live``, ``h_queue_live``

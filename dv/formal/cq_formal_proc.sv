@@ -241,6 +241,8 @@ module cq_formal_proc
           (u_top.g_proc[proc].u_window_proc.u_walk.queue_write_addr ==
            (u_top.g_proc[proc].u_window_proc.u_walk.queue_read_addr ^
             u_top.g_proc[proc].u_window_proc.u_walk.queue_level[0])) &&
+          (u_top.g_proc[proc].u_window_proc.u_walk.row_select_q ==
+           (BLOCK_ROWS'(1) << u_top.g_proc[proc].u_window_proc.u_walk.row_q)) &&
           (u_top.u_boundary_props_checker.accepted_q[proc] ==
            u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q) &&
           (!u_top.g_proc[proc].u_window_proc.u_read.valid_r1_q ||

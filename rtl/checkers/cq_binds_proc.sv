@@ -34,5 +34,7 @@ bind cq_window_proc cq_window_proc_checker u_window_proc_checker (
     .layers_opened_q      (layers_opened_q),
     .layers_done_q        (layers_done_q),
     .retire_opened_q      (retire_opened_q),
-    .retire_finalized_q   (retire_finalized_q)
+    .retire_finalized_q   (retire_finalized_q),
+    .walk_row_q           (u_walk.row_q),
+    .walk_row_select_q    (u_walk.row_select_q)
 );

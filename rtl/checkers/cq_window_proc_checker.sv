@@ -47,7 +47,10 @@ module cq_window_proc_checker
     input logic [LAYER_COUNT_W-1:0] layers_opened_q,
     input logic [LAYER_COUNT_W-1:0] layers_done_q,
     input logic [LAYER_COUNT_W-1:0] retire_opened_q,
-    input logic [LAYER_COUNT_W-1:0] retire_finalized_q
+    input logic [LAYER_COUNT_W-1:0] retire_finalized_q,
+
+    input logic [     ROW_W-1:0] walk_row_q,
+    input logic [BLOCK_ROWS-1:0] walk_row_select_q
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -357,5 +360,11 @@ module cq_window_proc_checker
   assert property (@(posedge clk) disable iff (!checking)
       (int'(LAYER_COUNT_W'(retire_opened_q - retire_finalized_q)) <= NUM_ACC + 1))
   else $error("window_proc: more oldest-round layers in flight than the counters can tell apart");
+
+  // Walk row copy
+  a_walk_row_agrees :
+  assert property (@(posedge clk) disable iff (!checking)
+      walk_row_select_q == (BLOCK_ROWS'(1) << walk_row_q))
+  else $error("window_proc: one-hot walk row differs from the row");
 
 endmodule
