@@ -112,12 +112,12 @@ Every chain proof but ``post_path`` and the ``ingest``, ``reads`` and ``scoreboa
 close by k-induction. The ``writes`` and ``post_path`` tasks are bounded, and what their
 depths reach is given under `What these tasks leave open`_ and `Post-processor path`_.
 
-``make formal`` has not been run as a whole on the present RTL. Each of the nine tasks was
-run once alone with ``sby`` on its proof file, as ``make formal`` starts it, and every task
-passed, the unbounded ones by k-induction and ``post_path`` and ``writes`` to their depths.
-Under a load average of 12 to 22 on 8 cores ``safety`` took 704 s and ``post_path`` 805 s of
+On the present RTL, ``make formal JOBS=3`` on three otherwise idle cores proved every
+assertion, the unbounded ones by k-induction and ``post_path`` and ``writes`` to their depths.
+The tasks took from 1 s (``clear``) to 114 s (``post_path``) of wall time. Run one at a time
+under a load average of 12 to 22 on 8 cores, ``safety`` took 704 s and ``post_path`` 805 s of
 wall time (135 s and 226 s of process time), past the limit of 540 s, which ``make formal``
-counts as a failure. The other tasks took from 8 s (``ingest``) to 231 s (``scoreboard``).
+counts as a failure.
 
 The proof model
 ---------------

@@ -161,11 +161,11 @@ Checks limited or waived
        routed one.
      - That is the netlist that ``make gate`` takes, and no gate-level run of a routed
        netlist is made.
-   * - ``make formal`` has not been run as a whole on the present RTL.
-     - Each of its nine tasks passed when run alone with ``sby``, but under a load average of
+   * - ``make formal`` can fail on a heavily loaded machine.
+     - On three idle cores its longest task took 114 s, but run alone under a load average of
        12 to 22 on 8 cores ``safety`` took 704 s and ``post_path`` 805 s of wall time, past
-       the limit of 540 s, which ``make formal`` counts as a failure (Formal proofs document,
-       Running the proofs).
+       the limit of 540 s, which ``make formal`` counts as a failure (Formal proofs
+       document, Running the proofs).
    * - Mutants M26 and M27 (store padding entries past the window) are waived.
      - Their reasons are given in ``dv/mutants/mutants.tsv``. They are the two waivers
        allowed, so no further waiver is left.
