@@ -59,23 +59,20 @@ Targets missed or met without margin
        inside an existing process to keep the main stream, but other draws of its testbench
        code still shift it.
    * - The post-processor and its capture path take 11.8 % of the block's cell area, over
-       the 8 % target (15,864.6 of 133,946.4 µm² in ``make synth``, against 118,081.8 µm²
-       for the tree without it).
+       the 8 % target (15,864.6 of 133,946.4 µm² in ``make synth`` when the post-processor
+       was added, against 118,081.8 µm² for the tree without it). The share was not measured
+       again on the present RTL, whose cell area is 134,132.0 µm².
      - Each side's elimination basis holds 32 vectors of 80 check bits and 32 combination
        bits, about 4,000 flops with their XOR updates, and the reduced echelon form that the
        one-step reduce needs lets every vector combine any examined candidate, so the
        combinations cannot be made triangular. Sharing one engine between the sides misses
        the 64-cycle added latency.
-   * - ``make synth`` misses the clock with the post-processor in the block: setup slack
-       -48.9 ps with an ideal clock, worst in the table check's bound compare
-       (``largest_b_q``). The synthesis estimate of the layout meets the clock by 7 ps. The
-       same run on the tree without the post-processor gives +16.4 ps, and two runs on
-       earlier forms of the post-processor gave -93.6 and -150.8 ps with their worst paths
-       in the processors' read stage and the ingest.
-     - The worst paths lie outside the engine and move between runs as the design grows,
-       because synthesis trades the paths' time for area differently. The RTL fix (a
-       register stage in the bound compare and in the memory-term product of the read
-       stage) is not made yet.
+   * - ``make synth`` meets the clock by 51.3 ps with an ideal clock, and its estimate of the
+       layout meets it with no time to spare.
+     - Synthesis trades the paths' time for area differently as the design changes, so the
+       worst paths move by tens to hundreds of picoseconds between runs on small edits
+       elsewhere. The worst paths now are the result DMA's record address adder and the
+       post-processor's basis reduction.
    * - With the post-processor on, the fixed-point against floating-point ratio at the rate
        of use case 3 (p = 0.003) is 1.286, over 1.25 (9 against 7 failures in 2,000).
      - With so few failures the two 95 % intervals overlap almost entirely. At p = 0.008,

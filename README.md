@@ -176,9 +176,9 @@ responses delayed up to 300 cycles.
 | Fixed-point failures and rounds left with unsatisfied detectors, post-processor on against off, p = 0.003 | on lower | 0.45 % against 3.35 %, 0 against 333 of 32,000 rounds | `make accuracy` |
 | Message, posterior and prior storage | at most 131,072 bits | 129,994 bits, the post-processor's levels and settings included (arrays and soft prior tables 125,504) | `make synth`, with the rest counted in the Decoder document (Storage) |
 | Reliability bins, input data | listed apart | 480-bit assembly register, 7,680-bit bin queue in 11 macros, 1,920-bit bin buffer | `make synth` |
-| Cell and macro area | reported | 133,946.4 µm² of cells, 906.5 µm² of macros (11 `fakeregfile_32x46`) | `make synth` |
-| Post-processor and its capture path | at most 8 % of the cell area | 11.8 % (15,864.6 µm² over the 118,081.8 µm² of the same tree without it, missed) | `make synth` |
-| Setup slack, slow corner, ideal clock of 2,083 ps | no negative slack | -48.9 ps (missed, worst in the table check's bound compare); the synthesis estimate of the layout meets the clock by 7 ps; +16.4 ps on the same tree without the post-processor | `make synth` |
+| Cell and macro area | reported | 134,132.0 µm² of cells, 906.5 µm² of macros (11 `fakeregfile_32x46`) | `make synth` |
+| Post-processor and its capture path | at most 8 % of the cell area | 11.8 % (15,864.6 µm² over the 118,081.8 µm² of the same tree without it, missed), measured when the post-processor was added and not again since | `make synth` |
+| Setup slack, slow corner, ideal clock of 2,083 ps | no negative slack | +51.3 ps (worst in the result DMA's next record address); the synthesis estimate of the layout meets the clock with 0 ps to spare | `make synth` |
 | Synthesized reduced build from unknown flops | passes, control outputs known | `top_reduced_smoke_ports` passed | `make pnr` (`make gate`) |
 | Chain and ingest proofs | proven | 49 chain assertions (post-processor off in `safety`, `flush_local` and `flush`, free in `clear`) and 24 ingest assertions proven unbounded; the post-processor's enabled path in `post_path` bounded at 40 cycles (3 assertions) | `make formal` |
 | Processor proofs | proven | 23 assertions proven unbounded, 6 bounded at 20 cycles | `make formal` |
