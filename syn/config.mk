@@ -41,7 +41,8 @@ export CORE_AREA = 2 2 108 108
 else ifeq ($(PNR_DESIGN),full)
 export DESIGN_NAME = cq_top
 export VERILOG_FILES = $(CQ_ROOT)/rtl/cq_top.sv
-export CORE_UTILIZATION = 40
+# A denser core shortens the processors' read paths through the store, which cross the die
+export CORE_UTILIZATION = 50
 
 # Keep the units of the netlist apart through the layout, because the routed netlist is too
 # large for one equivalence run and is proved unit by unit
@@ -62,8 +63,12 @@ else
 $(error PNR_DESIGN must be reduced, proc or full, not '$(PNR_DESIGN)')
 endif
 
-# Timing repair margins in ps
+# Timing repair margins in ps. The shipped build's repairs before routing aim 100 ps past the
+# clock, because its longest wires lose about that much once they are routed.
 export SETUP_SLACK_MARGIN = 0
+ifeq ($(PNR_DESIGN),full)
+export SETUP_SLACK_MARGIN = 100
+endif
 export HOLD_SLACK_MARGIN = 10
 
 # Per-corner slack and routing figures for the report check
