@@ -33,6 +33,9 @@ module cq_store_checker
   logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift_q;
   logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_since_shift;
   logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_before_shift_q;
+  logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] read_hit;
+  logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] write_hit;
+  logic     [NUM_BANKS-1:0][COL_BLOCKS-1:0] shift_hit;
   logic     [ NUM_PROC-1:0]                 write_retired;
   logic     [ NUM_PROC-1:0]                 write_retired_q;
   cq_bank_t [ NUM_PROC-1:0]                 write_bank_q;
@@ -54,63 +57,48 @@ module cq_store_checker
     end
   end
 
-  // Note blocks read since their slot was last refilled
-  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
-    for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot
-      localparam int unsigned BANK = side * WINDOW + slot;
-
-      logic shift_here;
-
-      assign shift_here = shift_valid && (shift_slot == SLOT_W'(slot));
-
-      for (genvar block = 0; block < COL_BLOCKS; block++) begin : g_block
-        logic read_here;
-        logic write_here;
-
-        always_comb begin
-          read_here = 1'b0;
-          for (int proc = 0; proc < NUM_PROC; proc++) begin
-            read_here |= read_accept[proc] &&
-                (proc_store_var_req[proc].bank.side == 1'(side)) &&
-                (proc_store_var_req[proc].bank.slot == SLOT_W'(slot)) &&
-                (proc_store_var_req[proc].col_block == CB_W'(block));
-          end
-        end
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            read_since_shift_q[BANK][block] <= 1'b0;
-          end else if (read_here || shift_here) begin
-            read_since_shift_q[BANK][block] <= !shift_here;
-          end
-        end
-
-        // Reads before a shift in this cycle belong to the old round
-        assign read_since_shift[BANK][block] = read_since_shift_q[BANK][block] && !shift_here;
-
-        // Keep the reads of the retired round whose write-back is still owed after the shift
-        always_comb begin
-          write_here = 1'b0;
-          for (int proc = 0; proc < NUM_PROC; proc++) begin
-            write_here |= proc_store_post_write[proc].valid &&
-                (proc_store_post_write[proc].bank.side == 1'(side)) &&
-                (proc_store_post_write[proc].bank.slot == SLOT_W'(slot)) &&
-                (proc_store_post_write[proc].col_block == CB_W'(block));
-          end
-        end
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            read_before_shift_q[BANK][block] <= 1'b0;
-          end else if (shift_here) begin
-            read_before_shift_q[BANK][block] <= pending[BANK][block] && !write_here;
-          end else if (write_here) begin
-            read_before_shift_q[BANK][block] <= 1'b0;
-          end
-        end
+  // Decode the accepted reads, the write-backs and the shifted slot per bank and block
+  always_comb begin
+    read_hit  = '0;
+    write_hit = '0;
+    shift_hit = '0;
+    for (int proc = 0; proc < NUM_PROC; proc++) begin
+      if (read_accept[proc] && (int'(proc_store_var_req[proc].bank.slot) < WINDOW) &&
+          (int'(proc_store_var_req[proc].col_block) < COL_BLOCKS)) begin
+        read_hit[bank_index(proc_store_var_req[proc].bank)][proc_store_var_req[proc].col_block] =
+            1'b1;
+      end
+      if (proc_store_post_write[proc].valid &&
+          (int'(proc_store_post_write[proc].bank.slot) < WINDOW) &&
+          (int'(proc_store_post_write[proc].col_block) < COL_BLOCKS)) begin
+        write_hit[bank_index(proc_store_post_write[proc].bank)][
+            proc_store_post_write[proc].col_block] = 1'b1;
       end
     end
+    if (shift_valid && (int'(shift_slot) < WINDOW)) begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        shift_hit[side*WINDOW+int'(shift_slot)] = '1;
+      end
+    end
+  end
 
+  // Note blocks read since their slot was last refilled, and keep the reads of the retired
+  // round whose write-back is still owed after the shift
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_since_shift_q  <= '0;
+      read_before_shift_q <= '0;
+    end else begin
+      read_since_shift_q <= (read_since_shift_q | read_hit) & ~shift_hit;
+      read_before_shift_q <=
+          ((pending & shift_hit) | (read_before_shift_q & ~shift_hit)) & ~write_hit;
+    end
+  end
+
+  // Reads before a shift in this cycle belong to the old round
+  assign read_since_shift = read_since_shift_q & ~shift_hit;
+
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
     // The capture block covers the bank from the cycle after the shift, before any new read
     a_block_before_read :
     assert property (@(posedge clk) disable iff (!rst_n)
