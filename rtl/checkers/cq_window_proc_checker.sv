@@ -95,24 +95,13 @@ module cq_window_proc_checker
 
   // Look up a fold hold by bank tag, a slot past the window reading as clear
   function automatic logic held(input logic [NUM_SIDES-1:0][WINDOW-1:0] hold, input cq_bank_t bank);
-    logic [(NUM_SIDES << SLOT_W)-1:0] padded;
-    for (int side = 0; side < NUM_SIDES; side++) begin
-      for (int slot = 0; slot < (1 << SLOT_W); slot++) begin
-        padded[(side<<SLOT_W)+slot] = (slot < WINDOW) && hold[side][slot];
-      end
-    end
-    return padded[{bank.side, bank.slot}];
+    return (int'(bank.slot) < WINDOW) && hold[bank.side][bank.slot];
   endfunction
 
   // Look up whether a bank tag is one of the banks claimed for the phase
   function automatic logic claimed(input cq_bank_t bank);
-    logic [(NUM_SIDES << SLOT_W)-1:0] padded;
-    for (int side = 0; side < NUM_SIDES; side++) begin
-      for (int slot = 0; slot < (1 << SLOT_W); slot++) begin
-        padded[(side<<SLOT_W)+slot] = (slot < WINDOW) && proc_store_read_banks[side*WINDOW+slot];
-      end
-    end
-    return padded[{bank.side, bank.slot}];
+    return (int'(bank.slot) < WINDOW) &&
+        proc_store_read_banks[int'(bank.side)*WINDOW+int'(bank.slot)];
   endfunction
 
   assign read_accept = proc_store_var_req.valid && store_proc_var_ready;
