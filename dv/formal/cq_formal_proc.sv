@@ -397,8 +397,10 @@ module cq_formal_proc
                          (edge_block_q[proc][e].col_block == CB_W'(block)));
             end
           end
-          blocks_held &= (6'(u_top.u_boundary_props_checker.read_count_q[side*WINDOW+slot][block])
-                          == held);
+          blocks_held &=
+              (6'({u_top.u_boundary_props_checker.read_count_high_q[side*WINDOW+slot][block],
+                   u_top.u_boundary_props_checker.read_count_low_q[side*WINDOW+slot][block]})
+               == held);
         end
       end
     end

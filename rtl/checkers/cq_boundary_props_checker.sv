@@ -59,59 +59,71 @@ module cq_boundary_props_checker
   // Check only once a first reset has cleared the design. The flag starts at zero before
   // any reset, so it carries an initial value on purpose.
   /* verilator lint_off PROCASSINIT */
-  logic                                                    reset_seen_q = 1'b0;
+  logic                                               reset_seen_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic                                                    checking;
+  logic                                               checking;
 
   // Slot generations, flipped by every round that enters the slot
-  logic           [    SLOT_SPAN-1:0]                      generation_q;
-  cq_slot_round_t [    SLOT_SPAN-1:0]                      slot_round;
+  logic           [    SLOT_SPAN-1:0]                 generation_q;
+  cq_slot_round_t [    SLOT_SPAN-1:0]                 slot_round;
 
-  // Reads not yet written back, and check rows whose layer has read its syndrome
-  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0][1:0] read_count_q;
-  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0]      read_generation_q;
-  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0][1:0] row_count_q;
-  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0]      row_generation_q;
-  logic           [    NUM_BANKS-1:0]                      captured_q;
-  logic           [    NUM_BANKS-1:0]                      owed_q;
+  // Reads not yet written back, and check rows whose layer has read its syndrome. Each 2-bit
+  // count is kept as a low and a high bit plane, so that a cycle moves every count with
+  // word-wide operations.
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] read_count_low_q;
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] read_count_high_q;
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] read_generation_q;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_count_low_q;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_count_high_q;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_generation_q;
+  logic           [    NUM_BANKS-1:0]                 captured_q;
+  logic           [    NUM_BANKS-1:0]                 owed_q;
 
   // Accepted reads, checked against their check row a cycle later
-  logic           [     NUM_PROC-1:0]                      accepted_q;
-  cq_bank_t       [     NUM_PROC-1:0]                      accepted_bank_q;
+  logic           [     NUM_PROC-1:0]                 accepted_q;
+  cq_bank_t       [     NUM_PROC-1:0]                 accepted_bank_q;
 
   // Rounds whose bins each bin buffer entry took at its shift, and FRESH soft reads
-  cq_slot_round_t [BIN_POSITIONS-1:0]                      loaded_q;
-  logic           [     NUM_PROC-1:0]                      soft_fresh_read;
-  logic                                                    soft_fresh_q;
+  cq_slot_round_t [BIN_POSITIONS-1:0]                 loaded_q;
+  logic           [     NUM_PROC-1:0]                 soft_fresh_read;
+  logic                                               soft_fresh_q;
 
-  logic           [     NUM_PROC-1:0]                      read_accept;
-  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0]      read_hit;
-  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0]      write_hit;
-  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0]      syn_hit;
-  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0]      row_write_hit;
+  logic           [     NUM_PROC-1:0]                 read_accept;
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] read_hit;
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] write_hit;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] syn_hit;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_write_hit;
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] read_up;
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] read_down;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_up;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_down;
+  logic           [    NUM_BANKS-1:0][COL_BLOCKS-1:0] block_generation;
+  logic           [    NUM_BANKS-1:0][BLOCK_ROWS-1:0] row_slot_generation;
 
   // Property terms
-  logic                                                    read_isolated;
-  logic                                                    row_isolated;
-  logic                                                    read_not_pending;
-  logic                                                    write_after_read;
-  logic                                                    write_isolated;
-  logic                                                    row_write_isolated;
-  logic                                                    capture_complete;
-  logic                                                    committed_untouched;
-  logic                                                    fold_isolated;
-  logic                                                    pending_agrees;
-  logic                                                    soft_read_bins;
-  logic                                                    soft_read_layer;
-  logic                                                    finish_not_held;
-  logic                                                    write_after_capture;
-  logic                                                    z_bank_held;
+  logic                                               read_isolated;
+  logic                                               row_isolated;
+  logic                                               read_not_pending;
+  logic                                               write_after_read;
+  logic                                               write_isolated;
+  logic                                               row_write_isolated;
+  logic                                               capture_complete;
+  logic                                               committed_untouched;
+  logic                                               fold_isolated;
+  logic                                               pending_agrees;
+  logic                                               soft_read_bins;
+  logic                                               soft_read_layer;
+  logic                                               finish_not_held;
+  logic                                               write_after_capture;
+  logic                                               z_bank_held;
 
   // Banks captured and not yet read again by the round that claims the slot
-  logic           [    NUM_BANKS-1:0]                      sealed_q;
-  logic           [    NUM_BANKS-1:0]                      row_read_hit;
-  logic           [    NUM_BANKS-1:0]                      bank_read;
-  logic           [    NUM_BANKS-1:0]                      refill_read_q;
+  logic           [    NUM_BANKS-1:0]                 sealed_q;
+  logic           [    NUM_BANKS-1:0]                 row_read_hit;
+  logic           [    NUM_BANKS-1:0]                 bank_read;
+  logic           [    NUM_BANKS-1:0]                 refill_read_q;
+  logic           [    NUM_BANKS-1:0]                 refill_banks;
+  logic           [    NUM_BANKS-1:0]                 capture_banks;
 
   function automatic int unsigned bank_index(input cq_bank_t bank);
     return int'(bank.side) * WINDOW + int'(bank.slot);
@@ -174,34 +186,36 @@ module cq_boundary_props_checker
     end
   end
 
-  // Count reads less write-backs per block, and layers open per check row
+  // Spread the generation of each bank's slot over its blocks and rows
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      block_generation[bank] = {COL_BLOCKS{generation_q[bank%WINDOW]}};
+      row_slot_generation[bank] = {BLOCK_ROWS{generation_q[bank%WINDOW]}};
+    end
+  end
+
+  // Count reads less write-backs per block, and layers open per check row. A count steps up
+  // or down only where one of its two events comes alone.
+  assign read_up = read_hit & ~write_hit;
+  assign read_down = write_hit & ~read_hit;
+  assign row_up = syn_hit & ~row_write_hit;
+  assign row_down = row_write_hit & ~syn_hit;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear_flush) begin
-      read_count_q <= '0;
-      row_count_q  <= '0;
+      read_count_low_q  <= '0;
+      read_count_high_q <= '0;
+      row_count_low_q   <= '0;
+      row_count_high_q  <= '0;
     end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        for (int block = 0; block < COL_BLOCKS; block++) begin
-          if (read_hit[bank][block] && !write_hit[bank][block]) begin
-            read_count_q[bank][block] <= read_count_q[bank][block] + 2'd1;
-          end else if (!read_hit[bank][block] && write_hit[bank][block]) begin
-            read_count_q[bank][block] <= read_count_q[bank][block] - 2'd1;
-          end
-          if (read_hit[bank][block]) begin
-            read_generation_q[bank][block] <= generation_q[bank%WINDOW];
-          end
-        end
-        for (int row = 0; row < BLOCK_ROWS; row++) begin
-          if (syn_hit[bank][row] && !row_write_hit[bank][row]) begin
-            row_count_q[bank][row] <= row_count_q[bank][row] + 2'd1;
-          end else if (!syn_hit[bank][row] && row_write_hit[bank][row]) begin
-            row_count_q[bank][row] <= row_count_q[bank][row] - 2'd1;
-          end
-          if (syn_hit[bank][row]) begin
-            row_generation_q[bank][row] <= generation_q[bank%WINDOW];
-          end
-        end
-      end
+      read_count_low_q <= read_count_low_q ^ read_up ^ read_down;
+      read_count_high_q <= read_count_high_q ^ (read_up & read_count_low_q) ^
+          (read_down & ~read_count_low_q);
+      read_generation_q <= (read_generation_q & ~read_hit) | (block_generation & read_hit);
+      row_count_low_q <= row_count_low_q ^ row_up ^ row_down;
+      row_count_high_q <= row_count_high_q ^ (row_up & row_count_low_q) ^
+          (row_down & ~row_count_low_q);
+      row_generation_q <= (row_generation_q & ~syn_hit) | (row_slot_generation & syn_hit);
     end
   end
 
@@ -285,10 +299,11 @@ module cq_boundary_props_checker
   always_comb begin
     read_not_pending = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
+      int unsigned index;
+      index = bank_index(proc_store_var_req[proc].bank);
       if (read_accept[proc]) begin
-        read_not_pending &= (read_count_q[bank_index(
-            proc_store_var_req[proc].bank
-        )][proc_store_var_req[proc].col_block] == 2'd0);
+        read_not_pending &= ({read_count_high_q[index][proc_store_var_req[proc].col_block],
+                              read_count_low_q[index][proc_store_var_req[proc].col_block]} == 2'd0);
         for (int other = 0; other < proc; other++) begin
           read_not_pending &= !read_accept[other] ||
               (proc_store_var_req[other].bank != proc_store_var_req[proc].bank) ||
@@ -302,13 +317,19 @@ module cq_boundary_props_checker
   always_comb begin
     write_after_read = 1'b1;
     for (int proc = 0; proc < NUM_PROC; proc++) begin
+      int unsigned post_index;
+      int unsigned chan_index;
+      post_index = bank_index(proc_store_post_write[proc].bank);
+      chan_index = bank_index(proc_store_chan_write[proc].bank);
       if (proc_store_post_write[proc].valid) begin
-        write_after_read &= (read_count_q[bank_index(proc_store_post_write[proc].bank)][
-                             proc_store_post_write[proc].col_block] == 2'd1);
+        write_after_read &= ({read_count_high_q[post_index][proc_store_post_write[proc].col_block],
+                              read_count_low_q[post_index][proc_store_post_write[proc].col_block]}
+                             == 2'd1);
       end
       if (proc_store_chan_write[proc].valid) begin
-        write_after_read &= (read_count_q[bank_index(proc_store_chan_write[proc].bank)][
-                             proc_store_chan_write[proc].col_block] == 2'd1);
+        write_after_read &= ({read_count_high_q[chan_index][proc_store_chan_write[proc].col_block],
+                              read_count_low_q[chan_index][proc_store_chan_write[proc].col_block]}
+                             == 2'd1);
       end
     end
   end
@@ -347,7 +368,8 @@ module cq_boundary_props_checker
       bank  = proc_store_cmsg_write[proc].bank;
       index = bank_index(bank);
       if (proc_store_cmsg_write[proc].valid) begin
-        row_write_isolated &= (row_count_q[index][proc_store_cmsg_write[proc].row] != 2'd0) &&
+        row_write_isolated &= ({row_count_high_q[index][proc_store_cmsg_write[proc].row],
+                                row_count_low_q[index][proc_store_cmsg_write[proc].row]} != 2'd0) &&
             (row_generation_q[index][proc_store_cmsg_write[proc].row] ==
              generation_q[bank.slot]);
       end
@@ -355,7 +377,9 @@ module cq_boundary_props_checker
   end
 
   // A capture finds every read of its bank written back
-  assign capture_complete = (read_count_q[bank_index(
+  assign capture_complete = (read_count_high_q[bank_index(
+      commit_store_capture_bank
+  )] == '0) && (read_count_low_q[bank_index(
       commit_store_capture_bank
   )] == '0) && (read_hit[bank_index(
       commit_store_capture_bank
@@ -424,18 +448,21 @@ module cq_boundary_props_checker
     end
   end
 
+  // Mark the banks of the slot that a shift refills and the bank that a capture takes
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      refill_banks[bank] = shift_fire && (bank % WINDOW == int'(next_slot));
+      capture_banks[bank] = (capture_z || capture_x) &&
+          (bank_index(commit_store_capture_bank) == bank);
+    end
+  end
+
   // Note the banks read since the shift that refilled their slot
   always_ff @(posedge clk) begin
     if (!rst_n || clear_flush) begin
       refill_read_q <= '0;
     end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (shift_fire && (bank % WINDOW == int'(next_slot))) begin
-          refill_read_q[bank] <= 1'b0;
-        end else if (bank_read[bank]) begin
-          refill_read_q[bank] <= 1'b1;
-        end
-      end
+      refill_read_q <= (refill_read_q | bank_read) & ~refill_banks;
     end
   end
 
@@ -446,13 +473,8 @@ module cq_boundary_props_checker
     if (!rst_n || clear_flush) begin
       sealed_q <= '0;
     end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if ((capture_z || capture_x) && (bank_index(commit_store_capture_bank) == bank)) begin
-          sealed_q[bank] <= !(owed_q[bank] && (refill_read_q[bank] || bank_read[bank]));
-        end else if (bank_read[bank]) begin
-          sealed_q[bank] <= 1'b0;
-        end
-      end
+      sealed_q <= (capture_banks & ~(owed_q & (refill_read_q | bank_read))) |
+          (sealed_q & ~capture_banks & ~bank_read);
     end
   end
 
@@ -498,16 +520,9 @@ module cq_boundary_props_checker
     end
   end
 
-  // The store's scoreboard holds exactly the reads still owed a write-back
-  always_comb begin
-    pending_agrees = 1'b1;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int block = 0; block < COL_BLOCKS; block++) begin
-        pending_agrees &= (read_count_q[bank][block] <= 2'd1) &&
-            (pending[bank][block] == (read_count_q[bank][block] != 2'd0));
-      end
-    end
-  end
+  // The store's scoreboard holds exactly the reads still owed a write-back. With no count
+  // above one, a block owes one exactly where its low bit is set.
+  assign pending_agrees = (read_count_high_q == '0) && (pending == read_count_low_q);
 
   // Note the round that enters position 0 at each shift of the bin buffer
   always_ff @(posedge clk) begin
