@@ -2,8 +2,17 @@
 # Run one test in the simulator
 set -euo pipefail
 
+# Say whether a cache folder holds a stored image. The simulator stores the image under a
+# temporary name and renames it before the run starts, so a test that starts once it is there
+# reuses it.
+if [[ ${1:-} == --built ]]; then
+  compgen -G "$2/*.image" > /dev/null
+  exit
+fi
+
 if [[ $# -lt 3 ]]; then
   echo "usage: sim_test.sh FILE_LIST TOP SEED [PLUSARGS...]" >&2
+  echo "       sim_test.sh --built CACHE_FOLDER" >&2
   exit 2
 fi
 
