@@ -206,12 +206,10 @@ test:
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  TEST_BUILD=$(BUILD)/test dv/run_tests.sh $(TESTS)
 
-# The long tests build apart, because a shared build makes the others wait for the whole of
-# the first test, which is as long as each of them
 test-long:
 	@mkdir -p $(BUILD)/test-long
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(LONG_TIMEOUT) TEST_LIST=$(ROOT)/dv/tests_long.list \
-	  TEST_BUILD=$(BUILD)/test-long SHARE_BUILDS=0 dv/run_tests.sh $(TESTS)
+	  TEST_BUILD=$(BUILD)/test-long TEST_LABEL=test-long dv/run_tests.sh $(TESTS)
 
 # Mutation testing on copies of the RTL
 mutants:

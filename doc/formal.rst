@@ -30,11 +30,14 @@ Running the proofs
 
 ``make formal`` runs ``dv/formal/run_formal.sh``. It starts the five tasks of
 ``dv/formal/chain.sby``, the task of ``dv/formal/ingest.sby`` and the three of
-``dv/formal/proc.sby`` side by side, each in
-``build/formal/<task>/`` and each with a limit
-of 540 s (``FORMAL_TIMEOUT``), prints each task's result as it ends, and writes one line per
-assertion to ``build/formal/summary.txt`` with its task, engine, result, depth and the
-task's run time. The list of assertions comes from each task's own model, so a property
+``dv/formal/proc.sby`` side by side, longest first, up to ``JOBS`` at a time or as many as
+make's ``-j`` allows, each in ``build/formal/<task>/``. Each task may use 540 s of processor
+time (``FORMAL_TIMEOUT``). A process of the task that reaches the limit is stopped, and a task
+whose processes used that much in all ends as ``TIMEOUT``. The limit counts processor time
+and not wall time, so that it holds alike on a loaded machine and on two cores. A wall limit
+of four times as much only ends a task that hangs. The runner prints each task's result as
+it ends, and writes one line per assertion to ``build/formal/summary.txt`` with its task,
+engine, result, depth and the task's wall and processor time. The list of assertions comes from each task's own model, so a property
 that a task drops is not reported as proven. In a task that ends undecided, an assertion
 that fails the induction step reads ``UNKNOWN (induction step fails)`` and the others
 ``UNKNOWN (undecided)``, and ``FAIL`` is given only where the task found a failure from

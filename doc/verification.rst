@@ -579,17 +579,17 @@ of the cycles.
      - bit-exact feed-forward transfers and ring records, registers and counters
 
 Tests whose lines name the same file lists and top share one build in the simulator. The
-first of them builds it, and the others start once that test has ended. Each test still
-runs in its own folder with its own log and verdict, and when the shared build fails, every
-test of the set fails.
+first of them builds it, and the others start once the build is stored, or once that test
+has ended. Each test still runs in its own folder with its own log and verdict, and when the
+shared build fails, every test of the set fails.
 
 ``make test-long`` runs the continuous test for 20,000 rounds (``dv/tests_long.list``),
 with the full ring check, ``awready`` and ``wready`` high half the time and answers delayed
 by up to 300 cycles, once with hard rounds (``top_continuous_long``) and once with soft
 rounds and readout bins (``top_soft_continuous_long``), and a third time on ``largest_m3``
 with a quarter of the rounds soft (``top_m3_continuous_long``). They are the only runs of use
-case 1 at full length, so CI runs them after the other targets, with a time-out of 1,800
-seconds (``LONG_TIMEOUT``).
+case 1 at full length, with a time-out of 1,800 seconds (``LONG_TIMEOUT``), and CI names
+their target first so that they start as soon as their shared build is stored.
 ``make accuracy`` runs use case 3 of the requirements and its soft counterpart on the
 NumPy models (Accuracy below).
 
@@ -1220,8 +1220,9 @@ that processor reads stay with valid rounds of one experiment and that no read p
 pending write-back. :doc:`formal` gives the proof models, their assumptions, the results
 and the write and capture rules that are checked only to a bounded depth or in
 simulation. The same properties run in every top-level test through
-``cq_chain_props_checker`` and ``cq_boundary_props_checker``. The tasks run in parallel, at
-most ``JOBS`` at a time, because the time limit of each task counts wall time.
+``cq_chain_props_checker`` and ``cq_boundary_props_checker``. The tasks run in parallel,
+longest first, and each has a limit of processor time, so that a loaded machine or one with
+few cores does not make a proof fail.
 
 Cover points
 ------------
@@ -1235,7 +1236,9 @@ they hold for any implementation that follows :doc:`interface`.
 
 ``make coverage`` also measures line and branch coverage of ``rtl/*.sv``, the bound
 checkers apart, over the tests of the coverage list below, run under Verilator. Each
-distinct file list and top is built once, and its tests run from that binary. The target
+distinct file list and top is built once, and its tests run from that binary. The builds
+start in the order of their first tests in the list, and the tests in the order of the list,
+so that the build of the shipped testbench and its longest test start first. The target
 fails below 90 % of lines or of branches in total, when a listed test fails or is not in
 ``dv/tests.list``, or when a report is missing or cannot be read. Lines that no legal input can reach may be excluded in
 ``dv/coverage/exclusions.tsv``, each with its reason, and the summary
@@ -1535,9 +1538,10 @@ test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in
 ``MUTANT_UNITS`` also takes row ids (``make mutants-ci MUTANT_UNITS="M54 M55"``), and the
 copies go under the build folder given to make. Each
 mutant is run against its own test with a wall-clock limit of four times that test's
-baseline run, and at least 120 seconds. The baseline run builds each test on its own, as
-every mutant run builds its copy, so that the limit includes a build. Mutants run in
-parallel, up to ``JOBS`` at a time. A test failure or the testbench's cycle watchdog
+baseline run, and at least 120 seconds. The baseline tests share their builds as in
+``make test``, and the floor of 120 seconds leaves room for the build of each mutant's copy.
+Mutants run in parallel, those of the longest tests first, up to ``JOBS`` at a time or as
+many as make's ``-j`` allows. A test failure or the testbench's cycle watchdog
 kills a mutant. A copy that does not build or runs past the wall-clock limit is not run,
 and the run then fails. A row names its file and the old text of its line but no line
 number, so that an edit elsewhere in the file cannot make it stale. Before any mutant runs,

@@ -9,10 +9,13 @@ build=${TEST_BUILD:-$root/build/test}
 jobs=${JOBS:-$(nproc)}
 test_timeout=${TEST_TIMEOUT:-900}
 share_builds=${SHARE_BUILDS:-1}
+label=${TEST_LABEL:-test}
 selection=${1:-}
 
+source "$root/dv/scripts/job_slots.sh"
+
 if [[ -z ${SIM_TEST:-} ]]; then
-  echo "test: SIM_TEST is not set, so no test can run"
+  echo "$label: SIM_TEST is not set, so no test can run"
   exit 1
 fi
 
@@ -23,7 +26,7 @@ if [[ -f $test_list ]]; then
   while read -r name rest; do
     [[ -z $name || $name == \#* ]] && continue
     if [[ -n ${lines[$name]+set} ]]; then
-      echo "test: $name is listed twice in $test_list"
+      echo "$label: $name is listed twice in $test_list"
       exit 1
     fi
     names+=("$name")
@@ -31,7 +34,7 @@ if [[ -f $test_list ]]; then
   done < <(sed -e 's/#.*$//' "$test_list")
 fi
 if [[ ${#names[@]} -eq 0 ]]; then
-  echo "test: $test_list is missing or lists no test"
+  echo "$label: $test_list is missing or lists no test"
   exit 1
 fi
 
@@ -51,7 +54,7 @@ if [[ -n $selection ]]; then
   for name in "${wanted[@]}"; do
     [[ -z $name ]] && continue
     if [[ -z ${lines[$name]+set} ]]; then
-      echo "test: $name is not in $test_list"
+      echo "$label: $name is not in $test_list"
       exit 1
     fi
     chosen+=("$name")
@@ -60,7 +63,7 @@ else
   chosen=("${names[@]}")
 fi
 if [[ ${#chosen[@]} -eq 0 ]]; then
-  echo "test: no test selected"
+  echo "$label: no test selected"
   exit 1
 fi
 
@@ -118,8 +121,8 @@ run_one() {
   # Share the simulator's build among the tests of one group, which all name its list file
   local cache="" files=$dir/files.f
   if shared "${group_of[$name]}"; then
-    cache=$cache_dir
     files=$cache_dir/$(group_file "${group_of[$name]}")
+    cache=${files%.f}
   fi
 
   local start=$SECONDS
@@ -161,52 +164,55 @@ report_one() {
     failed+=1
     failing+=("$name")
   fi
-  printf 'test: [%d/%d] %-32s %s%s\n' "$done_count" "${#chosen[@]}" "$name" "$verdict" "$tag"
+  printf '%s: [%d/%d] %-32s %s%s\n' "$label" "$done_count" "${#chosen[@]}" "$name" "$verdict" "$tag"
 }
 
 mkdir -p "$build"
-echo "test: running ${#chosen[@]} tests, $jobs at a time, logs in ${build#"$root"/}/"
+echo "$label: running ${#chosen[@]} tests, $jobs at a time, logs in ${build#"$root"/}/"
 
-# Write one list file per shared group. The simulator keys its cache on the path of the list
-# file, so every test of a group must name the same file.
+# Write one list file and one cache folder per shared group. The simulator keys its cache on
+# the path of the list file, so every test of a group must name the same file.
 cache_dir=$build/.sim-cache
 groups_shared=0
 for group in "${!group_size[@]}"; do
   shared "$group" || continue
   groups_shared=$((groups_shared + 1))
-  mkdir -p "$cache_dir"
+  list=$cache_dir/$(group_file "$group")
+  mkdir -p "${list%.f}"
   read -r file_list _ <<< "$group"
   for part in ${file_list//,/ }; do
     echo "-F $root/$part"
-  done > "$cache_dir/$(group_file "$group")"
+  done > "$list"
 done
 if [[ $groups_shared -gt 0 ]]; then
-  echo "test: $groups_shared sets of file lists serve more than one test, and each is built once by its first test"
+  echo "$label: $groups_shared sets of file lists serve more than one test, and each is built once by its first test"
 fi
 
-# Hold the other tests of a shared group until its first test has built it. The first test
-# fills the simulator's cache, and tests that started beside it would each build the same
-# image again. A failed build is not remembered, so every test of its group still runs and
-# fails on its own.
+# Hold the other tests of a shared group until its first test has stored the image in the
+# group's cache, or has ended. Tests that started beside it would each build the same image
+# again. A failed build is not remembered, so every test of its group still runs and fails on
+# its own.
 declare -A group_state=() job_names=() builders=()
 declare -a pending=("${chosen[@]}")
 
 start_ready() {
   local -a later=()
-  local name group
+  local name group full=0
   for name in "${pending[@]}"; do
     group=${group_of[$name]}
-    if [[ ${#job_names[@]} -ge $jobs ]] || { shared "$group" && [[ ${group_state[$group]:-} == building ]]; }; then
+    if ((full)) || { shared "$group" && [[ ${group_state[$group]:-} == building ]]; } ||
+      ! slot_take ${#job_names[@]}; then
+      full=1
       later+=("$name")
       continue
     fi
     if shared "$group" && [[ -z ${group_state[$group]:-} ]]; then
       group_state[$group]=building
-      echo "test: start $name, which builds for the ${group_size[$group]} tests of its file lists"
+      echo "$label: start $name, which builds for the ${group_size[$group]} tests of its file lists"
       run_one "$name" &
       builders[$!]=$group
     else
-      echo "test: start $name"
+      echo "$label: start $name"
       run_one "$name" &
     fi
     job_names[$!]=$name
@@ -215,10 +221,19 @@ start_ready() {
 }
 
 while [[ ${#pending[@]} -gt 0 || ${#job_names[@]} -gt 0 ]]; do
+  for pid in "${!builders[@]}"; do
+    list=$cache_dir/$(group_file "${builders[$pid]}")
+    if $SIM_TEST --built "${list%.f}"; then
+      group_state[${builders[$pid]}]=built
+      unset "builders[$pid]"
+    fi
+  done
   start_ready
-  wait -n -p finished
+  slots_wait $((${#pending[@]} > 0)) "${!job_names[@]}"
+  [[ -n $finished ]] || continue
   report_one "${job_names[$finished]}"
   unset "job_names[$finished]"
+  slots_return ${#job_names[@]}
   if [[ -n ${builders[$finished]+set} ]]; then
     group_state[${builders[$finished]}]=built
     unset "builders[$finished]"
@@ -235,5 +250,5 @@ fi
 if [[ ${#known_failing[@]} -gt 0 ]]; then
   echo "known issues: ${#known_failing[@]} failing as listed: $(IFS=,; echo "${known_failing[*]}" | sed 's/,/, /g')"
 fi
-echo "test: $passed passed, $failed failed"
+echo "$label: $passed passed, $failed failed"
 [[ $failed -eq 0 ]]

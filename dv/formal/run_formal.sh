@@ -12,6 +12,8 @@ tasks=(proc:scoreboard chain:post_path chain:safety proc:writes proc:reads chain
   chain:clear ingest:ingest)
 summary=$build/summary.txt
 
+source "$root/dv/scripts/job_slots.sh"
+
 if ! command -v sby > /dev/null; then
   echo "formal: sby is not installed, so no proof can run"
   exit 1
@@ -20,44 +22,43 @@ fi
 rm -rf "$build"
 mkdir -p "$build"
 
-# Start the tasks, at most $jobs at a time, each with its own time limit. The limit counts wall
-# time, so tasks that shared a small machine all at once would run out of it.
-declare -A started=() seconds=()
+# Start the tasks, longest first. Each task stops after $task_timeout s of processor time in
+# any of its processes, and fails when all of them together used more, so that the limit is
+# the same on a loaded or a small machine. A wall limit of four times as much ends a task that
+# hangs.
+declare -A started=() seconds=() task_of=()
 start_task() {
   local file=${1%%:*} task=${1#*:}
   echo "formal: start $task"
   started[$task]=$SECONDS
   (
+    ulimit -t "$task_timeout"
     cd "$formal" &&
-      timeout --kill-after=30 "$task_timeout" sby -f "$file.sby" -d "$build/$task" "$task" \
+      timeout --kill-after=30 $((4 * task_timeout)) sby -f "$file.sby" -d "$build/$task" "$task" \
         > "$build/$task.log" 2>&1
     echo $? > "$build/$task.rc"
+    times | awk 'NR == 2 { split($1, user, /[ms]/); split($2, system, /[ms]/)
+      printf "%d\n", user[1] * 60 + user[2] + system[1] * 60 + system[2] }' > "$build/$task.cpu"
   ) &
+  task_of[$!]=$task
 }
 
 # Report each task as it ends and start the next
 next=0
-running=0
-remaining=${#tasks[@]}
-while ((remaining > 0)); do
-  while ((running < jobs && next < ${#tasks[@]})); do
+while ((next < ${#tasks[@]} || ${#task_of[@]} > 0)); do
+  while ((next < ${#tasks[@]})) && slot_take ${#task_of[@]}; do
     start_task "${tasks[next]}"
     next=$((next + 1))
-    running=$((running + 1))
   done
-  sleep 5
-  for run in "${tasks[@]}"; do
-    task=${run#*:}
-    if [[ -n ${started[$task]+set} && -z ${seconds[$task]+set} && -f $build/$task.rc ]]; then
-      seconds[$task]=$((SECONDS - started[$task]))
-      status=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
-      echo "formal: $task ${status:-NO STATUS} (${seconds[$task]} s)"
-      remaining=$((remaining - 1))
-      running=$((running - 1))
-    fi
-  done
+  slots_wait $((next < ${#tasks[@]})) "${!task_of[@]}"
+  [[ -n $finished ]] || continue
+  task=${task_of[$finished]}
+  unset "task_of[$finished]"
+  slots_return ${#task_of[@]}
+  seconds[$task]=$((SECONDS - started[$task]))
+  status=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
+  echo "formal: $task ${status:-NO STATUS} (${seconds[$task]} s, $(cat "$build/$task.cpu") s of processor time)"
 done
-wait
 
 engine_of() {
   sed -n '/^\[engines\]/,/^\[/p' "$formal/$1.sby" | awk -v task="$2:" '$1 == task {$1 = ""; sub(/^ /, ""); print}'
@@ -73,7 +74,7 @@ mode_of() {
 
 status=0
 {
-  printf '%-28s %-11s %-18s %-30s %-34s %s\n' property task engine result depth seconds
+  printf '%-28s %-11s %-18s %-30s %-34s %-8s %s\n' property task engine result depth seconds "cpu seconds"
   for run in "${tasks[@]}"; do
     file=${run%%:*}
     task=${run#*:}
@@ -86,10 +87,11 @@ status=0
       *:abc\ pdr) depth="unbounded, property directed" ;;
       *) depth="unknown engine" ;;
     esac
-    if [[ ! -r $log || -z $result ]]; then
-      result=NOLOG
-    elif [[ $(cat "$build/$task.rc" 2> /dev/null) == 124 ]]; then
+    cpu=$(cat "$build/$task.cpu" 2> /dev/null)
+    if [[ $(cat "$build/$task.rc" 2> /dev/null) == 124 || ${cpu:-0} -ge $task_timeout ]]; then
       result=TIMEOUT
+    elif [[ ! -r $log || -z $result ]]; then
+      result=NOLOG
     elif [[ $result == PASS && $(cat "$build/$task.rc" 2> /dev/null) != 0 ]]; then
       result=ERROR
     fi
@@ -97,8 +99,9 @@ status=0
     # The task proves every assertion left in its model
     list=$build/$task/src/assertions.list
     if [[ ! -s $list ]]; then
-      printf '%-28s %-11s %-18s %-30s %-34s %s\n' "(no list)" "$task" "$engine" NOLOG "$depth" \
-        "${seconds[$task]:-}"
+      [[ $result == TIMEOUT ]] || result=NOLOG
+      printf '%-28s %-11s %-18s %-30s %-34s %-8s %s\n' "(no list)" "$task" "$engine" "$result" "$depth" \
+        "${seconds[$task]:-}" "$cpu"
       status=1
       continue
     fi
@@ -114,8 +117,8 @@ status=0
       elif [[ $result != PASS ]]; then
         shown="$result (undecided)"
       fi
-      printf '%-28s %-11s %-18s %-30s %-34s %s\n' "$label" "$task" "$engine" "$shown" "$depth" \
-        "${seconds[$task]:-}"
+      printf '%-28s %-11s %-18s %-30s %-34s %-8s %s\n' "$label" "$task" "$engine" "$shown" "$depth" \
+        "${seconds[$task]:-}" "$cpu"
     done
   done
 } > "$summary"

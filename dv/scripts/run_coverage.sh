@@ -12,6 +12,8 @@ test_timeout=${TEST_TIMEOUT:-900}
 waivers=$root/dv/tb/cq_tb.vlt
 python=${PYTHON:-python3}
 
+source "$root/dv/scripts/job_slots.sh"
+
 for tool in verilator verilator_coverage "$python"; do
   if ! command -v "$tool" > /dev/null; then
     echo "coverage: $tool is not installed"
@@ -61,7 +63,6 @@ while read -r name file_list top seed rest; do
   registered[$name]=1
   lines[$name]="$seed ${rest:-}"
   if [[ -z ${group_list[$group]+set} ]]; then
-    groups+=("$group")
     group_list[$group]=$file_list
     group_top[$group]=$top
   fi
@@ -75,6 +76,11 @@ for name in "${names[@]}"; do
   fi
 done
 [[ $missing -eq 0 ]] || exit 1
+
+# Order the builds as their first tests in the coverage list
+for name in "${names[@]}"; do
+  [[ " ${groups[*]} " == *" ${group_of[$name]} "* ]] || groups+=("${group_of[$name]}")
+done
 
 rm -rf "$build"
 mkdir -p "$build"
@@ -146,23 +152,27 @@ report_one() {
   printf 'coverage: [%d/%d] %-28s %s\n' "$done_count" "${#names[@]}" "$name" "$verdict"
 }
 
-# Start every build, and queue each group's tests as soon as its binary is ready
+# Start the builds first, and queue each group's tests as soon as its binary is ready
 declare -A build_pids=() test_pids=()
-declare -a queue=()
-for group in "${groups[@]}"; do
-  echo "coverage: build ${group_top[$group]} from ${group_list[$group]}"
-  build_group "$group" &
-  build_pids[$!]=$group
-done
+declare -a builds=("${groups[@]}") queue=()
 while true; do
-  while [[ ${#test_pids[@]} -lt $jobs && ${#queue[@]} -gt 0 ]]; do
-    run_one "${queue[0]}" &
-    test_pids[$!]=${queue[0]}
-    queue=("${queue[@]:1}")
+  while [[ $((${#builds[@]} + ${#queue[@]})) -gt 0 ]] && slot_take $((${#build_pids[@]} + ${#test_pids[@]})); do
+    if [[ ${#builds[@]} -gt 0 ]]; then
+      group=${builds[0]}
+      builds=("${builds[@]:1}")
+      echo "coverage: build ${group_top[$group]} from ${group_list[$group]}"
+      build_group "$group" &
+      build_pids[$!]=$group
+    else
+      run_one "${queue[0]}" &
+      test_pids[$!]=${queue[0]}
+      queue=("${queue[@]:1}")
+    fi
   done
   [[ $((${#build_pids[@]} + ${#test_pids[@]})) -eq 0 ]] && break
-  wait -n -p finished
+  slots_wait $((${#builds[@]} + ${#queue[@]} > 0)) "${!build_pids[@]}" "${!test_pids[@]}"
   status=$?
+  [[ -n $finished ]] || continue
   if [[ -n ${build_pids[$finished]+set} ]]; then
     group=${build_pids[$finished]}
     unset "build_pids[$finished]"
@@ -181,6 +191,7 @@ while true; do
     report_one "${test_pids[$finished]}"
     unset "test_pids[$finished]"
   fi
+  slots_return $((${#build_pids[@]} + ${#test_pids[@]}))
 done
 [[ ${#failing[@]} -gt 0 ]] && echo "coverage: failing under Verilator: ${failing[*]}"
 if [[ ${#data_files[@]} -eq 0 ]]; then

@@ -13,6 +13,8 @@ if [[ ${1:-} == --check ]]; then
 fi
 units=("$@")
 
+source "$root/dv/scripts/job_slots.sh"
+
 if [[ ! -f $table ]]; then
   echo "mutants: $table is missing"
   exit 1
@@ -89,9 +91,7 @@ cp -r "$root/rtl" "$root/dv" "$base/"
 declare -A baseline_ok=() baseline_seconds=() baseline_marker=()
 baseline_tests=$(for id in "${ids[@]}"; do echo "${test[$id]}"; done | sort -u | paste -sd, -)
 echo "mutants: baseline run of $baseline_tests on the unmutated RTL"
-# Build every baseline test on its own, because a mutant's time limit is taken from this run
-# and each mutant builds its copy.
-TEST_BUILD=$build/baseline JOBS=$jobs TEST_TIMEOUT=${TEST_TIMEOUT:-900} SHARE_BUILDS=0 \
+TEST_BUILD=$build/baseline JOBS=$jobs TEST_TIMEOUT=${TEST_TIMEOUT:-900} \
   "$base/dv/run_tests.sh" "$baseline_tests" > "$build/baseline.log" 2>&1
 sed -n 's/^test: \[/mutants: baseline [/p' "$build/baseline.log"
 for name in ${baseline_tests//,/ }; do
@@ -173,6 +173,7 @@ run_mutant() {
     return
   fi
 
+  # The baseline reused a shared build, and the floor of 120 s leaves room for the mutant's own
   local limit=${MUTANT_TIMEOUT:-$((baseline_seconds[$name] * 4 > 120 ? baseline_seconds[$name] * 4 : 120))}
   TEST_BUILD=$copy/test JOBS=1 TEST_TIMEOUT=$limit "$copy/dv/run_tests.sh" "$name" > "$copy/run.log" 2>&1
   local verdict log=$copy/test/$name/sim.log
@@ -222,22 +223,23 @@ report_mutant() {
   printf '%s\t%s\t%s\t%s\n' "$id" "${test[$id]}" "$outcome" "$detail" >> "$build/results.tsv"
 }
 
-# Run the mutants with at most $jobs at once
+# Run the mutants of the longest tests first
+mapfile -t queue < <(for id in "${ids[@]}"; do echo "${baseline_seconds[${test[$id]}]:-0} $id"; done |
+  sort -k1,1nr -k2,2 | cut -d' ' -f2)
 declare -A job_ids=()
-for id in "${ids[@]}"; do
-  while [[ ${#job_ids[@]} -ge $jobs ]]; do
-    wait -n -p finished
-    report_mutant "${job_ids[$finished]}"
-    unset "job_ids[$finished]"
+while [[ ${#queue[@]} -gt 0 || ${#job_ids[@]} -gt 0 ]]; do
+  while [[ ${#queue[@]} -gt 0 ]] && slot_take ${#job_ids[@]}; do
+    id=${queue[0]}
+    queue=("${queue[@]:1}")
+    echo "mutants: start $id on ${file[$id]} against ${test[$id]}"
+    run_mutant "$id" &
+    job_ids[$!]=$id
   done
-  echo "mutants: start $id on ${file[$id]} against ${test[$id]}"
-  run_mutant "$id" &
-  job_ids[$!]=$id
-done
-while [[ ${#job_ids[@]} -gt 0 ]]; do
-  wait -n -p finished
+  slots_wait $((${#queue[@]} > 0)) "${!job_ids[@]}"
+  [[ -n $finished ]] || continue
   report_mutant "${job_ids[$finished]}"
   unset "job_ids[$finished]"
+  slots_return ${#job_ids[@]}
 done
 
 # Summarize
