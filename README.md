@@ -82,8 +82,15 @@ CI runs this command on a fresh clone through `.ci/run`, which installs what is 
 and sets up Python with galois, NumPy and SciPy in `build/venv`:
 
 ```
-make lint test elab coverage formal mutants test-long
+make -k -j$(nproc) test-long formal coverage mutants test lint elab
 ```
+
+Under `-j` the test, coverage, proof and mutant runners take their job slots from make, so
+the steps run side by side and together never run more jobs than `-j` allows. The steps with
+the longest single jobs (the 20,000-round tests, the proofs and the coverage build of the
+shipped build) are named first, so that those jobs start early and the short jobs of the
+other steps fill the cores around them. Without `-j`, each runner runs up to `JOBS` jobs at
+a time (every core by default).
 
 | Target | What it runs |
 | --- | --- |
