@@ -37,10 +37,29 @@ start_task() {
       timeout --kill-after=30 $((4 * task_timeout)) sby -f "$file.sby" -d "$build/$task" "$task" \
         > "$build/$task.log" 2>&1
     echo $? > "$build/$task.rc"
-    times | awk 'NR == 2 { split($1, user, /[ms]/); split($2, system, /[ms]/)
-      printf "%d\n", user[1] * 60 + user[2] + system[1] * 60 + system[2] }' > "$build/$task.cpu"
+    # Sum the processor time of the task's processes, which times gives only outside a pipe
+    times > "$build/$task.times"
+    awk 'NR == 2 { split($1, user, /[ms]/); split($2, kernel, /[ms]/)
+      printf "%d\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }' "$build/$task.times" > "$build/$task.cpu"
   ) &
   task_of[$!]=$task
+}
+
+# Take the status that sby wrote, unless the task ran out of time or left no status
+result_of() {
+  local result rc cpu
+  result=$(awk 'NR == 1 {print $1}' "$build/$1/status" 2> /dev/null)
+  rc=$(cat "$build/$1.rc" 2> /dev/null)
+  cpu=$(cat "$build/$1.cpu" 2> /dev/null)
+  if [[ $rc == 124 || ${cpu:-0} -ge $task_timeout ]]; then
+    echo TIMEOUT
+  elif [[ ! -r $build/$1.log || -z $result ]]; then
+    echo NOLOG
+  elif [[ $result == PASS && $rc != 0 ]]; then
+    echo ERROR
+  else
+    echo "$result"
+  fi
 }
 
 # Report each task as it ends and start the next
@@ -56,8 +75,7 @@ while ((next < ${#tasks[@]} || ${#task_of[@]} > 0)); do
   unset "task_of[$finished]"
   slots_return ${#task_of[@]}
   seconds[$task]=$((SECONDS - started[$task]))
-  status=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
-  echo "formal: $task ${status:-NO STATUS} (${seconds[$task]} s, $(cat "$build/$task.cpu") s of processor time)"
+  echo "formal: $task $(result_of "$task") (${seconds[$task]} s, $(cat "$build/$task.cpu") s of processor time)"
 done
 
 engine_of() {
@@ -79,7 +97,8 @@ status=0
     file=${run%%:*}
     task=${run#*:}
     log=$build/$task.log
-    result=$(awk 'NR == 1 {print $1}' "$build/$task/status" 2> /dev/null)
+    result=$(result_of "$task")
+    cpu=$(cat "$build/$task.cpu" 2> /dev/null)
     engine=$(engine_of "$file" "$task")
     case $(mode_of "$file" "$task"):$engine in
       bmc:*) depth="bounded, $(depth_of "$file" "$task") cycles" ;;
@@ -87,14 +106,6 @@ status=0
       *:abc\ pdr) depth="unbounded, property directed" ;;
       *) depth="unknown engine" ;;
     esac
-    cpu=$(cat "$build/$task.cpu" 2> /dev/null)
-    if [[ $(cat "$build/$task.rc" 2> /dev/null) == 124 || ${cpu:-0} -ge $task_timeout ]]; then
-      result=TIMEOUT
-    elif [[ ! -r $log || -z $result ]]; then
-      result=NOLOG
-    elif [[ $result == PASS && $(cat "$build/$task.rc" 2> /dev/null) != 0 ]]; then
-      result=ERROR
-    fi
     [[ $result == PASS ]] || status=1
     # The task proves every assertion left in its model
     list=$build/$task/src/assertions.list
