@@ -152,21 +152,22 @@ report_one() {
   printf 'coverage: [%d/%d] %-28s %s\n' "$done_count" "${#names[@]}" "$name" "$verdict"
 }
 
-# Start the builds first, and queue each group's tests as soon as its binary is ready
+# Queue each group's tests as soon as its binary is ready, and start them ahead of the builds
+# still waiting, so that the longest test follows its build at once
 declare -A build_pids=() test_pids=()
 declare -a builds=("${groups[@]}") queue=()
 while true; do
   while [[ $((${#builds[@]} + ${#queue[@]})) -gt 0 ]] && slot_take $((${#build_pids[@]} + ${#test_pids[@]})); do
-    if [[ ${#builds[@]} -gt 0 ]]; then
+    if [[ ${#queue[@]} -gt 0 ]]; then
+      run_one "${queue[0]}" &
+      test_pids[$!]=${queue[0]}
+      queue=("${queue[@]:1}")
+    else
       group=${builds[0]}
       builds=("${builds[@]:1}")
       echo "coverage: build ${group_top[$group]} from ${group_list[$group]}"
       build_group "$group" &
       build_pids[$!]=$group
-    else
-      run_one "${queue[0]}" &
-      test_pids[$!]=${queue[0]}
-      queue=("${queue[@]:1}")
     fi
   done
   [[ $((${#build_pids[@]} + ${#test_pids[@]})) -eq 0 ]] && break
