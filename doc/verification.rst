@@ -1237,8 +1237,9 @@ they hold for any implementation that follows :doc:`interface`.
 ``make coverage`` also measures line and branch coverage of ``rtl/*.sv``, the bound
 checkers apart, over the tests of the coverage list below, run under Verilator. Each
 distinct file list and top is built once, and its tests run from that binary. The builds
-start in the order of their first tests in the list, and the tests in the order of the list,
-so that the build of the shipped testbench and its longest test start first. The target
+start in the order of their first tests in the list, and the tests of a finished build in the
+order of the list and ahead of the builds still waiting, so that the longest test follows the
+build of the shipped testbench at once. The target
 fails below 90 % of lines or of branches in total, when a listed test fails or is not in
 ``dv/tests.list``, or when a report is missing or cannot be read. Lines that no legal input can reach may be excluded in
 ``dv/coverage/exclusions.tsv``, each with its reason, and the summary
@@ -1540,8 +1541,9 @@ copies go under the build folder given to make. Each
 mutant is run against its own test with a wall-clock limit of four times that test's
 baseline run, and at least 120 seconds. The baseline tests share their builds as in
 ``make test``, and the floor of 120 seconds leaves room for the build of each mutant's copy.
-Mutants run in parallel, those of the longest tests first, up to ``JOBS`` at a time or as
-many as make's ``-j`` allows. A test failure or the testbench's cycle watchdog
+Mutants run in parallel, up to ``JOBS`` at a time or as many as make's ``-j`` allows. The
+rows with an equivalence proof start first, because the proof follows the test, and then
+those of the longest tests. A test failure or the testbench's cycle watchdog
 kills a mutant. A copy that does not build or runs past the wall-clock limit is not run,
 and the run then fails. A row names its file and the old text of its line but no line
 number, so that an edit elsewhere in the file cannot make it stale. Before any mutant runs,

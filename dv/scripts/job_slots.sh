@@ -37,8 +37,8 @@ slots_return() {
 }
 
 # Wait for one of the given jobs to end, its pid in $finished and its status returned. While
-# work waits to start ($1 is 1), look once and come back after a second, because a token or a
-# shared build can come first.
+# work waits to start ($1 is 1), look once and come back after half a second, because a token
+# or a shared build can come first.
 slots_wait() {
   local polling=$1 pid
   shift
@@ -54,6 +54,6 @@ slots_wait() {
       return
     fi
   done
-  sleep 1
+  sleep 0.5
   return 0
 }

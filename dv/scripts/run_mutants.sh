@@ -223,9 +223,11 @@ report_mutant() {
   printf '%s\t%s\t%s\t%s\n' "$id" "${test[$id]}" "$outcome" "$detail" >> "$build/results.tsv"
 }
 
-# Run the mutants of the longest tests first
-mapfile -t queue < <(for id in "${ids[@]}"; do echo "${baseline_seconds[${test[$id]}]:-0} $id"; done |
-  sort -k1,1nr -k2,2 | cut -d' ' -f2)
+# Run the rows with an equivalence proof first, because the proof follows their test, and then
+# the mutants of the longest tests
+mapfile -t queue < <(for id in "${ids[@]}"; do
+  echo "$([[ ${note[$id]} == equivalent:* ]] && echo 1 || echo 0) ${baseline_seconds[${test[$id]}]:-0} $id"
+done | sort -k1,1nr -k2,2nr -k3,3 | cut -d' ' -f3)
 declare -A job_ids=()
 while [[ ${#queue[@]} -gt 0 || ${#job_ids[@]} -gt 0 ]]; do
   while [[ ${#queue[@]} -gt 0 ]] && slot_take ${#job_ids[@]}; do
