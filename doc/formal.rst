@@ -52,77 +52,67 @@ A counterexample is left in the task's ``engine_0`` folder.
      - Assertions
      - Engine
      - Depth
-     - Run time
+     - Wall time (processor time)
    * - ``safety``
      - every property except the flush and clear bounds, and the invariants ``h_*``,
        with the post-processor off
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 195 s
+     - 55 s (52 s)
    * - ``flush_local``
      - the lemmas ``l_*``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 25 s
+     - 6 s (5 s)
    * - ``flush``
      - the flush bound and the invariants ``f_*``, with the post-processor off
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 40 s
+     - 9 s (8 s)
    * - ``clear``
      - the clear bound and the invariants ``c_*``, with the enable free and no invariant
        assumed
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 15 s
+     - 3 s (2 s)
    * - ``post_path``
      - the post-processor properties ``p_*``, with the enable free
      - abc bmc3
      - bounded, 40 cycles from reset
-     - 235 s
+     - 90 s (89 s)
    * - ``ingest``
      - the 19 assertions of the proof form of ``cq_ingest_checker`` and the five invariants
        ``i_*``, on the ingest alone (`Ingest proof`_)
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 15 s
+     - 3 s (2 s)
    * - ``reads``
      - ``a_read_isolated``, ``a_soft_bins_own`` and the invariants ``h_*`` of
        ``cq_formal_proc``
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 3
-     - 85 s
+     - 20 s (20 s)
    * - ``scoreboard``
      - ``a_row_isolated``, ``a_finish_not_held``, ``a_read_not_pending``,
        ``a_pending_agrees``, ``a_write_after_read``, the invariants ``w_*``, and
        ``a_soft_bins_own`` with ``h_bins_formed`` once more
      - smtbmc with bitwuzla
      - unbounded, k-induction with k = 2
-     - 250 s
+     - 91 s (90 s)
    * - ``writes``
      - ``a_write_isolated``, ``a_row_write_isolated``, ``a_write_after_capture``,
        ``a_z_bank_held``, and ``a_soft_bins_own`` with ``h_bins_formed`` once more
      - abc bmc3
      - bounded, 20 cycles from reset
-     - 115 s
+     - 32 s (30 s)
 
-The run times are from one ``make formal JOBS=4`` on the RTL before the commit unit's
-correction live bits (Microarchitecture document, Post-processor), which took about
-4.5 minutes with other jobs sharing the machine (load average 25 to 29 on 8 cores) and
-proved every assertion. Earlier runs under lighter load took from 4.6 to 6.2 minutes with
-all tasks at once, and ``scoreboard`` has taken up to 441 s, so it is the task closest to
-its limit. Every chain proof but ``post_path`` and the ``ingest``, ``reads`` and
-``scoreboard`` tasks close by k-induction. The ``writes`` and ``post_path`` tasks are
-bounded, and what their depths reach is given under `What these tasks leave open`_ and
-`Post-processor path`_.
-
-On the present RTL, with the correction live bits, each of the nine tasks was run once on
-its own with ``sby`` on its proof file, as ``make formal`` starts it, and not through ``make
-formal``. Every task passed, the unbounded ones by k-induction and ``post_path`` and
-``writes`` to their depths. Under a load average of 12 to 22 on 8 cores ``safety`` took 704
-s and ``post_path`` 805 s of wall time (135 s and 226 s of process time), past the runner's
-limit of 540 s, which ``make formal`` would count as a failure. The other tasks took from 8
-s (``ingest``) to 231 s (``scoreboard``).
+The times are from one ``make -j2 formal`` held to two cores (``taskset -c 0,1``) on the
+present RTL, which took 2 minutes 35 seconds and proved every assertion. The tasks used
+298 s of processor time in all, so on two cores the target takes about half of that, and on
+more cores about as long as ``scoreboard`` and ``post_path``, the longest tasks. Every chain
+proof but ``post_path`` and the ``ingest``, ``reads`` and ``scoreboard`` tasks close by
+k-induction. The ``writes`` and ``post_path`` tasks are bounded, and what their depths
+reach is given under `What these tasks leave open`_ and `Post-processor path`_.
 
 The proof model
 ---------------
