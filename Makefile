@@ -206,10 +206,12 @@ test:
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  TEST_BUILD=$(BUILD)/test dv/run_tests.sh $(TESTS)
 
+# The long tests build apart. With one shared build, top_post_continuous_long took 450 s
+# against 326 s built apart, and a build takes seconds.
 test-long:
 	@mkdir -p $(BUILD)/test-long
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(LONG_TIMEOUT) TEST_LIST=$(ROOT)/dv/tests_long.list \
-	  TEST_BUILD=$(BUILD)/test-long TEST_LABEL=test-long dv/run_tests.sh $(TESTS)
+	  TEST_BUILD=$(BUILD)/test-long TEST_LABEL=test-long SHARE_BUILDS=0 dv/run_tests.sh $(TESTS)
 
 # Mutation testing on copies of the RTL
 mutants:
