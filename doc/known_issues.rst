@@ -31,20 +31,20 @@ Targets missed or met without margin
    :header-rows: 1
    :widths: 35 65
 
+   * - Issue
+     - Reason
    * - The shipped build, the reduced build and the processor are not laid out on the present
        RTL and constraints.
      - The reduced build and the processor were laid out with the port loads and drives on the
        RTL before the correction fold mend and the table check's new stage, and met timing; no
        layout, equivalence or synthesis run was made on the merged tree.
-   * - Issue
-     - Reason
-   * - CI misses its aims of about half an hour on 8 cores and under 100 minutes on 2.
-     - A clean run took 51.4 minutes held to 6 cores while a second run held the other 2,
-       of which ``make test`` (247 tests) took about 20 minutes, ``make coverage`` 9, the
-       mutants 7 and the four 20,000-round tests 12. The run held to 2 cores needed about
-       55 minutes for ``make test`` alone and was not finished. The post-processor added 42
-       tests and a fifth long test. The long tests now build apart, which saves the 5
-       minutes that they waited for the first of them in that run.
+   * - CI has not been run whole on 8 cores, nor through ``.ci/run``, since its steps share
+       make's job slots.
+     - Only two cores were free for it. Its make line (``make -k -j2 test-long formal coverage
+       mutants test lint elab``) took 66.6 minutes held to two cores by ``taskset -c 0,1``.
+       Its steps used 132 minutes of processor time, which gives about 18 minutes on 8 cores,
+       and no single chain of jobs is longer than about 6 minutes (the coverage build of the
+       shipped testbench and then ``top_ring_wrap``), so the half-hour aim is expected to hold.
    * - The release tests draw a different random stimulus than before the post-processor's
        testbench additions, so their measured figures moved slightly (for example the
        20,000-round latency from 5,725 to 5,728 cycles).

@@ -192,7 +192,7 @@ responses delayed up to 300 cycles.
 | Line and branch coverage of `rtl/*.sv`, from the 17 tests of `dv/coverage/coverage.list` | at least 90 % each | 99.5 % of lines (3,328 of 3,345), 99.2 % of branches (1,706 of 1,720) | `make coverage` |
 | Test plan cover points | every one hit | 54 of 54 | `make coverage` |
 | Mutants (67 rows: 50 before the post-processor and 17 on its lines) | killed or proven equivalent, at most two waived | 60 killed, 5 proven equivalent (M21, M30, M59, M61, M87), 2 waived (M26, M27) | `make mutants` |
-| CI run (`.ci/run` on a fresh clone, empty HOME) | about 30 minutes on 8 cores, under 100 on 2 | 51.4 minutes (3,082 s, exit 0) held to 6 cores by `taskset -c 2-7`, while a second clean run held to 2 cores (`taskset -c 0,1`) and for ten minutes a synthesis run shared the machine; the 2-core run had passed `make lint` and `make test` (247 of 247) after 54 minutes and was stopped unfinished in `make coverage`. Both aims missed (known issues) | `.ci/run` |
+| CI steps on 2 cores: the make line of `.ci/run` on a fresh export of the repository, held to cores 0 and 1 by `taskset -c 0,1` | about 30 minutes on 8 cores, under 100 on 2 | 66.6 minutes (3,997 s, exit 0) with 132 minutes of processor time, against 70.2 minutes for the same steps run one after another with `JOBS=2`. About 18 minutes expected on 8 cores from the processor time, not measured (known issues) | `make -k -j2 test-long formal coverage mutants test lint elab` |
 
 The layouts below are those of the memory-3 RTL before the post-processor and the merges of repeated logic (not run again on the present RTL), at the slow (WC) and fast (BC)
 corners with a 2,083 ps clock. Each routed netlist was proven equal to its RTL. The
