@@ -206,8 +206,8 @@ test:
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  TEST_BUILD=$(BUILD)/test dv/run_tests.sh $(TESTS)
 
-# The long tests build apart. With one shared build, top_post_continuous_long took 450 s
-# against 326 s built apart, and a build takes seconds.
+# The long tests build apart. With one shared build, top_post_continuous_long took 450 s,
+# against 326 s and 368 s in two runs built apart, and a build takes seconds.
 test-long:
 	@mkdir -p $(BUILD)/test-long
 	@SIM_TEST="$(SIM_TEST)" JOBS=$(JOBS) TEST_TIMEOUT=$(LONG_TIMEOUT) TEST_LIST=$(ROOT)/dv/tests_long.list \

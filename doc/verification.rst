@@ -590,7 +590,7 @@ rounds and readout bins (``top_soft_continuous_long``), and a third time on ``la
 with a quarter of the rounds soft (``top_m3_continuous_long``). They are the only runs of use
 case 1 at full length, with a time-out of 1,800 seconds (``LONG_TIMEOUT``), and CI names
 their target first so that they start at once. Each builds on its own, because in a run
-that shared one build ``top_post_continuous_long`` took 450 s against 326 s built apart.
+that shared one build ``top_post_continuous_long`` took 450 s, against 326 s and 368 s in two runs built apart.
 ``make accuracy`` runs use case 3 of the requirements and its soft counterpart on the
 NumPy models (Accuracy below).
 
