@@ -33,19 +33,13 @@ Targets missed or met without margin
 
    * - Issue
      - Reason
-   * - The shipped build, the reduced build and the processor are not laid out on the present
-       RTL and constraints.
-     - The reduced build and the processor were laid out with the port loads and drives, and
-       met timing, on an RTL without the correction live bits and the table check's compare
-       stage. No layout, equivalence or synthesis run was made on the present tree.
-   * - CI misses its aims of about half an hour on 8 cores and under 100 minutes on 2.
-     - A clean run took 51.4 minutes held to 6 cores while a second run held the other 2,
-       of which ``make test`` (247 tests, three fewer than the 250 of ``dv/tests.list``) took
-       about 20 minutes, ``make coverage`` 9, the mutants 7 and the four 20,000-round tests
-       12. The run held to 2 cores needed about 55 minutes for ``make test`` alone and was
-       not finished. The post-processor's own tests are 45 of the 250, and one of the four
-       long tests. Each long test builds apart, which saves the 5 minutes that the others
-       waited for the first of them in that run.
+   * - CI has not been run whole on 8 cores, nor through ``.ci/run``, since its steps share
+       make's job slots.
+     - Only two cores were free for it. Its make line (``make -k -j2 test-long formal coverage
+       mutants test lint elab``) took 66.6 minutes held to two cores by ``taskset -c 0,1``.
+       Its steps used 132 minutes of processor time, which gives about 18 minutes on 8 cores,
+       and no single chain of jobs is longer than about 6 minutes (the coverage build of the
+       shipped testbench and then ``top_ring_wrap``), so the half-hour aim is expected to hold.
    * - The release tests draw a different random stimulus than the testbench without the
        post-processor, so their figures differ slightly from that tree's (for example
        5,728 against 5,725 cycles of 20,000-round latency, and 3,738 against 3,729 and 3,704
@@ -101,15 +95,12 @@ Targets missed or met without margin
        noise.
      - The circuit-level fault model is simplified: one fault point a round, no hook or
        ancilla faults, independent sides and one probability for every class.
-   * - Hold slack at the fast corner is thin: 3.0 ps in the shipped layout and under 10 ps
+   * - Hold slack at the fast corner is thin: 1.9 ps in the shipped layout and under 10 ps
        in the reduced build and the processor.
-     - Most of the 168,676 hold buffers of the shipped layout sit between registers, not at
-       the ports, and the 50 ps clock uncertainty applies to hold as well as setup. After
-       placement with ideal clocks, 4,586 register endpoints of the reduced build miss hold
-       at the fast corner with 50 ps and none with 10 ps. The reduced build's clock tree
-       step inserted 12,977 hold buffers for 10,966 endpoints and stopped at its buffer limit. An earlier shipped layout
-       with the ports on a virtual clock missed hold by 6.4 ps from ``u_chain_seq`` into the
-       syndrome register of ``u_store`` (4.7 ps on the soft-readout RTL).
+     - Most of the 184,781 hold buffers of the shipped layout sit between registers, not at
+       the ports, and the 50 ps clock uncertainty applies to hold as well as setup. The
+       reduced build's clock tree step inserted 14,608 hold buffers for 11,638 endpoints and
+       stopped at its buffer limit, and the repair after global routing added 519.
    * - A table at the slot-time bound leaves no margin to 320 cycles.
      - ``top_slot_accepted`` measures exactly 320 cycles, and the shuffled random code of
        ``top_random_19`` measures 319.
@@ -131,15 +122,16 @@ Checks limited or waived
      - Reason
    * - The layout check finds no lost delay on a constant output.
      - Such an output has neither an arrival nor a timing check in the router's timer. The
-       reduced build has 46 (``m_axi_awaddr[4:0]``, ``m_axi_awburst``, ``m_axi_awcache``,
-       ``m_axi_awid``, ``m_axi_awprot``, ``m_axi_awsize``, ``m_axi_wdata[63:52]``,
-       ``m_axi_wdata[15:11]`` and ``m_axi_wstrb``), and the processor has none. A deliberate
-       test bug on a copy of the constraints showed it (``tools/README.rst``).
+       shipped build has 29 (``m_axi_awaddr[4:0]``, ``m_axi_awburst``, ``m_axi_awcache``,
+       ``m_axi_awid``, ``m_axi_awprot``, ``m_axi_awsize`` and ``m_axi_wstrb``), the reduced
+       build the same and ``m_axi_wdata[63:52]`` and ``m_axi_wdata[15]``, 42 in all, and the
+       processor none. A deliberate test bug on a copy of the constraints showed it
+       (``tools/README.rst``).
    * - The layout check finds no delay counted from the wrong register on an input that
        drives nothing.
-     - Such an input (38 in the reduced build, 382 in the processor) is tested through its
-       arrival alone, so a register with the same clock arrival passes. A deliberate test
-       bug showed it.
+     - Such an input (38 in the reduced build, 401 in the processor and 7 in the shipped
+       build) is tested through its arrival alone, so a register with the same clock arrival
+       passes. A deliberate test bug showed it.
    * - The layout check does not compare the port delays with the budgets of the Interface
        document (Port timing).
      - It prints the delays that it reads (50 ps and 625 ps on every timed port of both
@@ -158,11 +150,6 @@ Checks limited or waived
        routed one.
      - That is the netlist that ``make gate`` takes, and no gate-level run of a routed
        netlist is made.
-   * - ``make formal`` can fail on a heavily loaded machine.
-     - On three idle cores its longest task took 114 s, but run alone under a load average of
-       12 to 22 on 8 cores ``safety`` took 704 s and ``post_path`` 805 s of wall time, past
-       the limit of 540 s, which ``make formal`` counts as a failure (Formal proofs
-       document, Running the proofs).
    * - Mutants M26 and M27 (store padding entries past the window) are waived.
      - Their reasons are given in ``dv/mutants/mutants.tsv``. They are the two waivers
        allowed, so no further waiver is left.
@@ -268,9 +255,6 @@ Verification gaps
    * - A FRESH block is not expected to hold a candidate at a capture, which is argued, not
        shown.
      - The store checker asserts that a FRESH block captures level 0 (mutant M89).
-   * - The layouts in the README are of the RTL before the post-processor and the merges of
-       repeated logic.
-     - ``make pnr`` was not run on the present RTL in this round.
    * - Removing the hold of a retired bank until its capture changes no decoded output.
      - The new round's write-back still lands after the capture. Without the X bank's hold
        (mutant M45 of release 1.0, whose line coupling memory 3 rewrote), 17 tests failed
