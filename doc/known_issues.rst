@@ -33,13 +33,6 @@ Targets missed or met without margin
 
    * - Issue
      - Reason
-   * - CI has not been run whole on 8 cores, nor through ``.ci/run``, since its steps share
-       make's job slots.
-     - Only two cores were free for it. Its make line (``make -k -j2 test-long formal coverage
-       mutants test lint elab``) took 66.6 minutes held to two cores by ``taskset -c 0,1``.
-       Its steps used 132 minutes of processor time, which gives about 18 minutes on 8 cores,
-       and no single chain of jobs is longer than about 6 minutes (the coverage build of the
-       shipped testbench and then ``top_ring_wrap``), so the half-hour aim is expected to hold.
    * - The release tests draw a different random stimulus than the testbench without the
        post-processor, so their figures differ slightly from that tree's (for example
        5,728 against 5,725 cycles of 20,000-round latency, and 3,738 against 3,729 and 3,704

@@ -1555,10 +1555,7 @@ for the X bank. M71 is written by hand too. It removes the issue barrier's wait 
 message rows of the check round at position 11 (Microarchitecture, Hazards), which no draw
 took and which no output of the older tests showed. M90, also written by hand, forces the H1
 correction live bit (Microarchitecture document, Post-processor), and
-``dv/mutants/mutants.tsv`` gives its reason. The 15 rows of the commit unit, M90 among them,
-were run on the present commit unit with ``make mutants-ci MUTANT_UNITS=commit``, and every
-one was killed. The other rows were last run by ``make mutants`` on an RTL without the
-correction live bits and the table check's compare stage. Coupling memory 3 rewrote the
+``dv/mutants/mutants.tsv`` gives its reason. Coupling memory 3 rewrote the
 lines of M05 and M45, so both left the table
 and M54 and M55 were drawn in the commit unit in their place. The rows are deliberate
 test bugs, applied only to copies of the RTL. ``make mutants`` runs every row in CI, and

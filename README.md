@@ -126,7 +126,7 @@ register of the block (Interface document, Port timing). The shipped build is sy
 and timed whole by `make synth`. You can also lay it out whole with
 `make pnr PNR_DESIGN=full`, which keeps the units of `PNR_UNITS_full` apart so that its
 routed netlist is proven unit by unit. That run needs about 16 GB of memory, writes up to
-27 GB into its build folder and took 84 minutes on four cores. `make pnr` runs outside CI.
+35 GB into its build folder and took 53 minutes on four cores. `make pnr` runs outside CI.
 
 The tools, their versions, the step that each one runs and their run times are listed in
 `tools/README.rst`. Known issues are listed in `doc/known_issues.rst`.
@@ -189,26 +189,26 @@ responses delayed up to 300 cycles.
 | Synthesized reduced build from unknown flops | passes, control outputs known | `top_reduced_smoke_ports` passed | `make pnr` (`make gate`) |
 | Chain and ingest proofs | proven | 49 chain assertions (post-processor off in `safety`, `flush_local` and `flush`, free in `clear`) and 24 ingest assertions proven unbounded; the post-processor's enabled path in `post_path` bounded at 40 cycles (3 assertions) | `make formal` |
 | Processor proofs | proven | 23 assertions proven unbounded, 6 bounded at 20 cycles | `make formal` |
-| Line and branch coverage of `rtl/*.sv`, from the 17 tests of `dv/coverage/coverage.list` | at least 90 % each | 99.5 % of lines (3,328 of 3,345), 99.2 % of branches (1,706 of 1,720) | `make coverage` |
+| Line and branch coverage of `rtl/*.sv`, from the 17 tests of `dv/coverage/coverage.list` | at least 90 % each | 99.5 % of lines (3,368 of 3,385), 99.1 % of branches (1,746 of 1,761) | `make coverage` |
 | Test plan cover points | every one hit | 54 of 54 | `make coverage` |
-| Mutants (68 rows: 50 before the post-processor, 17 on its lines and the hand-written M90 on the correction live bits) | killed or proven equivalent, at most two waived | 61 killed, 5 proven equivalent (M21, M30, M59, M61, M87), 2 waived (M26, M27). The commit unit's 15 rows, M90 among them, were run on the present RTL, and the others on an RTL without the correction live bits and the table check's compare stage | `make mutants`, `make mutants-ci MUTANT_UNITS=commit` |
+| Mutants (68 rows: 50 before the post-processor, 17 on its lines and the hand-written M90 on the correction live bits) | killed or proven equivalent, at most two waived | 61 killed, 5 proven equivalent (M21, M30, M59, M61, M87), 2 waived (M26, M27) | `make mutants` |
 | CI steps on 2 cores: the make line of `.ci/run` on a fresh export of the repository, held to cores 0 and 1 by `taskset -c 0,1` | about 30 minutes on 8 cores, under 100 on 2 | 66.6 minutes (3,997 s, exit 0) with 132 minutes of processor time, against 70.2 minutes for the same steps run one after another with `JOBS=2`. About 18 minutes expected on 8 cores from the processor time, not measured (known issues) | `make -k -j2 test-long formal coverage mutants test lint elab` |
+| CI run (`.ci/run` on a fresh clone, empty HOME, 8 cores) | about 30 minutes on 8 cores | 16.4 minutes (982 s, exit 0), 252 of 252 tests and the four long tests passed, every proof passed, while a router job used up to 2 cores | `.ci/run` |
 
-The layouts below are those of the memory-3 RTL before the post-processor and the merges of repeated logic (not run again on the present RTL), at the slow (WC) and fast (BC)
-corners with a 2,083 ps clock. Each routed netlist was proven equal to its RTL. The
-shipped build's port delays were read by running the layout check again on its folder,
-because that run's copy of the check did not yet hold the port delay check.
+The layouts below are of the present RTL and constraints, at the slow (WC) and fast (BC)
+corners with a 2,083 ps clock, the port loads and input drives of the Interface document
+(Port timing) included.
 
 | Figure | Target | Reduced build (`make pnr`) | Processor (`make pnr`) | Shipped build (`make pnr PNR_DESIGN=full`) |
 | --- | --- | --- | --- | --- |
-| Unrouted signal nets | none | 0 of 77,422 | 0 of 47,353 | 0 of 1,084,269 |
+| Unrouted signal nets | none | 0 of 86,144 | 0 of 47,334 | 0 of 1,265,833 |
 | Opens, router DRC and antenna violations | none | 0 | 0 | 0 |
-| Setup slack, WC and BC | no negative slack | +426.8 and +682.2 ps | +307.3 and +875.1 ps | +119.4 and +666.8 ps |
-| Hold slack, WC and BC | no negative slack | +33.0 and +7.3 ps | +35.5 and +8.6 ps | +34.6 and +3.0 ps |
-| Routed clock latency, WC | reported | 189.2 to 212.9 ps | 138.7 to 166.2 ps | 540.5 to 685.1 ps |
-| Routed clock latency, BC | reported | 108.9 to 129.5 ps | 85.7 to 104.5 ps | 316.8 to 424.0 ps |
-| Hold buffers | reported | 14,111 | 4,564 | 168,676 |
-| Cells after synthesis | reported | 58,909 | 35,186 | 811,871 |
-| Standard cells placed | reported | 78,997 on 23,462 µm² | 45,975 on 12,100 µm² | 1,105,339 on a 301,358 µm² die |
-| Ports with a minimum and a maximum delay (50 and 625 ps at both corners) | every port but the clock | 135 inputs and 227 outputs | 2,231 inputs and 659 outputs | 135 inputs and 275 outputs |
-| Routed netlist against the RTL | proven equal | proven | proven | 38 of 38 modules proven |
+| Setup slack, WC and BC | no negative slack | +503.3 and +680.8 ps | +276.5 and +861.9 ps | +32.4 and +616.2 ps |
+| Hold slack, WC and BC | no negative slack | +30.7 and +6.8 ps | +40.3 and +9.3 ps | +34.2 and +1.9 ps |
+| Routed clock latency, WC | reported | 191.0 to 224.1 ps | 138.9 to 164.9 ps | 599.6 to 857.8 ps |
+| Routed clock latency, BC | reported | 113.7 to 137.2 ps | 85.5 to 105.4 ps | 344.9 to 495.0 ps |
+| Hold buffers | reported | 15,129 | 4,607 | 184,781 |
+| Cells after synthesis | reported | 66,258 | 35,196 | 924,240 |
+| Standard cells placed | reported | 88,170 on a 24,803 µm² core | 45,913 on a 11,214 µm² core | 1,284,406 on a 271,151 µm² core |
+| Ports with a minimum and a maximum delay (50 and 625 ps at both corners), each output loaded with 4 fF and each input driven by a BUFx2 | every port but the clock | 135 inputs and 227 outputs | 2,274 inputs and 659 outputs | 135 inputs and 275 outputs |
+FULLPROOF
