@@ -97,31 +97,56 @@ proc port_is_read {moditerm} {
   return 0
 }
 
-# Name the driver of a module net, and through buffers the drivers before it, because the
-# steps may take out a buffer of synthesis and leave its unread loads on a net of their own
+# Name the driver of a module net, and the drivers before it through buffers and pairs of
+# inverters, because the steps may take out a buffer or an inverter pair of synthesis and leave
+# its unread loads on a net of their own. A point behind an odd number of inverters carries the
+# inverse and is passed over.
 proc net_sources {net} {
   set sources {}
-  while {$net ne "NULL" && [llength $sources] < 24} {
-    set driver [net_driver $net]
-    if {$driver eq {}} {
-      break
-    }
+  set inverted 0
+  set driver [net_driver $net]
+  for {set step 0} {$driver ne {} && $step < 16} {incr step} {
     lassign $driver kind pin
     if {$kind eq "unit"} {
-      return [concat $sources [list unit [[$pin getParent] getHierarchicalName] [$pin getName]]]
+      if {!$inverted} {
+        lappend sources unit [[$pin getParent] getHierarchicalName] [$pin getName]
+      }
+      break
     }
     if {$kind eq "port"} {
-      return [concat $sources [list port [$pin getName] {}]]
+      if {!$inverted} {
+        lappend sources port [$pin getName] {}
+      }
+      break
     }
 
-    # Record the cell, and step back through a buffer to its input net
+    # Record the cell
     set inst [$pin getInst]
-    lappend sources cell [$inst getName] [[$pin getMTerm] getName]
-    set net "NULL"
-    if {[regexp {^(BUF|HB)} [[$inst getMaster] getName]]} {
-      foreach input [$inst getITerms] {
-        if {[$input isInputSignal]} {
-          set net [$input getModNet]
+    set master [[$inst getMaster] getName]
+    if {!$inverted} {
+      lappend sources cell [$inst getName] [[$pin getMTerm] getName]
+    }
+    if {![regexp {^(BUF|HB|INV)} $master]} {
+      break
+    }
+    if {[string match INV* $master]} {
+      set inverted [expr {!$inverted}]
+    }
+
+    # Step back to the driver of its input. A net between two cells of one module may have no
+    # module net, and then the driver is found on the flat net.
+    set driver {}
+    foreach input [$inst getITerms] {
+      if {![$input isInputSignal]} {
+        continue
+      }
+      if {[$input getModNet] ne "NULL"} {
+        set driver [net_driver [$input getModNet]]
+      } elseif {[$input getNet] ne "NULL"} {
+        foreach iterm [[$input getNet] getITerms] {
+          if {[$iterm isOutputSignal] && [[$iterm getInst] getModule] eq [$inst getModule]} {
+            set driver [list cell $iterm]
+          }
         }
       }
     }

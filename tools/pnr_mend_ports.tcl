@@ -17,10 +17,10 @@ foreach modinst [$block getModInsts] {
 }
 
 # Find the unread inputs that lost their driver. When a step buffers a net or takes out a
-# buffer of synthesis, the loads move to another net, but an input that nothing inside its
-# unit reads stays on the old net, which is left without a driver. Such an input has no pin
-# on a flat net, so reconnecting it changes no cell, wire or timing, only the module
-# connections of the written netlist.
+# buffer or an inverter pair of synthesis, the loads move to another net, but an input that
+# nothing inside its unit reads stays on the old net, which is left without a driver. Such an
+# input has no pin on a flat net, so reconnecting it changes no cell, wire or timing, only the
+# module connections of the written netlist.
 set orphans {}
 foreach record [$property getValue] {
   lassign $record unit port
