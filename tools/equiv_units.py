@@ -61,6 +61,52 @@ def read_modules(path):
     return modules
 
 
+# Name the ports of a module from its header
+def port_names(text):
+    header = text.split(";", 1)[0]
+    ports = header.split("(", 1)[1].rsplit(")", 1)[0] if "(" in header else ""
+    return {port.strip() for port in ports.split(",") if port.strip()}
+
+
+# Write the reference of one RTL module as a single module of another name
+def write_reference(module, parameters, boxes, folder, name, label):
+    command = ["gatesyn", "ref", "--top", module, "--ignore-assertions", "--boxes-by-parameters",
+               "-o", f"in/{name}.v", "--findings", f"in/{name}.findings.txt"]
+    for parameter in parameters:
+        command += ["-G", parameter]
+    for box in boxes:
+        command += ["--blackbox", box]
+    for library in macro_libraries:
+        command += ["--lib", library]
+    command += ["-F", file_list]
+    with open(os.path.join(folder, f"{name}.log"), "w") as log:
+        status = subprocess.call(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT)
+    path = os.path.join(folder, "in", f"{name}.v")
+    findings = os.path.join(folder, "in", f"{name}.findings.txt")
+    if status != 0 or not os.path.isfile(path):
+        print(f"equiv: the reference of {module} could not be written, log in {folder}/{name}.log")
+        return False
+    stops = [line for line in open(findings) if line.startswith("stop")]
+    if stops:
+        print("".join(stops), end="")
+        print(f"equiv: the reference of {module} was stopped")
+        return False
+    for line in open(findings):
+        if re.match(r"(x|z|undriven|latch|full_case|parallel_case|timing) ", line):
+            print(f"eqcheck: finding: {label}: {line.rstrip()}")
+    return True
+
+
+# Link the stages of the synthesis run into a working folder, or copy them where no link can
+# be made, because the checker refuses symbolic links and each copy takes some 140 MB
+def place_stages(target):
+    try:
+        shutil.copytree(os.path.join(synth_dir, "stages"), target, copy_function=os.link)
+    except OSError:
+        shutil.rmtree(target, ignore_errors=True)
+        shutil.copytree(os.path.join(synth_dir, "stages"), target)
+
+
 # List the instances of kept modules within one module's text
 def instances(lines, names):
     found = []
@@ -112,58 +158,70 @@ while queue:
     print(f"equiv: unit {label}, {len(children)} kept instances below it")
 
     # Write the reference with the kept units below as boxes
-    command = ["gatesyn", "ref", "--top", module, "--ignore-assertions", "--boxes-by-parameters",
-               "-o", "in/ref.v", "--findings", "in/findings.txt"]
-    for parameter in parameters:
-        command += ["-G", parameter]
-    for box in boxed:
-        command += ["--blackbox", box]
-    for library in macro_libraries:
-        command += ["--lib", library]
-    command += ["-F", file_list]
-    with open(os.path.join(folder, "ref.log"), "w") as log:
-        status = subprocess.call(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT)
-    findings = os.path.join(folder, "in", "findings.txt")
-    if status != 0 or not os.path.isfile(os.path.join(folder, "in", "ref.v")):
-        print(f"equiv: unit {unit}: the reference could not be written, log in {folder}/ref.log")
+    if not write_reference(module, parameters, boxed, folder, "ref", unit):
+        print(f"equiv: unit {unit}: FAILED")
         failed = True
         continue
-    stops = [line for line in open(findings) if line.startswith("stop")]
-    if stops:
-        print("".join(stops), end="")
-        print(f"equiv: unit {unit}: the reference was stopped")
-        failed = True
-        continue
-    for line in open(findings):
-        if re.match(r"(x|z|undriven|latch|full_case|parallel_case|timing) ", line):
-            print(f"eqcheck: finding: {unit}: {line.rstrip()}")
 
     # Match each kept instance with the box of the same name in the reference
     boxes_path = os.path.join(folder, "in", "ref.v.boxes")
     box_parameters = {}
-    box_names = set()
+    box_ports = {}
     if os.path.isfile(boxes_path):
-        for line in open(boxes_path):
-            match = re.match(r"//\s*(\S+):\s*\S+\s*#\((.*)\)\s*$", line)
-            if match:
-                box_parameters[match.group(1)] = re.findall(r"\.(\w+)\(([^()]*)\)", match.group(2))
-            match = re.match(r"\s*module\s+(\S+?)\s*\(", line)
-            if match:
-                box_names.add(match.group(1))
+        text = open(boxes_path).read()
+        for match in re.finditer(r"^//\s*(\S+):\s*\S+\s*#\((.*)\)\s*$", text, re.M):
+            box_parameters[match.group(1)] = re.findall(r"\.(\w+)\(([^()]*)\)", match.group(2))
+        for match in re.finditer(r"^\s*module\s+(\S+?)\s*\(([^)]*)\)\s*;", text, re.M):
+            box_ports[match.group(1)] = port_names(f"({match.group(2)})")
+    reference = open(os.path.join(folder, "in", "ref.v")).readlines()
     reference_boxes = {}
-    for line in open(os.path.join(folder, "in", "ref.v")):
+    for number, line in enumerate(reference):
         match = instance_pattern.match(line)
-        if match and match.group(1) in box_names:
-            reference_boxes[match.group(2)] = match.group(1)
+        if match and match.group(1) in box_ports:
+            reference_boxes[match.group(2)] = (number, match.group(1))
     candidate = list(modules[unit])
+    merged = []
+    merged_ok = True
     for number, child, instance in children:
-        box = reference_boxes.get(instance)
-        if box is None:
+        if instance not in reference_boxes:
             print(f"equiv: unit {unit}: instance {instance} of {child} has no box in the reference")
             failed = True
             continue
-        candidate[number] = candidate[number].replace(child, box, 1)
+        reference_line, box = reference_boxes[instance]
         child_parameters = [f"{name}={value}" for name, value in box_parameters.get(box, [])]
+
+        # A unit whose ports the steps changed cannot be a box. It is proved here with its
+        # parent, against its own RTL module in place of the box.
+        ports = port_names("".join(modules[child]))
+        if ports != box_ports[box]:
+            added = sorted(ports - box_ports[box])
+            lost = sorted(box_ports[box] - ports)
+            print(f"equiv: unit {child}: its ports differ from those of {rtl_module(child)} "
+                  f"(added: {' '.join(added) or 'none'}; missing: {' '.join(lost) or 'none'}), "
+                  f"so it is proved within {unit}")
+            if instances(modules[child], modules):
+                print(f"equiv: unit {child} holds kept units and cannot be proved within {unit}")
+                merged_ok = False
+                continue
+            plain = re.sub(r"\W", "_", child.lstrip("\\"))
+            name = f"merged_{len(merged)}"
+            if not write_reference(rtl_module(child), child_parameters, [], folder, name, child):
+                merged_ok = False
+                continue
+            path = os.path.join(folder, "in", f"{name}.v")
+            text = open(path).read()
+            text = re.sub(rf"^(\s*module\s+){re.escape(rtl_module(child))}\b", rf"\g<1>{plain}_golden",
+                          text, count=1, flags=re.M)
+            open(path, "w").write(text)
+            reference[reference_line] = reference[reference_line].replace(box, f"{plain}_golden", 1)
+            candidate[number] = candidate[number].replace(child, plain, 1)
+            body = list(modules[child])
+            body[0] = body[0].replace(child, plain, 1)
+            candidate += ["\n"] + body
+            merged.append((child, f"in/{name}.v"))
+            continue
+
+        candidate[number] = candidate[number].replace(child, box, 1)
         if child in parameters_of:
             if parameters_of[child] != child_parameters:
                 print(f"equiv: {child} stands for two sets of parameters")
@@ -171,6 +229,15 @@ while queue:
             continue
         parameters_of[child] = child_parameters
         queue.append((child, child_parameters))
+    if not merged_ok:
+        print(f"equiv: unit {unit}: FAILED")
+        failed = True
+        for child, _ in merged:
+            results.append((child, 1, 0))
+        continue
+    with open(os.path.join(folder, "in", "ref.v"), "w") as handle:
+        handle.writelines(reference)
+
     # Give an escaped copy a plain name, as the checker takes for a top
     candidate_top = unit
     if unit.startswith("\\"):
@@ -178,11 +245,12 @@ while queue:
         candidate[0] = candidate[0].replace(unit, candidate_top, 1)
     with open(os.path.join(folder, "in", "net.v"), "w") as handle:
         handle.writelines(candidate)
-    shutil.copytree(os.path.join(synth_dir, "stages"), os.path.join(folder, "in", "stages"))
+    place_stages(os.path.join(folder, "in", "stages"))
 
     # Write the job
-    inputs = ["in/ref.v", "in/ref.v.boxes"] if os.path.isfile(boxes_path) else ["in/ref.v"]
-    candidates = ["in/net.v"] + inputs[1:]
+    boxes = ["in/ref.v.boxes"] if os.path.isfile(boxes_path) else []
+    inputs = ["in/ref.v"] + [path for _, path in merged] + boxes
+    candidates = ["in/net.v"] + boxes
     rule = "off" if unit in rule_off else "on"
     header = "".join(modules[unit]).split(";", 1)[0]
     clocked = re.search(r"[(,]\s*clk\s*[,)]", header) is not None
@@ -226,6 +294,9 @@ while queue:
             break
     print(f"equiv: unit {unit}: exit status {status} after {seconds} s: {verdict}")
     results.append((unit, status, seconds))
+    for child, _ in merged:
+        results.append((child, status, 0))
+        print(f"equiv: unit {child}: exit status {status} within {unit}")
     if status != 0:
         print(f"equiv: unit {unit}: FAILED, log in {folder}/run.log")
         failed = True
