@@ -151,9 +151,22 @@ Checks limited or waived
    * - The shipped build's top module is proven only through the hook that reconnects unit
        inputs before the netlist is written.
      - The router leaves unit inputs that nothing inside their unit reads on nets without a
-       driver when it buffers the net or takes out a synthesis buffer, and names none of
-       them, so the proof depends on the hook's own record. In the one-run layout the hook
-       reconnected 129 and left none.
+       driver when it buffers the net or takes out a buffer or an inverter pair of
+       synthesis, and names none of them, so the proof depends on the hook's own record. On
+       the shipped layout of the present RTL the flow's hook left 2 of 498 such inputs
+       without a driver, because their drivers stood behind an inverter pair that the record
+       did not yet follow. The present hook, run again by hand on that database with a
+       record written from its netlist step, reconnected all 498 in 650 s, and no layout
+       has yet run it within the flow.
+   * - A kept unit can gain ports in the router's timing repair, and is then proved only
+       together with its parent.
+     - The repair after the clock tree of the shipped layout of the present RTL rebuffered
+       two bank selects across the ports of ``u_store.g_side[0].g_slot[5].u_bank`` and gave
+       the bank 4 ports that its RTL lacks, with a warning, although the hook keeps the
+       ports of kept units. The router's database offers no way to take a port out again,
+       so the unit-by-unit proof takes such a unit within its parent's proof, against its
+       own RTL module (``tools/README.rst``). The proof of ``cq_store`` with that bank took
+       93 s.
    * - The equivalence proof of the reduced build runs with the control rule off.
      - The register of the reset synchronizer finds no partner in the reference, so glitches
        on the clock and the clears are left to timing (``tools/README.rst``).
