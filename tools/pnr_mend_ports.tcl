@@ -31,8 +31,10 @@ foreach record [$property getValue] {
 }
 puts "Reconnecting [llength $orphans] unread unit inputs that lost their driver"
 
-# Name the net of the first recorded driver that is still there, in the scope of the unit
-proc driver_net_name {block units record} {
+# Name the net of the first recorded driver that is still there, in the scope of the unit.
+# An output of another unit may be there with no net at all, where the steps found no load
+# for it outside its unit and cut it off, and then its pin is named instead.
+proc driver_of {block units record} {
   set unit [lindex $record 0]
   foreach {kind source pin} [lrange $record 2 end] {
     set modnet "NULL"
@@ -46,6 +48,9 @@ proc driver_net_name {block units record} {
       set flat_net [[$inst findITerm $pin] getNet]
     } elseif {$kind eq "unit"} {
       set modnet [[[dict get $units $source] findModITerm $pin] getModNet]
+      if {$modnet eq "NULL"} {
+        return [list pin "$source/$pin"]
+      }
     } elseif {[[[dict get $units $unit] getParent] isTop]} {
       set modnet [[$block findBTerm $source] getModNet]
       set flat_net [[$block findBTerm $source] getNet]
@@ -53,28 +58,40 @@ proc driver_net_name {block units record} {
       set modnet [[[[dict get $units $unit] getParent] findModBTerm $source] getModNet]
     }
     if {$modnet ne "NULL"} {
-      return [$modnet getHierarchicalName]
+      return [list net [$modnet getHierarchicalName]]
     }
     if {$flat_net ne "NULL"} {
-      return [$flat_net getName]
+      return [list net [$flat_net getName]]
     }
   }
   return {}
 }
 
-# Reconnect them. connect_pin took about 1.5 s a pin on the shipped build, so the count
+# Reconnect them, the input to its driver's net, or a cut-off output and the input to a new
+# net of the parent. connect_pin took about 1.5 s a pin on the shipped build, so the count
 # is printed as it goes.
 set mended 0
+set fresh 0
 set lost {}
 foreach record $orphans {
   lassign $record unit port
-  set name [driver_net_name $block $units $record]
-  if {$name eq {} || [catch {connect_pin $name "$unit/$port"}]} {
-    lappend lost "$unit/$port"
-    continue
+  set moditerm [[dict get $units $unit] findModITerm $port]
+  lassign [driver_of $block $units $record] kind name
+  if {$kind eq "net"} {
+    set status [catch {connect_pin $name "$unit/$port"}]
+  } elseif {$kind eq "pin"} {
+    set parent [[dict get $units $unit] getParent]
+    set scope [expr {[$parent isTop] ? "" : "[[$parent getModInst] getHierarchicalName]/"}]
+    set status [catch {
+      make_net "${scope}cq_mended_[incr fresh]"
+      connect_pin "${scope}cq_mended_$fresh" $name
+      connect_pin "${scope}cq_mended_$fresh" "$unit/$port"
+    }]
+  } else {
+    set status 1
   }
-  set net [[[dict get $units $unit] findModITerm $port] getModNet]
-  if {$net eq "NULL" || [net_driver $net] eq {}} {
+  set net [$moditerm getModNet]
+  if {$status != 0 || $net eq "NULL" || [net_driver $net] eq {}} {
     lappend lost "$unit/$port"
     continue
   }
