@@ -210,13 +210,13 @@ while queue:
                 continue
             path = os.path.join(folder, "in", f"{name}.v")
             text = open(path).read()
-            text = re.sub(rf"^(\s*module\s+){re.escape(rtl_module(child))}\b", rf"\g<1>{plain}_golden",
+            text = re.sub(rf"^(\s*module\s+){re.escape(rtl_module(child))}\b", rf"\g<1>{plain}_rtl",
                           text, count=1, flags=re.M)
             open(path, "w").write(text)
-            reference[reference_line] = reference[reference_line].replace(box, f"{plain}_golden", 1)
-            candidate[number] = candidate[number].replace(child, plain, 1)
+            reference[reference_line] = reference[reference_line].replace(box, f"{plain}_rtl", 1)
+            candidate[number] = candidate[number].replace(child, f"{plain}_netlist", 1)
             body = list(modules[child])
-            body[0] = body[0].replace(child, plain, 1)
+            body[0] = body[0].replace(child, f"{plain}_netlist", 1)
             candidate += ["\n"] + body
             merged.append((child, f"in/{name}.v"))
             continue
