@@ -166,7 +166,17 @@ Checks limited or waived
        ports of kept units. The router's database offers no way to take a port out again,
        so the unit-by-unit proof takes such a unit within its parent's proof, against its
        own RTL module (``tools/README.rst``). The proof of ``cq_store`` with that bank took
-       93 s.
+       93 s. A second shipped layout with 50 % core utilization gave ``u_regs`` two clock
+       ports of the tree, and ``u_regs`` was then proved within ``cq_top``, whose control
+       rule is off.
+   * - A unit output that only unread inputs of other units read can leave the layout with
+       the wrong value or none, and the processor's proof then fails.
+     - In the second shipped layout with 50 % core utilization, bit 8 of
+       ``proc_store_cmsg_req`` of two processors, which the store does not read, was
+       inverted in one and undriven in the other, while the logic inside was proved equal
+       on a copy with the port corrected. The shipped build has 49 such output bits. The
+       layout with the settings of ``syn/config.mk`` proved all four processors. No fix has
+       been tried in a layout.
    * - The equivalence proof of the reduced build runs with the control rule off.
      - The register of the reset synchronizer finds no partner in the reference, so glitches
        on the clock and the clears are left to timing (``tools/README.rst``).
