@@ -17,10 +17,9 @@ Features not built
      - Reason
    * - The post-processor (``cq_post``) is built and runs in every test, but its sign-off is
        not complete.
-     - Its layouts (``make pnr`` of the reduced build and the processor, and the shipped
-       build), their equivalence proofs, the engine's own proof at the formal build's size
-       and the proofs of ordering and isolation with the enable on are not done. Each miss is
-       listed below.
+     - The shipped build's routed netlist is not proven whole (below), and the engine's own
+       proof at the formal build's size and the proofs of ordering and isolation with the
+       enable on are not done. Each miss is listed below.
    * - Merged windows for two code blocks and two chains in parallel are not built.
      - They are later work, after the post-processor.
 
@@ -145,20 +144,23 @@ Checks limited or waived
      - The repair after the clock tree of the shipped layout of the present RTL rebuffered
        two bank selects across the ports of ``u_store.g_side[0].g_slot[5].u_bank`` and gave
        the bank 4 ports that its RTL lacks, with a warning, although the hook keeps the
-       ports of kept units. The router's database offers no way to take a port out again,
+       ports of kept units. The layout with the settings of ``syn/config.mk`` did the same to
+       another bank. The router's database offers no way to take a port out again,
        so the unit-by-unit proof takes such a unit within its parent's proof, against its
        own RTL module (``tools/README.rst``). The proof of ``cq_store`` with that bank took
-       93 s. A second shipped layout with 50 % core utilization gave ``u_regs`` two clock
+       93 s. The layout with the settings of ``syn/config.mk`` also gave ``u_regs`` two clock
        ports of the tree, and ``u_regs`` was then proved within ``cq_top``, whose control
        rule is off.
-   * - A unit output that only unread inputs of other units read can leave the layout with
-       the wrong value or none, and the processor's proof then fails.
-     - In the second shipped layout with 50 % core utilization, bit 8 of
-       ``proc_store_cmsg_req`` of two processors, which the store does not read, was
-       inverted in one and undriven in the other, while the logic inside was proved equal
-       on a copy with the port corrected. The shipped build has 49 such output bits. The
-       layout with the settings of ``syn/config.mk`` proved all four processors. No fix has
-       been tried in a layout.
+   * - The shipped layout of the present RTL and settings is proven equal to its RTL in 36 of
+       its 38 modules. Two processors fail at bit 8 of ``proc_store_cmsg_req``.
+     - That bit is read outside the processor only by store inputs that nothing in the store
+       reads. In that layout the router left it inverted at the port of ``g_proc[0]`` and
+       undriven at the port of ``g_proc[3]``, while the logic inside ``g_proc[0]`` was proved
+       equal on a copy with the port corrected. The shipped build has 49 such output bits. The
+       first layout of the present RTL, at 40 % core utilization without a setup margin,
+       proved 38 of 38 modules with the present hooks but missed setup at WC by 49.2 ps. No
+       layout has yet run with both the present settings and a mend for these outputs
+       (``tools/README.rst``).
    * - The equivalence proof of the reduced build runs with the control rule off.
      - The register of the reset synchronizer finds no partner in the reference, so glitches
        on the clock and the clears are left to timing (``tools/README.rst``).

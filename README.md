@@ -197,7 +197,9 @@ responses delayed up to 300 cycles.
 
 The layouts below are of the present RTL and constraints, at the slow (WC) and fast (BC)
 corners with a 2,083 ps clock, the port loads and input drives of the Interface document
-(Port timing) included.
+(Port timing) included. The shipped build's layout ran with an earlier form of the netlist
+hooks, and its proof was taken on a netlist written again from its database with the present
+hooks (`tools/README.rst`).
 
 | Figure | Target | Reduced build (`make pnr`) | Processor (`make pnr`) | Shipped build (`make pnr PNR_DESIGN=full`) |
 | --- | --- | --- | --- | --- |
@@ -211,4 +213,4 @@ corners with a 2,083 ps clock, the port loads and input drives of the Interface 
 | Cells after synthesis | reported | 66,258 | 35,196 | 924,240 |
 | Standard cells placed | reported | 88,170 on a 24,803 µm² core | 45,913 on a 11,214 µm² core | 1,284,406 on a 271,151 µm² core |
 | Ports with a minimum and a maximum delay (50 and 625 ps at both corners), each output loaded with 4 fF and each input driven by a BUFx2 | every port but the clock | 135 inputs and 227 outputs | 2,274 inputs and 659 outputs | 135 inputs and 275 outputs |
-FULLPROOF
+| Routed netlist against the RTL | proven equal | proven | proven | 36 of 38 modules proven, two processors not equal at an output bit that no unit reads (known issues) |
