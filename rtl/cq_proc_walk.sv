@@ -101,16 +101,24 @@ module cq_proc_walk
     end
   end
 
+  // Select a row of the table by a one-hot mask, no row for an empty mask
+  function automatic cq_row_table_t selected_row(input cq_row_table_t [BLOCK_ROWS-1:0] rows,
+                                                 input logic [BLOCK_ROWS-1:0] select);
+    cq_row_table_t result;
+    result = '0;
+    for (int r = 0; r < BLOCK_ROWS; r++) begin
+      if (select[r]) begin
+        result = result | rows[r];
+      end
+    end
+    return result;
+  endfunction
+
   // Evaluate the candidate layer
   always_comb begin
     candidate_offset = phase_offset(phase_q, int'(step_q));
     candidate_side   = proc_side(PROC_INDEX, phase_q);
-    candidate_table  = '0;
-    for (int r = 0; r < BLOCK_ROWS; r++) begin
-      if (row_select_q[r]) begin
-        candidate_table = candidate_table | cfg_walk_row[candidate_side][r];
-      end
-    end
+    candidate_table  = selected_row(cfg_walk_row[candidate_side], row_select_q);
     candidate_descending = (phase_offset(phase_q, (int'(step_q) + 1) % SPAN) > candidate_offset);
 
     // Liveness per coupling from the window flags
@@ -140,15 +148,8 @@ module cq_proc_walk
   // layer turns out live, so that write-back can put them first
   always_comb begin
     successor_offset = phase_offset(phase_q, (step_q == LAST_STEP) ? 0 : int'(step_q) + 1);
-    successor_table  = candidate_table;
-    if (step_q == LAST_STEP) begin
-      successor_table = '0;
-      for (int r = 0; r + 1 < BLOCK_ROWS; r++) begin
-        if (row_select_q[r]) begin
-          successor_table = successor_table | cfg_walk_row[candidate_side][r+1];
-        end
-      end
-    end
+    successor_table = (step_q == LAST_STEP) ?
+        selected_row(cfg_walk_row[candidate_side], row_select_q << 1) : candidate_table;
     for (int j = 0; j < LAYER_MAX; j++) begin
       candidate_shared[j] = 1'b0;
       for (int i = 0; i < LAYER_MAX; i++) begin
